@@ -1,0 +1,1032 @@
+Seychelles-ROC interface specification
+======================================
+
+Seychelles-ROC takes 16 serial links, each delivering one 32-bit stub per bunch crossing as two 16-bit
+words, aligns the links to one another, sends the four best stubs of every crossing to the trigger and
+keeps 1,024 crossings of history. For every L1 accept it sends one zero-suppressed fragment on a 32-bit
+AXI4-Stream output. This document fixes what is seen at the pins and in the registers. The reference
+model and every test are written from it.
+
+Clocks and crossings
+--------------------
+
+The core runs on ``clk_core_i`` at 80 MHz. A bunch crossing is two core cycles, phase 0 and phase 1.
+Each link has its own recovered clock ``rx_clk_i[n]`` at 80 MHz, frequency-locked to the core with an
+unknown and constant phase. The receive side of link ``n`` runs on ``rx_clk_i[n]``. Everything else runs
+on the core clock. I2C is oversampled in the core domain.
+
+The crossing phase is taken from ``fcmd_strobe_i``, which is high for one core cycle per crossing and
+marks phase 0. The timing unit keeps a flywheel that runs on when the strobe is missing.
+
+.. list-table:: Strobe rules
+   :header-rows: 1
+
+   * - Case
+     - Behaviour
+   * - strobe in the expected phase-0 cycle
+     - command byte sampled, crossing proceeds
+   * - no strobe in the expected cycle
+     - counted as missing, the crossing proceeds as idle, the flywheel keeps its phase
+   * - strobe in a phase-1 cycle
+     - counted as misplaced, its byte is ignored
+   * - four consecutive crossings with a misplaced strobe and no strobe in phase 0
+     - re-phase: the crossing in progress is stretched to three cycles so that the next phase 0 falls on
+       the strobe. A crossing is never shortened.
+
+A re-phase moves the core against every link by one core cycle. After a re-phase every link FIFO is
+restarted through its flush handshake and a realign-all is started, so the latency and the window
+position are restored. Words are delivered as errored until the links are readmitted.
+
+Core crossing ``w`` is the crossing whose phase-0 cycle is the ``w``-th strobe cycle seen by the core.
+Every crossing number below refers to this count. The 12-bit crossing counter ``bx`` counts core
+crossings modulo the orbit length. It is set to 0 in the crossing that carries a crossing-counter reset
+and wraps from ``orbit - 1`` to 0.
+
+Resets
+------
+
+Each clock domain has its own active-low reset pin. ``rst_core_ni`` is synchronized by two core flops and
+used synchronously. ``rx_rst_ni[n]`` is synchronized by two ``rx_clk_i[n]`` flops and resets only the
+receive side of link ``n``.
+
+.. list-table:: Reset of one domain alone
+   :header-rows: 1
+
+   * - Reset
+     - Outcome
+   * - core
+     - All core state is cleared. While it is held, ``m_axis_tvalid_o``, every trigger slot valid bit,
+       ``trig_strobe_o`` and ``throttle_o`` are low, ``i2c_sda_oe_o`` is low (SDA released) and fast
+       commands are ignored. After release the configuration holds its reset values, every link FIFO is
+       restarted through the flush handshake and a realign-all runs. The event counter is 0 and every
+       row already in the latency buffer is stale (see `Stale rows`_).
+   * - rx ``n``
+     - The receive side of link ``n`` is cleared. The core side sees a restart of link ``n`` only: its
+       words are errored until the flush handshake completes and the FIFO refills, the link is declared
+       out of sync, masked, and readmitted by the normal search when clean data returns. No other link
+       is affected.
+   * - rx ``n`` with its clock stopped
+     - The receive side never acknowledges a flush, so link ``n`` stays masked and every other link
+       runs normally.
+
+The first cycle after the core reset is released is an ordinary cycle. An I2C start condition whose SDA
+fall is seen in that cycle is served. No port accepts a transfer while the logic behind it is in reset.
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Domain
+     - Description
+   * - ``clk_core_i``
+     - in
+     - 1
+     - core
+     - core clock, 80 MHz
+   * - ``rst_core_ni``
+     - in
+     - 1
+     - async
+     - core reset, active low
+   * - ``rx_clk_i``
+     - in
+     - 16
+     - rx n
+     - recovered clock of link n (bit n)
+   * - ``rx_rst_ni``
+     - in
+     - 16
+     - async
+     - receive-side reset of link n, active low
+   * - ``rx_data_i``
+     - in
+     - 256
+     - rx n
+     - link word of link n in bits ``16n+15 : 16n``
+   * - ``rx_dv_i``
+     - in
+     - 16
+     - rx n
+     - data valid of link n
+   * - ``rx_er_i``
+     - in
+     - 16
+     - rx n
+     - receive error of link n
+   * - ``rx_sd_i``
+     - in
+     - 16
+     - rx n
+     - signal detect of link n
+   * - ``fcmd_i``
+     - in
+     - 8
+     - core
+     - fast-command byte, sampled with the strobe
+   * - ``fcmd_strobe_i``
+     - in
+     - 1
+     - core
+     - one cycle per crossing, marks phase 0
+   * - ``trig_frame_o``
+     - out
+     - 148
+     - core
+     - four trigger slots, slot ``i`` in bits ``37i+36 : 37i``, slot 0 best
+   * - ``trig_strobe_o``
+     - out
+     - 1
+     - core
+     - high for one cycle when a new frame is presented; the frame holds until the next strobe
+   * - ``m_axis_tdata_o``
+     - out
+     - 32
+     - core
+     - fragment word
+   * - ``m_axis_tvalid_o``
+     - out
+     - 1
+     - core
+     - AXI4-Stream valid
+   * - ``m_axis_tready_i``
+     - in
+     - 1
+     - core
+     - AXI4-Stream ready
+   * - ``m_axis_tlast_o``
+     - out
+     - 1
+     - core
+     - high on the last trailer word (the CRC)
+   * - ``throttle_o``
+     - out
+     - 1
+     - core
+     - descriptor queue above the high mark
+   * - ``i2c_scl_i``
+     - in
+     - 1
+     - async
+     - I2C clock
+   * - ``i2c_sda_i``
+     - in
+     - 1
+     - async
+     - I2C data in
+   * - ``i2c_sda_oe_o``
+     - out
+     - 1
+     - core
+     - pull SDA low when high (open drain)
+   * - ``i2c_addr_i``
+     - in
+     - 3
+     - static
+     - low bits of the I2C device address
+   * - ``irq_o``
+     - out
+     - 1
+     - core
+     - high while any unmasked alarm bit is set
+
+The AXI4-Stream output follows the usual rules. Once ``m_axis_tvalid_o`` is high it stays high with
+``m_axis_tdata_o`` and ``m_axis_tlast_o`` unchanged until a cycle with ``m_axis_tready_i`` high. The
+builder can send one word in every cycle.
+
+Formats
+-------
+
+Link word and stub
+~~~~~~~~~~~~~~~~~~
+
+Each ``rx_clk_i`` cycle carries one 16-bit word. Bit 15 is the word-order marker, 1 in the first word of a
+crossing and 0 in the second. Two words form a stub, first word in bits 31:16.
+
+.. list-table:: Stub
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31
+     - order marker of the first word (1)
+   * - 30
+     - BC0 marker, set in the stub of link crossing 0 of the orbit
+   * - 29:28
+     - crossing LSBs, the two low bits of the sender's crossing number
+   * - 27
+     - stub valid
+   * - 26:23
+     - quality
+   * - 22:16
+     - payload bits 21:15
+   * - 15
+     - order marker of the second word (0)
+   * - 14:0
+     - payload bits 14:0
+
+Link word status
+~~~~~~~~~~~~~~~~
+
+Every word is decoded from signal detect, data valid and receive error, following the latched-status
+table of the reference document "Sector Processor Front FPGA Choice" (Table 8).
+
+.. list-table::
+   :header-rows: 1
+
+   * - SD
+     - RX_DV
+     - RX_ER
+     - Status
+     - Counter and latched bit
+   * - 0
+     - any
+     - any
+     - loss of signal
+     - 0
+   * - 1
+     - 0
+     - 0
+     - idle
+     - 1
+   * - 1
+     - 0
+     - 1
+     - carrier extend
+     - 2
+   * - 1
+     - 1
+     - 1
+     - error propagation
+     - 3
+   * - 1
+     - 1
+     - 0
+     - normal
+     - none
+
+Order errors are counted in counter 4 and FIFO slips in counter 5 (see `Counters`_). A non-data period is
+a word whose status is idle, carrier extend or loss of signal.
+
+Aligned word
+~~~~~~~~~~~~
+
+The aligner delivers 34 bits per link and crossing: ``{status[1:0], stub[31:0]}``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Name
+     - Meaning
+   * - 0
+     - empty
+     - clean word with stub valid 0
+   * - 1
+     - valid
+     - clean word with stub valid 1
+   * - 2
+     - errored
+     - any check failed; the stub is carried as received
+   * - 3
+     - masked
+     - link disabled, out of sync or not yet admitted; the stub is zero
+
+Trigger slot and frame
+~~~~~~~~~~~~~~~~~~~~~~
+
+A slot is ``{valid, link[3:0], stub[31:0]}``, 37 bits. The frame holds four slots, slot 0 in bits 36:0.
+
+Fast command
+~~~~~~~~~~~~
+
+A command is a 4-bit value ``{l1a, code[2:0]}`` sent as an extended Hamming (8,4) byte.
+
+.. list-table:: Code bits
+   :header-rows: 1
+
+   * - Byte bit
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - Content
+     - p1
+     - p2
+     - d0
+     - p3
+     - d1
+     - d2
+     - d3 (l1a)
+     - p0
+
+Here ``p1 = d0^d1^d3``, ``p2 = d0^d2^d3``, ``p3 = d1^d2^d3`` and ``p0`` is the XOR of bits 6:0, so each
+byte has even parity. ``d2:d0`` is the code. The syndrome ``{s3, s2, s1}`` is formed from the received
+bits, with ``s1 = b0^b2^b4^b6``, ``s2 = b1^b2^b5^b6`` and ``s3 = b3^b4^b5^b6``, and names the position
+(bit index plus one) of a single error in bits 6:0.
+
+.. list-table:: Decoding
+   :header-rows: 1
+
+   * - Syndrome
+     - Overall parity
+     - Outcome
+   * - 0
+     - even
+     - accepted
+   * - nonzero
+     - odd
+     - single error corrected, counted, command executed
+   * - 0
+     - odd
+     - error in p0, corrected, counted, command executed
+   * - nonzero
+     - even
+     - double error, command dropped and counted
+
+.. list-table:: Codes
+   :header-rows: 1
+
+   * - Code
+     - Command
+   * - 0
+     - idle
+   * - 1
+     - BC0
+   * - 2
+     - crossing-counter reset
+   * - 3
+     - event-counter reset
+   * - 4
+     - Resync
+   * - 5
+     - test pulse
+   * - 6, 7
+     - unused: counted and ignored; the l1a bit of the byte is still executed
+
+The l1a bit can be set with any code. When both act in one crossing, the coded command acts first and
+the accept second. So an accept sharing a crossing with an event-counter reset or a Resync carries event
+counter 0, and an accept sharing a crossing with a crossing-counter reset carries crossing counter 0.
+
+The BC0 command is checked against the crossing counter. A BC0 in a crossing whose counter is not 0 is
+counted and raises the BC0 alarm. BC0 does not move the counter.
+
+A Resync resets the event counter, ends a run of lost events, restarts the search on every masked link
+and arms the shadow configuration (see `Configuration timing`_).
+
+Fragment
+~~~~~~~~
+
+A fragment is the header, then for each crossing of the window one crossing word followed by one stub
+word for each link that is valid or errored in that crossing, in ascending link order, then the
+trailer.
+
+.. list-table:: Fragment words
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Content
+   * - header 0
+     - 31:28
+     - 0xA
+   * -
+     - 27:24
+     - window size N (1 to 8)
+   * -
+     - 23:0
+     - event counter
+   * - header 1
+     - 31:16
+     - error summary: bit n set if link n is errored in any crossing of the window
+   * -
+     - 15:12
+     - 0
+   * -
+     - 11:0
+     - crossing counter of the accept (0xFFF for a lost event)
+   * - header 2
+     - 31:16
+     - link mask: bit n set if link n is masked in any crossing of the window
+   * -
+     - 15:8
+     - flags
+   * -
+     - 7:0
+     - stub count: valid and errored words in the window before truncation
+   * - crossing word
+     - 31:16
+     - valid pattern
+   * -
+     - 15:0
+     - error pattern
+   * - stub word
+     - 31:0
+     - the stub as stored, errored stubs included
+   * - trailer 0
+     - 31:28
+     - 0xE
+   * -
+     - 27:20
+     - flags (same as header 2)
+   * -
+     - 19:12
+     - 0
+   * -
+     - 11:0
+     - word count of the fragment, header to CRC word inclusive
+   * - trailer 1
+     - 31:0
+     - CRC-32
+
+In the crossing word, bit n of the valid pattern and bit n of the error pattern together give the link's
+word in that crossing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Valid bit
+     - Error bit
+     - Meaning
+   * - 0
+     - 0
+     - empty or masked, no stub word
+   * - 1
+     - 0
+     - valid, stub word follows
+   * - 0
+     - 1
+     - errored, stub word follows
+   * - 1
+     - 1
+     - valid or errored, dropped by truncation, no stub word
+
+.. list-table:: Flags
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - truncated
+     - stub words were dropped at the limit
+   * - 1
+     - lost
+     - the accept found no window credit; the fragment has no crossing or stub words
+   * - 2
+     - descriptor error
+     - both copies of the descriptor failed to decode
+   * - 3
+     - event mismatch
+     - the descriptor's event counter differed from the builder's own count
+   * - 4
+     - stale
+     - a row of the window was written before the last core reset or aligned-stream discontinuity
+   * - 7:5
+     - reserved, 0
+     -
+
+The CRC is the IEEE 802.3 CRC-32 of every word of the fragment before the CRC word, with the bytes of
+each word taken in the order bits 7:0, 15:8, 23:16, 31:24. It equals zlib's ``crc32(0, bytes, len)`` over
+that byte sequence.
+
+A lost-event fragment has five words: the three header words with window size N, crossing counter 0xFFF,
+error summary 0, link mask 0, stub count 0 and the lost flag, then the trailer. A fragment whose
+descriptor could not be decoded has the same five-word form with the descriptor-error flag set and the
+builder's own event counter in header 0.
+
+Trigger path
+------------
+
+The selector ranks the 16 words of each aligned row by quality and fills the slots best first. Only words
+with status valid compete. Equal qualities go to the lower link index. Slots without a word are all zero.
+The frame of the row of core crossing ``w`` is presented with ``trig_strobe_o`` in the phase-1 cycle of
+crossing ``w + 1``.
+
+The trigger latency is measured from the ``rx_clk_i[n]`` edge that samples the second word of a stub to
+the core edge at which its frame is presented, less the link's alignment delay (automatic delay plus
+global offset) in crossings. It is constant while the link stays aligned and is at most four crossings
+(100 ns).
+
+.. list-table:: Latency budget (core cycles)
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+   * - rx input register and stub assembly
+     - 1
+   * - receiver FIFO write, pointer synchronizer and read (starts one entry deep)
+     - 3 to 4
+   * - aligner check and delay line (delays below two crossings served from registers)
+     - 1
+   * - pattern multiplexer and selector
+     - 2
+   * - output register
+     - 1
+
+Pattern injection
+~~~~~~~~~~~~~~~~~
+
+Each link has a 256-word pattern memory. Playback is started by ``COMMAND`` bit 1, or by a test pulse
+when ``PATTERN_CONTROL`` bit 9 is set, and stopped by ``COMMAND`` bit 2. If ``S`` is the crossing of the
+test pulse, or the crossing in which the command takes effect, the row of crossing ``S + 2`` gets address
+0, and playback steps one address per crossing up to the last address
+(``PATTERN_CONTROL`` 7:0). It then stops, or starts again at 0 when bit 8 is set. While playback runs,
+the aligned word of every link whose ``PATTERN_ENABLE`` bit is set is replaced by its pattern word, with
+status valid when the stub valid bit is set and empty otherwise. A pattern word with a double error is
+delivered errored. The injected rows feed both the selector and the latency buffer.
+
+Link receiver
+-------------
+
+Pairing uses a free-running word phase. The first word with normal status after a non-data period sets
+the phase from its order marker. Otherwise the phase moves only after ``order_slip`` (``RX_CONTROL``)
+consecutive crossings in which both order markers are wrong. A single wrong marker only flags its stub
+as an order error.
+
+Each stub is written with its two word statuses, its order check and a parity bit into an 8-entry
+asynchronous FIFO. Every start of the FIFO (core reset, rx reset, overflow, underflow, a re-phase) goes
+through a flush request from the core and an acknowledge from the receive side. After the acknowledge the
+core side waits until the FIFO holds one entry, then reads one entry in every crossing. From the flush
+request until the first entry is read, the link's words are delivered errored with the restart flag.
+An overflow or underflow is a slip: it is counted, reported to the aligner and restarts the FIFO.
+
+Alignment
+---------
+
+The aligner keeps an arrival counter that counts core crossings modulo the orbit length. The arrival of
+link ``n``, ``p(n)``, is the counter value in the crossing in which a word of link ``n`` with the BC0
+marker set enters the delay line.
+
+A realign-all runs after every core reset, on the realign command bit and after a re-phase. It waits until
+every enabled link is locked (words with normal status and its FIFO running) or until ``align_timeout``
+crossings have passed. A timeout is shown in ``ALIGN_STATUS`` and raises the timeout alarm, and the links
+not locked are left masked. It then records one arrival per locked link. The reference ``R`` is found as
+follows.
+
+1. For each locked link ``i``, its span contains every locked link ``j`` with
+   ``(p(j) - p(i)) mod orbit`` below 64.
+2. The span with the most links is taken. Among equal counts, the span of the lowest link index wins.
+3. ``R = (p(i) + m + 2) mod orbit``, where ``m`` is the largest ``(p(j) - p(i)) mod orbit`` in the span.
+
+Each link in the span gets the automatic delay ``(R - p(n)) mod orbit``, which lies between 2 and 65, and
+the total delay of that plus the global offset. Links outside the span stay masked and are reported out
+of range. The guard of two crossings lets a link that returns up to two crossings later still be
+realigned without moving the reference. Alignment needs an orbit of at least 128 crossings.
+
+After alignment every word leaving the delay line is checked.
+
+.. list-table:: Word checks (any failure makes the word errored)
+   :header-rows: 1
+
+   * - Check
+     - Failure
+   * - receiver status
+     - either word not normal
+   * - order
+     - an order marker wrong
+   * - parity
+     - FIFO entry parity wrong
+   * - FIFO
+     - restart or slip in progress
+   * - crossing LSBs
+     - stub bits 29:28 differ from the aligned crossing counter's two low bits
+   * - BC0 position
+     - marker set at an aligned crossing other than 0, or clear at aligned crossing 0
+
+The aligned crossing counter is 0 in the crossing in which the delay line delivers the BC0 words of the
+aligned links.
+
+.. list-table:: Out of sync
+   :header-rows: 1
+
+   * - Cause
+     - When
+   * - receiver slip or FIFO restart
+     - at once
+   * - in one orbit, the marker missing at aligned crossing 0 and present at exactly one other crossing
+     - at that orbit's end
+   * - ``err_consecutive`` consecutive errored crossings
+     - at the last of them
+   * - ``err_in_span`` errored crossings within one block of 64 crossings (blocks start at aligned
+       crossing 0 and every 64 crossings after it)
+     - at the crossing that reaches the count
+
+The word that makes a link out of sync is delivered errored. From the next crossing the link is masked.
+Isolated errors, such as corrupted words at 1e-3, reach neither count. A transmitter slip by a multiple
+of four crossings keeps the crossing LSBs matching, so it is seen only at the next BC0 marker and the
+words before it are not flagged.
+
+A masked link searches again using the reference it already has. Its new arrival is measured at the
+delay-line input and its delay becomes ``(R - p(n)) mod orbit`` plus the global offset, so no other
+link's delay changes. Clean data is counted at the input as a run of words with normal status and
+consecutive crossing LSBs. The link is readmitted when its new arrival is known, its automatic delay is
+between 0 and 65 and the run has reached one orbit. That happens within two orbits of the start of clean
+data. A link whose new delay is out of range stays masked and reports it. A Resync restarts the search on
+every masked link. A disabled link is masked and takes no part in alignment.
+
+Readout
+-------
+
+Windows
+~~~~~~~
+
+The latency buffer writes the aligned row of core crossing ``w`` (after pattern injection) once and reads
+it once, in crossing ``w + D``. An accept in crossing ``T`` opens a window of the ``N`` rows read in
+crossings ``T + K`` to ``T + K + N - 1``, so it holds the rows of crossings ``T + K - D`` to
+``T + K - D + N - 1``. ``K`` is 2. ``D`` and ``N`` are the active values of ``LATENCY_DEPTH`` and
+``WINDOW_SIZE``.
+
+Up to eight windows are open at once. A row inside one or more windows is written once into the 512-row
+ring and each window is a start address and a row count. Each window collects its error summary, link
+mask and stub count, the crossing counter and event counter of its accept.
+
+Credits and runs
+~~~~~~~~~~~~~~~~
+
+The descriptor queue has 64 entries: 60 window credits and 4 run entries. A window takes a credit at
+its accept and returns it when the builder has read its last row. An accept that finds no credit still
+takes an event counter and joins the current run of lost events, or starts one.
+
+A run ends when an event-counter reset or a Resync arrives, or when a credit frees while at least two run
+entries are free. While only one run entry is free, a freed credit does not end the run, so a plain
+overload never takes the last run entry. The ended run is written into a run entry at the later of the
+crossing in which it ends and the crossing in which a window opened by its first accept would have
+closed (``T + K + N - 1``). No window closes in that crossing, so descriptors are written once, in accept
+order, at most one per crossing.
+
+If a reset arrives while no run entry is free, the run cannot end and continues through the reset. This
+needs at least two resets while the output is stalled with every credit taken. Its fragments are all
+flagged lost, and the event counters of those accepted after the reset continue the run's count instead of
+restarting at 0.
+
+``throttle_o`` is set when the number of descriptor entries in use (credits taken plus run entries
+taken) reaches ``throttle_high`` and cleared when it falls to ``throttle_low``.
+
+Truncation
+~~~~~~~~~~
+
+The stub words of a fragment stop at ``trunc_limit`` (1 to 128). The crossing words are still sent for
+every crossing, and mark each dropped word with both pattern bits set. The truncated flag is set in header
+2 and trailer 0, and the word count and CRC describe what was sent.
+
+Stale rows
+~~~~~~~~~~
+
+The latency buffer counts the rows written since the last core reset or aligned-stream discontinuity
+(the end of a realign-all, or the application of shadow configuration). A row read before ``D`` rows
+have been written since then is stale: every link word of it is delivered errored with a zero stub, and a
+window containing it sets the stale flag.
+
+Event counter
+~~~~~~~~~~~~~
+
+The 24-bit event counter counts accepts, lost ones included, and starts at 0 after a core reset, an
+event-counter reset or a Resync. The builder keeps its own count and compares it with each descriptor.
+A mismatch sets the flag, counts, and the builder takes the descriptor's value.
+
+Memories and protection
+-----------------------
+
+Every RAM word is SECDED protected with a Hsiao code. Check-bit column ``i`` is the ``i``-th value of
+the check width that has three set bits, in ascending order, then those with five, then seven. Reads
+correct single errors and count them. A double error makes the affected link word errored, or the
+affected pattern word errored, and is counted. The descriptor queue keeps two copies in separate macros.
+The builder uses a copy that decodes and sets the descriptor-error flag only when both fail.
+
+All state machines and all control state are triplicated with majority voters, and the voted value is
+written back into all three copies every cycle. Every voter mismatch is counted as an SEU. Data pipeline
+registers and monitoring counters are not triplicated.
+
+Slow control
+------------
+
+I2C
+~~~
+
+The device address is ``{4'b0101, i2c_addr_i}``. The target supports standard, fast and fast-mode-plus
+rates, filters spikes shorter than 50 ns, and stretches no clock.
+
+A write is ``S, device+W, register address, data bytes..., P``. Data bytes go least significant first.
+The register is written when its fourth byte is received, and the address then moves to the next
+register. A read is ``S, device+W, register address, Sr, device+R, data bytes..., P``. The 32-bit value
+is captured when its first byte is sent, so the four bytes belong together, and after the fourth byte the
+address moves on. A register address that is not in the map is not acknowledged, and a read of it is not
+started. A wrong device address is not acknowledged. A stop in the middle of a register discards the
+bytes of that register already received.
+
+Registers
+~~~~~~~~~
+
+Registers are 32 bits wide. Unused bits read as 0. Writes to read-only registers are acknowledged and
+ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ID
+     - RO
+     - 0x5E7C0100
+     - chip identifier
+   * - 0x01
+     - COMMAND
+     - WO
+     - 0
+     - 0 realign-all, 1 pattern start, 2 pattern stop, 3 clear all counters, 4 clear latched statuses;
+       each bit acts once when written as 1
+   * - 0x02
+     - LINK_ENABLE
+     - RW
+     - 0xFFFF
+     - 15:0 link enabled
+   * - 0x03
+     - PATTERN_ENABLE
+     - RW
+     - 0
+     - 15:0 pattern replaces link n during playback
+   * - 0x04
+     - LATENCY_DEPTH
+     - RW shadow
+     - 128
+     - 9:0 depth D, values below 8 act as 8
+   * - 0x05
+     - WINDOW_SIZE
+     - RW shadow
+     - 3
+     - 3:0 N, 0 acts as 1 and values above 8 as 8
+   * - 0x06
+     - ORBIT_LENGTH
+     - RW shadow
+     - 3564
+     - 11:0 crossings per orbit, values below 128 act as 128
+   * - 0x07
+     - GLOBAL_OFFSET
+     - RW shadow
+     - 0
+     - 4:0 crossings added to every link's delay
+   * - 0x08
+     - SYNC_CONTROL
+     - RW
+     - 0x0000_1008
+     - 7:0 ``err_consecutive`` (0 acts as 1), 15:8 ``err_in_span`` (0 acts as 1)
+   * - 0x09
+     - RX_CONTROL
+     - RW
+     - 4
+     - 3:0 ``order_slip`` (0 acts as 1)
+   * - 0x0A
+     - TRUNC_LIMIT
+     - RW
+     - 128
+     - 7:0 stub words per fragment, 0 acts as 1 and values above 128 as 128
+   * - 0x0B
+     - THROTTLE
+     - RW
+     - 0x0000_2030
+     - 6:0 ``throttle_high``, 14:8 ``throttle_low``
+   * - 0x0C
+     - PATTERN_CONTROL
+     - RW
+     - 0
+     - 7:0 last playback address, 8 loop, 9 start on test pulse
+   * - 0x0D
+     - ALIGN_TIMEOUT
+     - RW
+     - 0x4000
+     - 15:0 crossings to wait for lock
+   * - 0x10
+     - SHADOW_STATUS
+     - RO
+     - 0
+     - 0 applied since the last shadow write, 1 pending
+   * - 0x11
+     - ALIGN_STATUS
+     - RO
+     - 0
+     - 1:0 state (0 waiting for lock, 1 measuring, 2 aligned), 2 timeout, 3 done
+   * - 0x12
+     - ALIGN_REFERENCE
+     - RO
+     - 0
+     - 11:0 reference ``R`` in the arrival counter, 27:16 crossing counter ``bx`` of the core crossing
+       whose row holds aligned crossing 0
+   * - 0x13
+     - LINK_MASKED
+     - RO
+     - 0xFFFF
+     - 15:0 link masked now
+   * - 0x14
+     - LINK_OUT_OF_RANGE
+     - RO
+     - 0
+     - 15:0 link out of range
+   * - 0x15
+     - CROSSING
+     - RO
+     - 0
+     - 11:0 crossing counter
+   * - 0x16
+     - EVENT_COUNTER
+     - RO
+     - 0
+     - 23:0 event counter
+   * - 0x17
+     - READOUT_STATUS
+     - RO
+     - 0
+     - 6:0 descriptor entries in use, 8 throttle, 9 quiet, 10 pattern playing
+   * - 0x18
+     - ALARM
+     - RW1C
+     - 0
+     - 15:0 sticky alarm bits, written ones clear them
+   * - 0x19
+     - IRQ_MASK
+     - RW
+     - 0xFFFF
+     - 15:0 set bits keep their alarm from ``irq_o``
+   * - 0x1A
+     - SEU_COUNT
+     - RO
+     - 0
+     - 15:0 voter mismatches
+   * - 0x20
+     - PATTERN_ADDR
+     - RW
+     - 0
+     - 7:0 word address, 11:8 link, 31 auto-increment after each data access
+   * - 0x21
+     - PATTERN_DATA
+     - RW
+     - 0
+     - 31:0 pattern word (see `Pattern access`_)
+   * - 0x22
+     - COUNTER_SELECT
+     - RW
+     - 0
+     - 7:0 counter index
+   * - 0x23
+     - COUNTER_DATA
+     - RO
+     - 0
+     - 15:0 selected counter
+   * - 0x24
+     - COUNTER_CLEAR
+     - WO
+     - 0
+     - 7:0 index of one counter to clear
+   * - 0x40 + n
+     - LINK_STATUS n
+     - RO
+     - 0
+     - 6:0 total delay, 9:8 state (0 masked, 1 aligned, 2 out of range, 3 disabled), 23:12 arrival
+       ``p(n)``
+   * - 0x50 + n
+     - LINK_LATCHED n
+     - RW1C
+     - 0
+     - 5:0 latched loss of signal, idle, carrier extend, error propagation, order error, FIFO slip
+
+The register header ``sw/sey_roc_regs.h`` gives the same map to software.
+
+Configuration timing
+~~~~~~~~~~~~~~~~~~~~
+
+A register write takes effect in the core crossing after the one in which its last data bit is
+sampled, except for the shadowed registers.
+
+``LATENCY_DEPTH``, ``WINDOW_SIZE``, ``ORBIT_LENGTH`` and ``GLOBAL_OFFSET`` are written into shadow
+copies. A Resync arms them. They take effect in the crossing after the first crossing, from the Resync's
+crossing on, in which no window is open or pending, counting a window opened by an accept in that
+crossing. ``SHADOW_STATUS`` bit 0 is then set, and the aligned stream has a discontinuity. No window
+ever straddles a change.
+
+Pattern access
+~~~~~~~~~~~~~~
+
+Writing ``PATTERN_DATA`` writes the word at ``PATTERN_ADDR``. Writing ``PATTERN_ADDR`` reads that word
+into ``PATTERN_DATA``, where it is ready before any I2C master can read it. An access is served in the
+phase in which playback does not read, so an access to the word that playback reads in the same crossing
+does not disturb it: playback gets the old word and the write lands after it. A word read back with a
+double error is returned as stored and counted as uncorrectable.
+
+Triplicated registers
+~~~~~~~~~~~~~~~~~~~~~
+
+A register write in the cycle in which a voter corrects an upset copy loads the written value into all
+three copies, so the write wins.
+
+Counters
+~~~~~~~~
+
+All counters are 16 bits and saturate. A counter read while it increments returns either value, and a
+clear in the same cycle as an increment wins. ``COMMAND`` bit 3 clears every counter and
+``COUNTER_CLEAR`` clears one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Counter
+   * - 6n + k
+     - link receiver n, k: 0 loss of signal, 1 idle, 2 carrier extend, 3 error words, 4 order errors,
+       5 FIFO slips
+   * - 96 + 4n + k
+     - aligner link n, k: 0 errored words, 1 out of sync, 2 readmissions, 3 misplaced BC0
+   * - 160 + e
+     - monitor event e (below)
+
+.. list-table:: Monitor events
+   :header-rows: 1
+
+   * - e
+     - Event
+   * - 0
+     - SEU (voter mismatch)
+   * - 1 + 2m, 2 + 2m
+     - memory m corrected, uncorrectable: m = 0 delay lines, 1 pattern, 2 latency buffer, 3 row ring,
+       4 descriptors, 5 spy
+   * - 13
+     - accepts
+   * - 14
+     - lost events
+   * - 15
+     - truncated fragments
+   * - 16
+     - descriptor errors
+   * - 17
+     - event mismatches
+   * - 18
+     - crossings with throttle set
+   * - 19
+     - fragments sent
+   * - 20
+     - crossings with any link errored
+   * - 21
+     - out-of-sync declarations
+   * - 22, 23, 24
+     - fast command single errors, double errors, unused codes
+   * - 25, 26, 27
+     - missing strobes, misplaced strobes, re-phases
+   * - 28
+     - BC0 mismatches
+   * - 29
+     - alignment timeouts
+
+Alarms
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Source
+   * - 0
+     - SEU
+   * - 1
+     - ECC corrected (any memory)
+   * - 2
+     - ECC uncorrectable (any memory)
+   * - 3
+     - link out of sync
+   * - 4
+     - link error word
+   * - 5
+     - fast command single error
+   * - 6
+     - fast command double error
+   * - 7
+     - fast command unused code
+   * - 8
+     - strobe missing or misplaced
+   * - 9
+     - BC0 mismatch
+   * - 10
+     - alignment timeout
+   * - 11
+     - event lost
+   * - 12
+     - fragment truncated
+   * - 13
+     - descriptor error
+   * - 14
+     - event mismatch
+   * - 15
+     - throttle set
+
+A source and a write-one-to-clear of the same bit in one cycle leave the bit set.
+``irq_o = |(ALARM & ~IRQ_MASK)``.

@@ -1,0 +1,76 @@
+interface sey_cfg_if;
+  import sey_pkg::*;
+
+  // active configuration
+  logic [     NumLinks-1:0] link_enable;
+  logic [     NumLinks-1:0] pattern_enable;
+  logic [ LatencyAddrW-1:0] depth;
+  logic [      WindowW-1:0] window;
+  logic [          BxW-1:0] orbit;
+  logic [GlobalOffsetW-1:0] global_offset;
+  logic [              7:0] err_consecutive;
+  logic [              7:0] err_in_span;
+  logic [              3:0] order_slip;
+  logic [   StubCountW-1:0] trunc_limit;
+  logic [              6:0] throttle_high;
+  logic [              6:0] throttle_low;
+  logic [              7:0] pattern_last;
+  logic                     pattern_loop;
+  logic                     pattern_on_test_pulse;
+  logic [             15:0] align_timeout;
+
+  // command pulses, one core cycle
+  logic                     realign;
+  logic                     pattern_start;
+  logic                     pattern_stop;
+  logic                     clear_counters;
+  logic                     clear_latched;
+
+  modport ctrl(
+      output link_enable,
+      output pattern_enable,
+      output depth,
+      output window,
+      output orbit,
+      output global_offset,
+      output err_consecutive,
+      output err_in_span,
+      output order_slip,
+      output trunc_limit,
+      output throttle_high,
+      output throttle_low,
+      output pattern_last,
+      output pattern_loop,
+      output pattern_on_test_pulse,
+      output align_timeout,
+      output realign,
+      output pattern_start,
+      output pattern_stop,
+      output clear_counters,
+      output clear_latched
+  );
+
+  modport unit(
+      input link_enable,
+      input pattern_enable,
+      input depth,
+      input window,
+      input orbit,
+      input global_offset,
+      input err_consecutive,
+      input err_in_span,
+      input order_slip,
+      input trunc_limit,
+      input throttle_high,
+      input throttle_low,
+      input pattern_last,
+      input pattern_loop,
+      input pattern_on_test_pulse,
+      input align_timeout,
+      input realign,
+      input pattern_start,
+      input pattern_stop,
+      input clear_counters,
+      input clear_latched
+  );
+endinterface

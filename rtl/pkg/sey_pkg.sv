@@ -1,0 +1,338 @@
+package sey_pkg;
+
+  // sizes
+  localparam int NumLinks = 16;
+  localparam int LinkIdxW = 4;
+  localparam int LinkWordW = 16;
+  localparam int StubW = 32;
+  localparam int StatusW = 2;
+  localparam int AlignedW = StubW + StatusW;
+  localparam int SlotW = 1 + LinkIdxW + StubW;
+  localparam int NumSlots = 4;
+  localparam int FrameW = NumSlots * SlotW;
+  localparam int FcmdW = 8;
+  localparam int BxW = 12;
+  localparam int EvtW = 24;
+  localparam int StreamW = 32;
+
+  // protected word sizes
+  localparam int EccCheckW = 7;
+  localparam int EccWordW = AlignedW + EccCheckW;
+  localparam int PatternWordW = StubW + EccCheckW;
+  localparam int DescHalfDataW = 56;
+  localparam int DescHalfCheckW = 8;
+  localparam int DescHalfW = DescHalfDataW + DescHalfCheckW;
+
+  // memory depths
+  localparam int DelayDepth = 256;
+  localparam int DelayAddrW = 8;
+  localparam int PatternDepth = 256;
+  localparam int PatternAddrW = 8;
+  localparam int LatencyDepth = 1024;
+  localparam int LatencyAddrW = 10;
+  localparam int RingDepth = 512;
+  localparam int RingAddrW = 9;
+  localparam int DescDepth = 64;
+  localparam int DescAddrW = 6;
+  localparam int SpyDepth = 64;
+
+  // alignment
+  localparam int AutoDelayMax = 65;
+  localparam int AlignGuard = 2;
+  localparam int AlignSpan = 64;
+  localparam int GlobalOffsetW = 5;
+  localparam int DelayW = 7;
+  localparam int OrbitMin = 128;
+  localparam int OrbitDefault = 3564;
+
+  // readout
+  localparam int WindowMax = 8;
+  localparam int WindowW = 4;
+  localparam int WindowsInFlight = 8;
+  localparam int WindowCredits = 60;
+  localparam int RunEntries = 4;
+  localparam int MatchOffsetK = 2;
+  localparam int StubCountW = 8;
+  localparam int TruncMax = 128;
+  localparam int DepthMin = 8;
+  localparam int DepthMax = 1023;
+  localparam int DepthDefault = 128;
+  localparam int RunCountW = 24;
+
+  // stub fields (first link word in [31:16])
+  localparam int StubOrder1Bit = 31;
+  localparam int StubBc0Bit = 30;
+  localparam int StubBxLsbHi = 29;
+  localparam int StubBxLsbLo = 28;
+  localparam int StubValidBit = 27;
+  localparam int StubQualityHi = 26;
+  localparam int StubQualityLo = 23;
+  localparam int StubOrder2Bit = 15;
+  localparam int QualityW = 4;
+  localparam int PayloadW = 22;
+
+  typedef logic [StubW-1:0] stub_t;
+
+  function automatic logic stub_bc0(stub_t stub);
+    return stub[StubBc0Bit];
+  endfunction
+
+  function automatic logic [1:0] stub_bx_lsb(stub_t stub);
+    return stub[StubBxLsbHi:StubBxLsbLo];
+  endfunction
+
+  function automatic logic stub_valid(stub_t stub);
+    return stub[StubValidBit];
+  endfunction
+
+  function automatic logic [QualityW-1:0] stub_quality(stub_t stub);
+    return stub[StubQualityHi:StubQualityLo];
+  endfunction
+
+  function automatic logic [PayloadW-1:0] stub_payload(stub_t stub);
+    return {stub[22:16], stub[14:0]};
+  endfunction
+
+  // aligned word status
+  typedef enum logic [StatusW-1:0] {
+    StatusEmpty   = 2'd0,
+    StatusValid   = 2'd1,
+    StatusErrored = 2'd2,
+    StatusMasked  = 2'd3
+  } status_e;
+
+  typedef struct packed {
+    status_e status;
+    stub_t   stub;
+  } aligned_word_t;
+
+  typedef aligned_word_t [NumLinks-1:0] aligned_row_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [LinkIdxW-1:0] link;
+    stub_t               stub;
+  } slot_t;
+
+  // receiver word status, decoded from signal detect, data valid and receive error
+  typedef enum logic [2:0] {
+    RxNormal        = 3'd0,
+    RxLossOfSignal  = 3'd1,
+    RxIdle          = 3'd2,
+    RxCarrierExtend = 3'd3,
+    RxErrorProp     = 3'd4
+  } rx_status_e;
+
+  // receiver stub as it leaves the link receiver into the aligner
+  typedef struct packed {
+    logic  present;       // a word was delivered this crossing
+    logic  rx_error;      // either word not normal
+    logic  order_error;   // either order marker wrong
+    logic  parity_error;  // FIFO parity failed
+    logic  restart;       // FIFO start, slip or flush in progress: word is not usable
+    logic  slip;          // underflow or overflow seen in this crossing
+    stub_t stub;
+  } rx_stub_t;
+
+  // fast commands
+  localparam int CmdCodeW = 3;
+
+  typedef enum logic [CmdCodeW-1:0] {
+    CmdIdle      = 3'd0,
+    CmdBc0       = 3'd1,
+    CmdBcr       = 3'd2,
+    CmdEcr       = 3'd3,
+    CmdResync    = 3'd4,
+    CmdTestPulse = 3'd5,
+    CmdUnused6   = 3'd6,
+    CmdUnused7   = 3'd7
+  } cmd_code_e;
+
+  // extended Hamming (8,4): bit 0 p1, 1 p2, 2 d0, 3 p3, 4 d1, 5 d2, 6 d3, 7 overall parity
+  // data nibble is {l1a, code[2:0]} with d3 = l1a
+  function automatic logic [FcmdW-1:0] fcmd_encode(logic l1a, logic [CmdCodeW-1:0] code);
+    logic [3:0] d;
+    logic [6:0] c;
+    d = {l1a, code};
+    c[0] = d[0] ^ d[1] ^ d[3];
+    c[1] = d[0] ^ d[2] ^ d[3];
+    c[2] = d[0];
+    c[3] = d[1] ^ d[2] ^ d[3];
+    c[4] = d[1];
+    c[5] = d[2];
+    c[6] = d[3];
+    return {^c, c};
+  endfunction
+
+  // fragment format
+  localparam logic [3:0] HeaderTag = 4'hA;
+  localparam logic [3:0] TrailerTag = 4'hE;
+  localparam int HeaderWords = 3;
+  localparam int TrailerWords = 2;
+  localparam int FlagsW = 8;
+  localparam int WordCountW = 12;
+
+  localparam int FlagTruncated = 0;
+  localparam int FlagLost = 1;
+  localparam int FlagDescError = 2;
+  localparam int FlagEvtMismatch = 3;
+  localparam int FlagStale = 4;
+
+  // Hsiao check-bit column: weight-3 columns in ascending order, then weight 5, then weight 7
+  function automatic logic [7:0] hsiao_column(int check_w, int index);
+    int found;
+    found = 0;
+    for (int weight = 3; weight <= check_w; weight += 2) begin
+      for (int value = 0; value < (1 << check_w); value++) begin
+        if ($countones(value) == weight) begin
+          if (found == index) return 8'(value);
+          found++;
+        end
+      end
+    end
+    return 8'd0;
+  endfunction
+
+
+  // descriptor as written by the matcher and read by the builder
+  typedef struct packed {
+    logic [BxW-1:0]        bx;
+    logic [RingAddrW-1:0]  start;
+    logic [WindowW-1:0]    rows;
+    logic [NumLinks-1:0]   error_summary;
+    logic [NumLinks-1:0]   link_mask;
+    logic [StubCountW-1:0] stub_count;
+    logic                  stale;
+  } window_desc_t;
+
+  localparam int WindowDescW = $bits(window_desc_t);
+
+  typedef struct packed {
+    logic                   is_run;
+    logic                   evt_restart;  // first accept after an event-counter reset or Resync
+    logic [EvtW-1:0]        evt;
+    logic [WindowDescW-1:0] body;         // window_desc_t, or run length in the low RunCountW bits
+  } desc_t;
+
+  localparam int DescW = $bits(desc_t);
+
+  // crossing counter value carried by lost-event fragments; never reached with a legal orbit
+  localparam logic [BxW-1:0] BxUnknown = 12'hFFF;
+
+  // register map (byte-wide I2C register address, 32-bit registers)
+  localparam int RegAddrW = 8;
+  localparam int RegW = 32;
+
+  localparam logic [RegAddrW-1:0] RegId = 8'h00;
+  localparam logic [RegAddrW-1:0] RegCommand = 8'h01;
+  localparam logic [RegAddrW-1:0] RegLinkEnable = 8'h02;
+  localparam logic [RegAddrW-1:0] RegPatternEnable = 8'h03;
+  localparam logic [RegAddrW-1:0] RegLatencyDepth = 8'h04;
+  localparam logic [RegAddrW-1:0] RegWindowSize = 8'h05;
+  localparam logic [RegAddrW-1:0] RegOrbitLength = 8'h06;
+  localparam logic [RegAddrW-1:0] RegGlobalOffset = 8'h07;
+  localparam logic [RegAddrW-1:0] RegSyncControl = 8'h08;
+  localparam logic [RegAddrW-1:0] RegRxControl = 8'h09;
+  localparam logic [RegAddrW-1:0] RegTruncLimit = 8'h0A;
+  localparam logic [RegAddrW-1:0] RegThrottle = 8'h0B;
+  localparam logic [RegAddrW-1:0] RegPatternControl = 8'h0C;
+  localparam logic [RegAddrW-1:0] RegAlignTimeout = 8'h0D;
+  localparam logic [RegAddrW-1:0] RegShadowStatus = 8'h10;
+  localparam logic [RegAddrW-1:0] RegAlignStatus = 8'h11;
+  localparam logic [RegAddrW-1:0] RegAlignReference = 8'h12;
+  localparam logic [RegAddrW-1:0] RegLinkMasked = 8'h13;
+  localparam logic [RegAddrW-1:0] RegLinkOutOfRange = 8'h14;
+  localparam logic [RegAddrW-1:0] RegCrossing = 8'h15;
+  localparam logic [RegAddrW-1:0] RegEventCounter = 8'h16;
+  localparam logic [RegAddrW-1:0] RegReadoutStatus = 8'h17;
+  localparam logic [RegAddrW-1:0] RegAlarm = 8'h18;
+  localparam logic [RegAddrW-1:0] RegIrqMask = 8'h19;
+  localparam logic [RegAddrW-1:0] RegSeuCount = 8'h1A;
+  localparam logic [RegAddrW-1:0] RegPatternAddr = 8'h20;
+  localparam logic [RegAddrW-1:0] RegPatternData = 8'h21;
+  localparam logic [RegAddrW-1:0] RegCounterSelect = 8'h22;
+  localparam logic [RegAddrW-1:0] RegCounterData = 8'h23;
+  localparam logic [RegAddrW-1:0] RegCounterClear = 8'h24;
+  localparam logic [RegAddrW-1:0] RegLinkStatusBase = 8'h40;
+  localparam logic [RegAddrW-1:0] RegLinkLatchedBase = 8'h50;
+
+  localparam logic [RegW-1:0] ChipId = 32'h5E7C_0100;
+
+  // command register bits (self-clearing)
+  localparam int CmdBitRealign = 0;
+  localparam int CmdBitPatternStart = 1;
+  localparam int CmdBitPatternStop = 2;
+  localparam int CmdBitClearCounters = 3;
+  localparam int CmdBitClearLatched = 4;
+
+  // alarm bits
+  localparam int AlarmW = 16;
+  localparam int AlarmSeu = 0;
+  localparam int AlarmEccCorrected = 1;
+  localparam int AlarmEccUncorrectable = 2;
+  localparam int AlarmLinkOutOfSync = 3;
+  localparam int AlarmLinkError = 4;
+  localparam int AlarmFcmdSingle = 5;
+  localparam int AlarmFcmdDouble = 6;
+  localparam int AlarmFcmdUnused = 7;
+  localparam int AlarmStrobe = 8;
+  localparam int AlarmBc0Mismatch = 9;
+  localparam int AlarmAlignTimeout = 10;
+  localparam int AlarmEventLost = 11;
+  localparam int AlarmTruncated = 12;
+  localparam int AlarmDescError = 13;
+  localparam int AlarmEvtMismatch = 14;
+  localparam int AlarmThrottle = 15;
+
+  // counter index space behind RegCounterSelect
+  localparam int CounterW = 16;
+  localparam int RxCountersPerLink = 6;
+  localparam int RxCntLossOfSignal = 0;
+  localparam int RxCntIdle = 1;
+  localparam int RxCntCarrierExtend = 2;
+  localparam int RxCntErrorWord = 3;
+  localparam int RxCntOrderError = 4;
+  localparam int RxCntFifoSlip = 5;
+  localparam int AlignCountersPerLink = 4;
+  localparam int AlignCntErrored = 0;
+  localparam int AlignCntOutOfSync = 1;
+  localparam int AlignCntReadmit = 2;
+  localparam int AlignCntBc0Misplaced = 3;
+  localparam int CounterBaseRx = 0;
+  localparam int CounterBaseAlign = 96;
+  localparam int CounterBaseMonitor = 160;
+  localparam int NumCounters = 192;
+  localparam int CounterSelW = 8;
+
+  // memories with ECC
+  localparam int MemDelay = 0;
+  localparam int MemPattern = 1;
+  localparam int MemLatency = 2;
+  localparam int MemRing = 3;
+  localparam int MemDesc = 4;
+  localparam int MemSpy = 5;
+  localparam int NumMems = 6;
+
+  // monitor events, each counted by a 16-bit saturating counter
+  localparam int MonSeu = 0;
+  localparam int MonEccBase = 1;  // corrected at MonEccBase + 2*m, uncorrectable at MonEccBase + 2*m + 1
+  localparam int MonAccept = 13;
+  localparam int MonLost = 14;
+  localparam int MonTruncated = 15;
+  localparam int MonDescError = 16;
+  localparam int MonEvtMismatch = 17;
+  localparam int MonThrottle = 18;
+  localparam int MonFragment = 19;
+  localparam int MonLinkError = 20;
+  localparam int MonOutOfSync = 21;
+  localparam int MonFcmdSingle = 22;
+  localparam int MonFcmdDouble = 23;
+  localparam int MonFcmdUnused = 24;
+  localparam int MonStrobeMissing = 25;
+  localparam int MonStrobeMisplaced = 26;
+  localparam int MonRephase = 27;
+  localparam int MonBc0Mismatch = 28;
+  localparam int MonAlignTimeout = 29;
+  localparam int NumMonEvents = 30;
+
+endpackage

@@ -1,0 +1,291 @@
+module sey_roc_top
+  import sey_pkg::*;
+(
+    input  logic                          clk_core_i,
+    input  logic                          rst_core_ni,
+    input  logic [          NumLinks-1:0] rx_clk_i,
+    input  logic [          NumLinks-1:0] rx_rst_ni,
+    input  logic [NumLinks*LinkWordW-1:0] rx_data_i,
+    input  logic [          NumLinks-1:0] rx_dv_i,
+    input  logic [          NumLinks-1:0] rx_er_i,
+    input  logic [          NumLinks-1:0] rx_sd_i,
+    input  logic [             FcmdW-1:0] fcmd_i,
+    input  logic                          fcmd_strobe_i,
+    output logic [            FrameW-1:0] trig_frame_o,
+    output logic                          trig_strobe_o,
+    output logic [           StreamW-1:0] m_axis_tdata_o,
+    output logic                          m_axis_tvalid_o,
+    input  logic                          m_axis_tready_i,
+    output logic                          m_axis_tlast_o,
+    output logic                          throttle_o,
+    input  logic                          i2c_scl_i,
+    input  logic                          i2c_sda_i,
+    output logic                          i2c_sda_oe_o,
+    input  logic [                   2:0] i2c_addr_i,
+    output logic                          irq_o
+);
+
+  logic rst_n;
+
+  sey_reset_sync u_core_reset_sync (
+      .clk_i (clk_core_i),
+      .rst_ni(rst_core_ni),
+      .rst_no(rst_n)
+  );
+
+  sey_timing_if timing ();
+  sey_cfg_if cfg ();
+  sey_rx_if rx ();
+  sey_rx_mon_if rx_mon ();
+  sey_aligned_if aligned ();
+  sey_aligned_if injected ();
+  sey_align_stat_if align_stat ();
+  sey_pattern_access_if pattern_access ();
+  sey_row_if latency_row ();
+  sey_ring_if ring ();
+  sey_ebuf_if ebuf ();
+  sey_mon_if mon ();
+  sey_status_if status ();
+
+  // link receivers
+  logic [NumLinks-1:0] rx_seu;
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_link
+    sey_link_rx #(
+        .LinkIndex(link)
+    ) u_link_rx (
+        .clk_i          (clk_core_i),
+        .rst_ni         (rst_n),
+        .rx_clk_i       (rx_clk_i[link]),
+        .rx_rst_ni      (rx_rst_ni[link]),
+        .rx_data_i      (rx_data_i[link*LinkWordW+:LinkWordW]),
+        .rx_dv_i        (rx_dv_i[link]),
+        .rx_er_i        (rx_er_i[link]),
+        .rx_sd_i        (rx_sd_i[link]),
+        .xing_i         (timing.xing),
+        .order_slip_i   (cfg.order_slip),
+        .restart_req_i  (rx.restart_req[link]),
+        .word_o         (rx.word[link]),
+        .locked_o       (rx.locked[link]),
+        .counter_o      (rx_mon.counter[link]),
+        .counter_clear_i(rx_mon.counter_clear[link]),
+        .latched_o      (rx_mon.latched[link]),
+        .latched_clear_i(rx_mon.latched_clear[link]),
+        .error_event_o  (rx_mon.error_event[link]),
+        .seu_o          (rx_seu[link])
+    );
+  end
+
+  // timing
+  logic fcmd_single;
+  logic fcmd_double;
+  logic fcmd_unused;
+  logic strobe_missing;
+  logic strobe_misplaced;
+  logic bc0_mismatch;
+  logic fcmd_seu;
+
+  sey_fast_cmd u_fast_cmd (
+      .clk_i             (clk_core_i),
+      .rst_ni            (rst_n),
+      .fcmd_i            (fcmd_i),
+      .fcmd_strobe_i     (fcmd_strobe_i),
+      .cfg               (cfg),
+      .timing            (timing),
+      .single_error_o    (fcmd_single),
+      .double_error_o    (fcmd_double),
+      .unused_code_o     (fcmd_unused),
+      .strobe_missing_o  (strobe_missing),
+      .strobe_misplaced_o(strobe_misplaced),
+      .bc0_mismatch_o    (bc0_mismatch),
+      .seu_o             (fcmd_seu)
+  );
+
+  // alignment
+  logic align_ecc_single;
+  logic align_ecc_double;
+  logic align_link_error;
+  logic align_out_of_sync;
+  logic align_timeout;
+  logic align_seu;
+
+  sey_aligner u_aligner (
+      .clk_i        (clk_core_i),
+      .rst_ni       (rst_n),
+      .timing       (timing),
+      .cfg          (cfg),
+      .rx           (rx),
+      .aligned      (aligned),
+      .stat         (align_stat),
+      .ecc_single_o (align_ecc_single),
+      .ecc_double_o (align_ecc_double),
+      .link_error_o (align_link_error),
+      .out_of_sync_o(align_out_of_sync),
+      .timeout_o    (align_timeout),
+      .seu_o        (align_seu)
+  );
+
+  // pattern injection and trigger path
+  logic pattern_ecc_single;
+  logic pattern_ecc_double;
+  logic pattern_seu;
+
+  sey_pattern u_pattern (
+      .clk_i       (clk_core_i),
+      .rst_ni      (rst_n),
+      .timing      (timing),
+      .cfg         (cfg),
+      .aligned_in  (aligned),
+      .aligned_out (injected),
+      .access      (pattern_access),
+      .ecc_single_o(pattern_ecc_single),
+      .ecc_double_o(pattern_ecc_double),
+      .playing_o   (status.pattern_playing),
+      .seu_o       (pattern_seu)
+  );
+
+  sey_selector u_selector (
+      .clk_i   (clk_core_i),
+      .rst_ni  (rst_n),
+      .aligned (injected),
+      .frame_o (trig_frame_o),
+      .strobe_o(trig_strobe_o)
+  );
+
+  // readout path
+  logic latency_ecc_single;
+  logic latency_ecc_double;
+  logic latency_seu;
+  logic matcher_accept;
+  logic matcher_lost;
+  logic matcher_seu;
+  logic [1:0] ebuf_ecc_single;
+  logic [1:0] ebuf_ecc_double;
+  logic ebuf_seu;
+  logic builder_fragment;
+  logic builder_truncated;
+  logic builder_desc_error;
+  logic builder_evt_mismatch;
+  logic builder_seu;
+
+  sey_latency_buffer u_latency_buffer (
+      .clk_i       (clk_core_i),
+      .rst_ni      (rst_n),
+      .timing      (timing),
+      .cfg         (cfg),
+      .aligned     (injected),
+      .row         (latency_row),
+      .ecc_single_o(latency_ecc_single),
+      .ecc_double_o(latency_ecc_double),
+      .seu_o       (latency_seu)
+  );
+
+  sey_trigger_matcher u_trigger_matcher (
+      .clk_i   (clk_core_i),
+      .rst_ni  (rst_n),
+      .timing  (timing),
+      .cfg     (cfg),
+      .row     (latency_row),
+      .ring    (ring),
+      .accept_o(matcher_accept),
+      .lost_o  (matcher_lost),
+      .seu_o   (matcher_seu)
+  );
+
+  sey_event_buffer u_event_buffer (
+      .clk_i       (clk_core_i),
+      .rst_ni      (rst_n),
+      .cfg         (cfg),
+      .ring        (ring),
+      .ebuf        (ebuf),
+      .throttle_o  (throttle_o),
+      .in_use_o    (status.in_use),
+      .ecc_single_o(ebuf_ecc_single),
+      .ecc_double_o(ebuf_ecc_double),
+      .seu_o       (ebuf_seu)
+  );
+
+  sey_event_builder u_event_builder (
+      .clk_i          (clk_core_i),
+      .rst_ni         (rst_n),
+      .cfg            (cfg),
+      .ebuf           (ebuf),
+      .m_axis_tdata_o (m_axis_tdata_o),
+      .m_axis_tvalid_o(m_axis_tvalid_o),
+      .m_axis_tready_i(m_axis_tready_i),
+      .m_axis_tlast_o (m_axis_tlast_o),
+      .fragment_o     (builder_fragment),
+      .truncated_o    (builder_truncated),
+      .desc_error_o   (builder_desc_error),
+      .evt_mismatch_o (builder_evt_mismatch),
+      .seu_o          (builder_seu)
+  );
+
+  // control
+  logic control_seu;
+
+  sey_slow_control u_slow_control (
+      .clk_i         (clk_core_i),
+      .rst_ni        (rst_n),
+      .i2c_scl_i     (i2c_scl_i),
+      .i2c_sda_i     (i2c_sda_i),
+      .i2c_sda_oe_o  (i2c_sda_oe_o),
+      .i2c_addr_i    (i2c_addr_i),
+      .timing        (timing),
+      .cfg           (cfg),
+      .rx_mon        (rx_mon),
+      .align_stat    (align_stat),
+      .pattern_access(pattern_access),
+      .mon           (mon),
+      .status        (status),
+      .seu_o         (control_seu)
+  );
+
+  sey_monitor u_monitor (
+      .clk_i (clk_core_i),
+      .rst_ni(rst_n),
+      .mon   (mon),
+      .irq_o (irq_o)
+  );
+
+  // status gathered for the register file
+  assign status.bx = timing.bx;
+  assign status.evt = timing.evt;
+  assign status.throttle = throttle_o;
+  assign status.quiet = timing.quiet;
+
+  // monitor events
+  always_comb begin
+    mon.event_pulse = '0;
+    mon.event_pulse[MonSeu] = |{rx_seu, fcmd_seu, align_seu, pattern_seu, latency_seu,
+                                matcher_seu, ebuf_seu, builder_seu, control_seu};
+    mon.event_pulse[MonEccBase+2*MemDelay] = align_ecc_single;
+    mon.event_pulse[MonEccBase+2*MemDelay+1] = align_ecc_double;
+    mon.event_pulse[MonEccBase+2*MemPattern] = pattern_ecc_single;
+    mon.event_pulse[MonEccBase+2*MemPattern+1] = pattern_ecc_double;
+    mon.event_pulse[MonEccBase+2*MemLatency] = latency_ecc_single;
+    mon.event_pulse[MonEccBase+2*MemLatency+1] = latency_ecc_double;
+    mon.event_pulse[MonEccBase+2*MemRing] = ebuf_ecc_single[0];
+    mon.event_pulse[MonEccBase+2*MemRing+1] = ebuf_ecc_double[0];
+    mon.event_pulse[MonEccBase+2*MemDesc] = ebuf_ecc_single[1];
+    mon.event_pulse[MonEccBase+2*MemDesc+1] = ebuf_ecc_double[1];
+    mon.event_pulse[MonAccept] = matcher_accept;
+    mon.event_pulse[MonLost] = matcher_lost;
+    mon.event_pulse[MonTruncated] = builder_truncated;
+    mon.event_pulse[MonDescError] = builder_desc_error;
+    mon.event_pulse[MonEvtMismatch] = builder_evt_mismatch;
+    mon.event_pulse[MonThrottle] = throttle_o & timing.xing;
+    mon.event_pulse[MonFragment] = builder_fragment;
+    mon.event_pulse[MonLinkError] = align_link_error;
+    mon.event_pulse[MonOutOfSync] = align_out_of_sync;
+    mon.event_pulse[MonFcmdSingle] = fcmd_single;
+    mon.event_pulse[MonFcmdDouble] = fcmd_double;
+    mon.event_pulse[MonFcmdUnused] = fcmd_unused;
+    mon.event_pulse[MonStrobeMissing] = strobe_missing;
+    mon.event_pulse[MonStrobeMisplaced] = strobe_misplaced;
+    mon.event_pulse[MonRephase] = timing.rephase;
+    mon.event_pulse[MonBc0Mismatch] = bc0_mismatch;
+    mon.event_pulse[MonAlignTimeout] = align_timeout;
+  end
+
+endmodule
