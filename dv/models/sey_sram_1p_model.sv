@@ -16,7 +16,7 @@ module sey_sram_1p_model #(
 
   localparam int ChunkW = 32;
 
-  logic [Bits-1:0] memory[Words];
+  logic [Bits-1:0] memory  [Words];
   logic [Bits-1:0] rdata_q;
   logic [Bits-1:0] merged;
 

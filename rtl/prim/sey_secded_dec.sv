@@ -3,7 +3,7 @@ module sey_secded_dec #(
     parameter int CheckW = 7
 ) (
     input  logic [DataW+CheckW-1:0] code_i,
-    output logic [      DataW-1:0]  data_o,
+    output logic [       DataW-1:0] data_o,
     output logic                    single_o,
     output logic                    double_o
 );
@@ -12,7 +12,7 @@ module sey_secded_dec #(
 
   localparam int ColumnW = 8;
 
-  logic [CheckW-1:0] column[DataW];
+  logic [CheckW-1:0] column    [DataW];
   logic [ DataW-1:0] data;
   logic [CheckW-1:0] syndrome;
   logic [ DataW-1:0] flip;
@@ -38,7 +38,7 @@ module sey_secded_dec #(
   for (genvar index = 0; index < DataW; index++) begin : gen_flip
     assign flip[index] = (syndrome == column[index]);
   end
-  assign check_hit = $onehot(syndrome);
+  assign check_hit = (|syndrome) & ~|(syndrome & (syndrome - 1'b1));
 
   // every column has odd weight, so an even nonzero syndrome never matches one
   assign data_o    = data ^ flip;

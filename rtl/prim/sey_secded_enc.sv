@@ -2,7 +2,7 @@ module sey_secded_enc #(
     parameter int DataW  = 34,
     parameter int CheckW = 7
 ) (
-    input  logic [DataW-1:0]        data_i,
+    input  logic [       DataW-1:0] data_i,
     output logic [DataW+CheckW-1:0] code_o
 );
 

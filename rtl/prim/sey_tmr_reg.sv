@@ -12,7 +12,8 @@ module sey_tmr_reg #(
 
   localparam int Copies = 3;
 
-  (* keep *) logic [Width-1:0] copy_q[Copies];
+  (* keep *)
+  logic [Width-1:0] copy_q[Copies];
   logic [Width-1:0] next;
 
   // majority vote
@@ -22,7 +23,10 @@ module sey_tmr_reg #(
   // every copy reloads the vote when not written, which corrects a single upset
   assign next = en_i ? d_i : q_o;
 
+  // keep on the flops as well as on the variable, or synthesis merges the
+  // three copies because they have the same inputs
   for (genvar copy = 0; copy < Copies; copy++) begin : gen_copy
+    (* keep *)
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         copy_q[copy] <= ResetValue;

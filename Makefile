@@ -1,0 +1,120 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+MAKEFLAGS += --no-builtin-rules
+
+ROOT := $(abspath .)
+BUILD := build
+
+TOP := sey_roc_top
+FILELIST := rtl/sey_roc_top.f
+MODEL_FILES := $(sort $(wildcard dv/models/*.sv))
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+SRAM_MACROS := RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_256x48_c2_bm_bist \
+  RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist
+SRAM_LIBS := $(foreach macro,$(SRAM_MACROS),$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/$(macro)_typ_1p20V_25C.lib)
+
+LINT_WAIVERS := dv/lint/verilator.vlt
+
+# simulation defaults, a fragment may add to them per test
+SEED ?= 1
+SIM_JOBS ?= 2
+SIM_TIMEOUT ?= 1200
+VL_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique
+SIM_PLUSARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+.PHONY: all lint lint-verilator lint-slang test elab format clean help
+
+all: lint test elab
+
+help:
+	@echo "make lint     Verilator -Wall and slang on $(FILELIST), top $(TOP)"
+	@echo "make test     every test registered in dv/mk/*.mk, then a summary"
+	@echo "make elab     Yosys elaboration checks on $(FILELIST), top $(TOP)"
+	@echo "make <test>   one test, built in $(BUILD)/<test>/"
+	@echo "make format   Verible formatting of rtl/ and dv/"
+	@echo "tests: $(TESTS)"
+
+# lint
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@mkdir -p $(BUILD)/lint
+	@echo "lint: verilator -Wall, top $(TOP)"
+	@$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(FILELIST) \
+	  $(MODEL_FILES) > $(BUILD)/lint/verilator.log 2>&1 \
+	  || { cat $(BUILD)/lint/verilator.log; echo "lint: verilator failed"; exit 1; }
+	@echo "lint: verilator clean"
+
+lint-slang:
+	@mkdir -p $(BUILD)/lint
+	@echo "lint: slang, top $(TOP)"
+	@$(SLANG) --quiet -Werror --top $(TOP) -f $(FILELIST) $(MODEL_FILES) \
+	  > $(BUILD)/lint/slang.log 2>&1 \
+	  || { cat $(BUILD)/lint/slang.log; echo "lint: slang failed"; exit 1; }
+	@echo "lint: slang clean"
+
+# elaboration
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@rm -f $(BUILD)/elab/*.json $(BUILD)/elab/stat.txt
+	@echo "elab: yosys, top $(TOP)"
+	@ELAB_TOP='$(TOP)' ELAB_FILELIST='$(FILELIST)' ELAB_DIR='$(BUILD)/elab' \
+	  ELAB_LIBS='$(SRAM_LIBS)' $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl \
+	  > /dev/null 2>&1 \
+	  || { grep -E -A12 'error:|ERROR|Warning:' $(BUILD)/elab/yosys.log | head -200; \
+	       echo "elab: yosys failed, log in $(BUILD)/elab/yosys.log"; exit 1; }
+	@$(PYTHON) syn/elab_check.py $(BUILD)/elab
+
+# tests
+
+TESTS :=
+include $(sort $(wildcard dv/mk/*.mk))
+
+# A test <t> in TESTS whose fragment sets <t>_TOP gets its rule from these
+# variables; a fragment may instead write the rule for target <t> itself.
+#   <t>_TOP       testbench top module
+#   <t>_SOURCES   SystemVerilog sources, paths from the repository root
+#   <t>_CSOURCES  C++ sources for DPI-C
+#   <t>_LDLIBS    extra link libraries, for example -lz
+#   <t>_VFLAGS    extra Verilator flags
+#   <t>_PLUSARGS  run-time arguments, default $(SIM_PLUSARGS)
+# The simulation runs in $(BUILD)/<t>/ with SEY_ROOT set to the repository root
+# ($(ROOT) gives the same path to plusargs).
+# Every test, with a rule of its own or not, must print "N passed, M failed".
+define sim_rule
+.PHONY: $(1)
+$(1):
+	@NAME='$(1)' TOP_MODULE='$$($(1)_TOP)' SOURCES='$$($(1)_SOURCES)' \
+	  CSOURCES='$$($(1)_CSOURCES)' LDLIBS='$$($(1)_LDLIBS)' \
+	  VFLAGS='$$(VL_SIM_FLAGS) $$($(1)_VFLAGS)' \
+	  PLUSARGS='$$(or $$($(1)_PLUSARGS),$$(SIM_PLUSARGS))' \
+	  BUILD_DIR='$$(BUILD)/$(1)' JOBS='$$(SIM_JOBS)' TIMEOUT='$$(SIM_TIMEOUT)' \
+	  VERILATOR='$$(VERILATOR)' bash dv/mk/sim.sh
+endef
+
+$(foreach test,$(TESTS),$(if $($(test)_TOP),$(eval $(call sim_rule,$(test)))))
+
+# every registered target runs through the judge, which never stops make, so
+# the summary always sees every result
+TEST_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TESTS)))
+
+.PHONY: $(TEST_RESULTS)
+$(TEST_RESULTS): $(BUILD)/test/%.result:
+	@bash dv/mk/judge.sh $* $@ $(MAKE) --no-print-directory $*
+
+test: $(TEST_RESULTS)
+	@bash dv/mk/summary.sh $(BUILD)/test dv/known_issues.txt $(TESTS)
+
+format:
+	@verible-verilog-format --inplace $$(find rtl dv -name '*.sv' -not -path '$(BUILD)/*')
+
+clean:
+	rm -rf $(BUILD)

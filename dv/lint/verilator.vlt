@@ -1,0 +1,8 @@
+`verilator_config
+
+// the package holds every named width and field of the chip, and no single
+// build uses all of them
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/sey_pkg.sv"
+
+// the stub field accessors take the whole stub and return one field of it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/sey_pkg.sv" -match "Bits of function variable are not used: 'stub'*"
