@@ -1,0 +1,615 @@
+module tb_sey_aligner;
+  import sey_pkg::*;
+
+  localparam int Orbit = 1200;
+  localparam int Base = Orbit - 20;
+  localparam int MisplacedDistance = 500;
+  localparam int MisplacedLink = 15;
+  localparam int LatestLink = 9;
+  localparam int SecondLink = 8;
+  localparam int EccLink = 0;
+  localparam int RelockShift = 2;
+  localparam int RestartCrossings = 6;
+  localparam int NewOffset = 3;
+  localparam int MarkerSlipLink = 3;
+  localparam int MarkerSlip = 4;
+  localparam int CrossingSlipLink = 5;
+  localparam int CrossingSlip = 1;
+  localparam int WatchdogCycles = 60 * Orbit;
+
+  // arrival of each link relative to Base; links 8 and 9 are the two latest
+  localparam int ArrivalOffset[NumLinks] = '{
+      0,
+      5,
+      11,
+      17,
+      23,
+      28,
+      33,
+      38,
+      40,
+      41,
+      12,
+      3,
+      30,
+      21,
+      8,
+      MisplacedDistance
+  };
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  sey_timing_if timing ();
+  sey_cfg_if cfg ();
+  sey_rx_if rx ();
+  sey_aligned_if aligned ();
+  sey_align_stat_if stat ();
+
+  logic ecc_single;
+  logic ecc_double;
+  logic link_error;
+  logic out_of_sync;
+  logic timeout;
+  logic seu;
+
+  sey_aligner u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .timing       (timing),
+      .cfg          (cfg),
+      .rx           (rx),
+      .aligned      (aligned),
+      .stat         (stat),
+      .ecc_single_o (ecc_single),
+      .ecc_double_o (ecc_double),
+      .link_error_o (link_error),
+      .out_of_sync_o(out_of_sync),
+      .timeout_o    (timeout),
+      .seu_o        (seu)
+  );
+
+  int passed;
+  int failed;
+
+  function automatic void check(input bit condition, input string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL at %0t: %s", $time, message);
+    end
+  endfunction
+
+  // configuration
+  initial begin
+    cfg.link_enable           = '1;
+    cfg.pattern_enable        = '0;
+    cfg.depth                 = LatencyAddrW'(DepthDefault);
+    cfg.window                = WindowW'(3);
+    cfg.orbit                 = BxW'(Orbit);
+    cfg.global_offset         = '0;
+    cfg.err_consecutive       = 8'd8;
+    cfg.err_in_span           = 8'd16;
+    cfg.order_slip            = 4'd4;
+    cfg.trunc_limit           = StubCountW'(TruncMax);
+    cfg.throttle_high         = 7'h30;
+    cfg.throttle_low          = 7'h20;
+    cfg.pattern_last          = '0;
+    cfg.pattern_loop          = 1'b0;
+    cfg.pattern_on_test_pulse = 1'b0;
+    cfg.align_timeout         = 16'h4000;
+    cfg.realign               = 1'b0;
+    cfg.pattern_start         = 1'b0;
+    cfg.pattern_stop          = 1'b0;
+    cfg.clear_counters        = 1'b0;
+    cfg.clear_latched         = 1'b0;
+    stat.counter_clear        = '0;
+  end
+
+  // crossing timing: xing every second cycle, bx counted in the xing cycle
+  int crossing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timing.xing  <= 1'b0;
+      timing.phase <= 1'b1;
+      timing.bx    <= '0;
+      crossing     <= -1;
+    end else begin
+      timing.xing  <= ~timing.xing;
+      timing.phase <= timing.xing;
+      if (!timing.xing) begin
+        timing.bx <= BxW'((crossing + 1) % Orbit);
+        crossing  <= crossing + 1;
+      end
+    end
+  end
+
+  initial begin
+    timing.l1a          = 1'b0;
+    timing.evt          = '0;
+    timing.bc0          = 1'b0;
+    timing.bcr          = 1'b0;
+    timing.ecr          = 1'b0;
+    timing.resync       = 1'b0;
+    timing.test_pulse   = 1'b0;
+    timing.rephase      = 1'b0;
+    timing.apply_shadow = 1'b0;
+  end
+
+  // link model: the word of input crossing k is presented from the k-th xing
+  // cycle to the next, as the receiver does; link n sends its crossing 0 when
+  // k = Base + offset (mod Orbit)
+  int link_phase[NumLinks];
+  int restart_until[NumLinks];
+  int input_index;
+
+  function automatic int modulo(input int value);
+    return ((value % Orbit) + Orbit) % Orbit;
+  endfunction
+
+  function automatic stub_t link_stub(input int link, input int link_crossing);
+    stub_t stub;
+    stub = '0;
+    stub[StubOrder1Bit] = 1'b1;
+    stub[StubBc0Bit] = link_crossing == 0;
+    stub[StubBxLsbHi:StubBxLsbLo] = 2'(link_crossing);
+    stub[StubValidBit] = (link_crossing % 3) != 0;
+    stub[StubQualityHi:StubQualityLo] = 4'(link ^ link_crossing);
+    stub[19:16] = 4'(link);
+    stub[11:0] = 12'(link_crossing);
+    return stub;
+  endfunction
+
+  initial begin
+    for (int link = 0; link < NumLinks; link++) begin
+      link_phase[link]    = modulo(-(Base + ArrivalOffset[link]));
+      restart_until[link] = 0;
+    end
+    rx.word   = '0;
+    rx.locked = '1;
+  end
+
+  initial begin
+    input_index = 0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n || timing.xing) continue;
+      for (int link = 0; link < NumLinks; link++) begin
+        rx_stub_t word;
+        word = '0;
+        word.present = 1'b1;
+        if (input_index < restart_until[link]) begin
+          word.restart = 1'b1;
+        end else begin
+          word.stub = link_stub(link, modulo(input_index + link_phase[link]));
+        end
+        rx.word[link] <= word;
+      end
+      input_index <= input_index + 1;
+    end
+  end
+
+  // expected alignment from the span rule
+  int expected_reference;
+  int expected_auto[NumLinks];
+  bit expected_span[NumLinks];
+
+  function automatic void compute_expected(input int arrival[NumLinks], input bit locked[NumLinks]);
+    int best_count;
+    logic [LinkIdxW-1:0] best_link;
+    int best_extent;
+    best_count  = 0;
+    best_link   = 0;
+    best_extent = 0;
+    for (int i = 0; i < NumLinks; i++) begin
+      int count;
+      int extent;
+      if (!locked[i]) continue;
+      count  = 0;
+      extent = 0;
+      for (int j = 0; j < NumLinks; j++) begin
+        int distance;
+        distance = modulo(arrival[j] - arrival[i]);
+        if (locked[j] && distance < AlignSpan) begin
+          count++;
+          if (distance > extent) extent = distance;
+        end
+      end
+      if (count > best_count) begin
+        best_count  = count;
+        best_link   = LinkIdxW'(i);
+        best_extent = extent;
+      end
+    end
+    expected_reference = modulo(arrival[best_link] + best_extent + AlignGuard);
+    for (int j = 0; j < NumLinks; j++) begin
+      expected_span[j] = modulo(arrival[j] - arrival[best_link]) < AlignSpan;
+      expected_auto[j] = modulo(expected_reference - arrival[j]);
+    end
+  endfunction
+
+  // row monitor
+  bit             monitor_on;
+  int             previous_common;
+  int             errored_rows        [NumLinks];
+  bit             exempt              [NumLinks];
+  int             unmasked_misplaced;
+  int             inconsistent_rows;
+  int             discontinuity_rows;
+  int             jump_rows;
+  int             latency_checks;
+  int             latency_errors;
+  int             ecc_single_pulses;
+  int             ecc_double_pulses;
+  int             out_of_sync_pulses;
+  int             link_error_pulses;
+  int             bx_errors;
+  int             reference_bx_errors;
+  bit             check_reference_bx;
+  logic [BxW-1:0] zero_row_bx;
+  int             restart_pulses;
+  int             restart_cycles;
+  int             timeout_pulses;
+  int             seu_pulses;
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    monitor_on = 1'b0;
+    previous_common = -1;
+    unmasked_misplaced = 0;
+    inconsistent_rows = 0;
+    discontinuity_rows = 0;
+    jump_rows = 0;
+    latency_checks = 0;
+    latency_errors = 0;
+    ecc_single_pulses = 0;
+    ecc_double_pulses = 0;
+    out_of_sync_pulses = 0;
+    link_error_pulses = 0;
+    bx_errors = 0;
+    reference_bx_errors = 0;
+    check_reference_bx = 1'b0;
+    for (int link = 0; link < NumLinks; link++) begin
+      errored_rows[link] = 0;
+      exempt[link] = 1'b0;
+    end
+  end
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (!rst_n) continue;
+      if (ecc_single) ecc_single_pulses++;
+      if (ecc_double) ecc_double_pulses++;
+      if (out_of_sync) out_of_sync_pulses++;
+      if (link_error) link_error_pulses++;
+      if (timeout) timeout_pulses++;
+      if (seu) seu_pulses++;
+      if (rx.restart_req != '0) begin
+        restart_cycles++;
+        if (rx.restart_req == '1) restart_pulses++;
+      end
+
+      if (check_reference_bx) begin
+        if (stat.reference_bx != zero_row_bx) reference_bx_errors++;
+        check_reference_bx = 1'b0;
+      end
+
+      if (aligned.strobe && monitor_on) begin
+        int common;
+        common = -1;
+        if (aligned.bx != timing.bx) bx_errors++;
+        if (aligned.row[MisplacedLink].status != StatusMasked) unmasked_misplaced++;
+        for (int link = 0; link < NumLinks; link++) begin
+          aligned_word_t word;
+          int            link_crossing;
+          word = aligned.row[link];
+          link_crossing = int'(word.stub[11:0]);
+          if (word.status == StatusMasked) continue;
+          if (word.status == StatusErrored) begin
+            errored_rows[link]++;
+            continue;
+          end
+          if (exempt[link]) continue;
+          if (word.stub != link_stub(
+                  link, link_crossing
+              ) || word.status != (stub_valid(
+                  word.stub
+              ) ? StatusValid : StatusEmpty)) begin
+            inconsistent_rows++;
+          end
+          if (common < 0) begin
+            common = link_crossing;
+          end else if (common != link_crossing) begin
+            inconsistent_rows++;
+          end
+
+          // a link with total delay 0 shows the word presented one cycle earlier
+          if (stat.delay[link] == '0 && stat.link_state[link] == 2'd1) begin
+            latency_checks++;
+            if (word.stub != rx.word[link].stub) latency_errors++;
+          end
+        end
+        if (aligned.discontinuity) discontinuity_rows++;
+        if (common >= 0 && previous_common >= 0 && common != modulo(previous_common + 1)) begin
+          if (!aligned.discontinuity) jump_rows++;
+        end
+        if (common == 0) begin
+          zero_row_bx = aligned.bx;
+          check_reference_bx = 1'b1;
+        end
+        previous_common = common;
+      end
+    end
+  end
+
+  // watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog expired");
+  end
+
+  task automatic wait_crossings(input int count);
+    repeat (2 * count) @(posedge clk);
+  endtask
+
+  task automatic wait_aligned(input int limit);
+    int waited;
+    waited = 0;
+    while (!(stat.state == 2'd2 && stat.done) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  int tb_arrival[NumLinks];
+  bit all_locked[NumLinks];
+  bit partly_locked[NumLinks];
+  int arrival_shift;
+  bit arrivals_consistent;
+  bit straddles_low;
+  bit straddles_high;
+
+  task automatic check_alignment(input int offset, input string label);
+    for (int link = 0; link < NumLinks; link++) begin
+      if (expected_span[link]) begin
+        check(stat.link_state[link] == 2'd1, $sformatf("%s: link %0d aligned", label, link));
+        check(int'(stat.delay[link]) == expected_auto[link] + offset, $sformatf(
+              "%s: link %0d delay %0d, expected %0d",
+              label,
+              link,
+              stat.delay[link],
+              expected_auto[link] + offset
+              ));
+        check(modulo(int'(stat.reference) - int'(stat.arrival[link])) == expected_auto[link],
+              $sformatf("%s: link %0d reference minus arrival", label, link));
+      end else begin
+        check(stat.link_state[link] == 2'd2, $sformatf("%s: link %0d out of range", label, link));
+      end
+    end
+    check(stat.masked == 16'h8000, $sformatf("%s: only link 15 masked (%h)", label, stat.masked));
+    check(stat.out_of_range == 16'h8000, $sformatf(
+          "%s: only link 15 out of range (%h)", label, stat.out_of_range));
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    restart_pulses = 0;
+    restart_cycles = 0;
+    timeout_pulses = 0;
+    seu_pulses = 0;
+    for (int link = 0; link < NumLinks; link++) all_locked[link] = 1'b1;
+    repeat (10) @(posedge clk);
+    rst_n = 1'b1;
+
+    // first alignment after reset
+    for (int link = 0; link < NumLinks; link++) begin
+      tb_arrival[link] = modulo(Base + ArrivalOffset[link]);
+    end
+    compute_expected(tb_arrival, all_locked);
+    check(expected_auto[LatestLink] == AlignGuard, "stimulus: latest link has delay 2");
+    check(!expected_span[MisplacedLink], "stimulus: misplaced link outside the span");
+
+    wait_aligned(8 * Orbit);
+    check(stat.state == 2'd2 && stat.done && !stat.timeout, "alignment done without timeout");
+
+    // the arrival counter origin is free, so compare arrivals up to a constant
+    arrival_shift = modulo(int'(stat.arrival[0]) - tb_arrival[0]);
+    arrivals_consistent = 1'b1;
+    straddles_low = 1'b0;
+    straddles_high = 1'b0;
+    for (int link = 0; link < NumLinks; link++) begin
+      if (modulo(int'(stat.arrival[link]) - tb_arrival[link]) != arrival_shift) begin
+        arrivals_consistent = 1'b0;
+      end
+      if (link != MisplacedLink && stat.arrival[link] < 64) straddles_low = 1'b1;
+      if (link != MisplacedLink && int'(stat.arrival[link]) >= Orbit - 64) straddles_high = 1'b1;
+    end
+    check(arrivals_consistent, "arrivals match the link model up to a constant");
+    check(straddles_low && straddles_high, "arrivals straddle the orbit boundary");
+    $display("arrival counter origin offset %0d, reference %0d", arrival_shift, stat.reference);
+    check_alignment(0, "after reset");
+
+    // data of every aligned link for two orbits
+    wait_crossings(4);
+    monitor_on = 1'b1;
+    wait_crossings(2 * Orbit);
+    for (int link = 0; link < NumLinks; link++) begin
+      check(errored_rows[link] == 0, $sformatf("steady: no errored rows on link %0d", link));
+    end
+    check(out_of_sync_pulses == 0 && link_error_pulses == 0, "steady: no error pulses");
+
+    // the two latest links relock two crossings later and come back with delays 0 and 1
+    @(negedge clk);
+    restart_until[LatestLink] = input_index + RestartCrossings;
+    restart_until[SecondLink] = input_index + RestartCrossings;
+    link_phase[LatestLink] = link_phase[LatestLink] - RelockShift;
+    link_phase[SecondLink] = link_phase[SecondLink] - RelockShift;
+    wait_crossings(RestartCrossings + 4);
+    check(stat.masked[LatestLink] && stat.masked[SecondLink], "relock: both links masked");
+    check(
+        stat.counter[LatestLink][AlignCntOutOfSync] == 16'd1 &&
+          stat.counter[SecondLink][AlignCntOutOfSync] == 16'd1,
+        "relock: one out-of-sync each");
+    wait_crossings(Orbit + 2 * Orbit / 10);
+    check(stat.link_state[LatestLink] == 2'd1 && stat.link_state[SecondLink] == 2'd1,
+          "relock: both links readmitted within the clean orbit");
+    check(stat.delay[LatestLink] == 7'd0, $sformatf(
+          "relock: latest link delay %0d, expected 0", stat.delay[LatestLink]));
+    check(stat.delay[SecondLink] == 7'd1, $sformatf(
+          "relock: second link delay %0d, expected 1", stat.delay[SecondLink]));
+    check(
+        stat.counter[LatestLink][AlignCntReadmit] == 16'd1 &&
+          stat.counter[SecondLink][AlignCntReadmit] == 16'd1,
+        "relock: one readmission each");
+    check(errored_rows[LatestLink] == 1 && errored_rows[SecondLink] == 1, $sformatf(
+          "relock: one errored row at each declaration (%0d, %0d)",
+          errored_rows[LatestLink],
+          errored_rows[SecondLink]
+          ));
+    for (int link = 0; link < NumLinks; link++) begin
+      if (link != LatestLink && link != SecondLink) begin
+        check(errored_rows[link] == 0, $sformatf("relock: link %0d undisturbed", link));
+      end
+    end
+    wait_crossings(Orbit / 2);
+    check(latency_checks > 0 && latency_errors == 0, $sformatf(
+          "delay 0 row one cycle after the receiver word (%0d checks, %0d errors)",
+          latency_checks,
+          latency_errors
+          ));
+
+    // single errors in the delay line are corrected
+    @(negedge clk);
+    for (int addr = 0; addr < DelayDepth; addr++) begin
+      u_dut.g_link[EccLink].u_lane.u_ram.gen_tile[0].gen_macro.u_macro.flip_bit(addr, 3);
+    end
+    wait_crossings(Orbit / 4);
+    check(ecc_single_pulses > 0, $sformatf("ecc: %0d corrected-error pulses", ecc_single_pulses));
+    check(ecc_double_pulses == 0, "ecc: no uncorrectable errors");
+    check(errored_rows[EccLink] == 0, "ecc: corrected words are clean");
+
+    // a global offset change moves every delay and marks the row
+    @(negedge clk);
+    cfg.global_offset = GlobalOffsetW'(NewOffset);
+    wait_crossings(Orbit / 4);
+    check(discontinuity_rows == 1, $sformatf(
+          "offset: %0d discontinuity rows after alignment", discontinuity_rows));
+    expected_auto[LatestLink] = 0;
+    expected_auto[SecondLink] = 1;
+    check_alignment(NewOffset, "after offset change");
+
+    // transmitter slips: by four the marker alone shows it, by one the crossing LSBs do
+    @(negedge clk);
+    exempt[MarkerSlipLink] = 1'b1;
+    link_phase[MarkerSlipLink] = link_phase[MarkerSlipLink] - MarkerSlip;
+    link_phase[CrossingSlipLink] = link_phase[CrossingSlipLink] - CrossingSlip;
+    wait_crossings(2 * Orbit);
+    exempt[MarkerSlipLink] = 1'b0;
+    check(
+        stat.counter[MarkerSlipLink][AlignCntOutOfSync] == 16'd1 &&
+          stat.counter[CrossingSlipLink][AlignCntOutOfSync] == 16'd1,
+        "slip: one out-of-sync declaration on each slipped link");
+    check(stat.counter[MarkerSlipLink][AlignCntBc0Misplaced] != 16'd0,
+          "slip: misplaced marker counted");
+    check(errored_rows[CrossingSlipLink] == int'(cfg.err_consecutive), $sformatf(
+          "slip by one: %0d errored rows before masking, expected %0d",
+          errored_rows[CrossingSlipLink],
+          cfg.err_consecutive
+          ));
+    check(errored_rows[MarkerSlipLink] > 0 && errored_rows[MarkerSlipLink] <= 3, $sformatf(
+          "slip by four: %0d errored rows", errored_rows[MarkerSlipLink]));
+    expected_auto[MarkerSlipLink]   = expected_auto[MarkerSlipLink] - MarkerSlip;
+    expected_auto[CrossingSlipLink] = expected_auto[CrossingSlipLink] - CrossingSlip;
+    check_alignment(NewOffset, "after slips");
+    for (int link = 0; link < NumLinks; link++) begin
+      if (link != MarkerSlipLink && link != CrossingSlipLink && link != LatestLink &&
+          link != SecondLink) begin
+        check(errored_rows[link] == 0, $sformatf("slip: link %0d undisturbed", link));
+      end
+    end
+
+    // a disabled link is masked and comes back through the search
+    @(negedge clk);
+    cfg.link_enable[2] = 1'b0;
+    wait_crossings(4);
+    check(stat.link_state[2] == 2'd3 && stat.masked[2], "disable: link 2 disabled and masked");
+    @(negedge clk);
+    cfg.link_enable[2] = 1'b1;
+    wait_crossings(Orbit + 8);
+    check_alignment(NewOffset, "after re-enable");
+
+    // a realign command with one link unlocked waits for the timeout
+    for (int link = 0; link < NumLinks; link++) begin
+      tb_arrival[link] = modulo(-link_phase[link]);
+      partly_locked[link] = link != 4;
+    end
+    compute_expected(tb_arrival, partly_locked);
+    @(negedge clk);
+    rx.locked[4] = 1'b0;
+    cfg.align_timeout = 16'd300;
+    cfg.realign = 1'b1;
+    @(negedge clk);
+    cfg.realign = 1'b0;
+    wait_crossings(4);
+    check(stat.state == 2'd0 && !stat.done && stat.masked == '1,
+          "realign: waiting for lock with every link masked");
+    wait_crossings(310);
+    check(stat.timeout && timeout_pulses == 1, "realign: timeout shown and pulsed once");
+    rx.locked[4] = 1'b1;
+    wait_aligned(2 * Orbit);
+    wait_crossings(4);
+    check_alignment(NewOffset, "after realign with timeout");
+    check(stat.counter[4][AlignCntReadmit] == 16'd1,
+          "realign: unlocked link 4 readmitted by search");
+
+    // a re-phase restarts every receiver FIFO and realigns
+    @(negedge clk);
+    timing.rephase = 1'b1;
+    @(negedge clk);
+    timing.rephase = 1'b0;
+    wait_crossings(4);
+    check(restart_pulses == 1 && restart_cycles == 1, "rephase: one restart pulse to every link");
+    check(stat.state != 2'd2, "rephase: realign-all started");
+    wait_aligned(2 * Orbit);
+    wait_crossings(4);
+    check(stat.state == 2'd2 && stat.done && !stat.timeout, "rephase: realigned without timeout");
+    check_alignment(NewOffset, "after rephase");
+
+    // an upset in one copy of a lane's control state is voted out
+    check(seu_pulses == 0, "no voter mismatch before the upset");
+    @(negedge clk);
+    force u_dut.g_link[1].u_lane.u_state.copy_q[1] = '1;
+    @(negedge clk);
+    release u_dut.g_link[1].u_lane.u_state.copy_q[1];
+    wait_crossings(8);
+    check(seu_pulses > 0, "upset: voter mismatch reported");
+    check(errored_rows[1] == 0 && stat.link_state[1] == 2'd1, "upset: link 1 undisturbed");
+
+    check(unmasked_misplaced == 0, "misplaced link masked in every row");
+    check(inconsistent_rows == 0, $sformatf(
+          "rows consistent across links (%0d bad)", inconsistent_rows));
+    check(jump_rows == 0, $sformatf("aligned crossing continuous (%0d jumps)", jump_rows));
+    check(bx_errors == 0, "aligned bx follows the crossing");
+    check(reference_bx_errors == 0, "reference bx taken at aligned crossing 0");
+    check(stat.counter[0][AlignCntErrored] == 16'd0, "no errored words counted on link 0");
+
+    $display("rows: %0d delay-0 latency checks, %0d corrected-error pulses, %0d discontinuities",
+             latency_checks, ecc_single_pulses, discontinuity_rows);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "aligner smoke test failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/aligner/sey_aligner_span.sv
+rtl/aligner/sey_aligner_lane.sv
+rtl/aligner/sey_aligner.sv

@@ -1,0 +1,442 @@
+module sey_aligner
+  import sey_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+           sey_timing_if.unit        timing,
+           sey_cfg_if.unit           cfg,
+           sey_rx_if.aligner         rx,
+           sey_aligned_if.src        aligned,
+           sey_align_stat_if.aligner stat,
+    output logic                     ecc_single_o,
+    output logic                     ecc_double_o,
+    output logic                     link_error_o,
+    output logic                     out_of_sync_o,
+    output logic                     timeout_o,
+    output logic                     seu_o
+);
+
+  localparam int TimerW = 16;
+  localparam int IndexW = LinkIdxW + 1;
+  localparam int CountW = LinkIdxW + 1;
+  localparam int ExtentW = $clog2(AlignSpan);
+  localparam int FillW = 7;
+  // the dwell lets a restart request drop rx.locked before lock is judged
+  localparam int LockDwell = 8;
+  localparam int ThresholdW = 8;
+  localparam logic [1:0] StateAligned = 2'd1;
+  localparam logic [1:0] StateOutOfRange = 2'd2;
+
+  typedef enum logic [2:0] {
+    AlignWait      = 3'd0,
+    AlignMeasure   = 3'd1,
+    AlignScan      = 3'd2,
+    AlignReference = 3'd3,
+    AlignApply     = 3'd4,
+    AlignAdmit     = 3'd5,
+    AlignRunning   = 3'd6
+  } align_fsm_e;
+
+  typedef struct packed {
+    align_fsm_e               fsm;
+    logic [TimerW-1:0]        timer;
+    logic [IndexW-1:0]        index;
+    logic [CountW-1:0]        best_count;
+    logic [LinkIdxW-1:0]      best_link;
+    logic [ExtentW-1:0]       best_extent;
+    logic [BxW-1:0]           anchor;
+    logic [BxW-1:0]           arrival_count;
+    logic [BxW-1:0]           aligned_count;
+    logic [DelayAddrW-1:0]    pointer;
+    logic [GlobalOffsetW-1:0] offset;
+    logic [BxW-1:0]           orbit;
+    logic [FillW-1:0]         fill;
+    logic                     timeout;
+    logic                     done;
+    logic                     offset_changed;
+    logic                     discontinuity;
+    logic                     started;
+    logic [NumLinks-1:0]      participating;
+  } control_t;
+
+  typedef struct packed {
+    logic capture;
+    logic realign;
+    logic resync;
+    logic restart;
+  } pulse_t;
+
+  localparam control_t ControlReset = '{
+      fsm: AlignWait,
+      timer: '0,
+      index: '0,
+      best_count: '0,
+      best_link: '0,
+      best_extent: '0,
+      anchor: '0,
+      arrival_count: '0,
+      aligned_count: '0,
+      pointer: '0,
+      offset: '0,
+      orbit: BxW'(OrbitDefault),
+      fill: '0,
+      timeout: 1'b0,
+      done: 1'b0,
+      offset_changed: 1'b0,
+      discontinuity: 1'b0,
+      started: 1'b0,
+      participating: '0
+  };
+
+  // crossing schedule: capture in the xing cycle, present the row in the next
+  pulse_t       pulse_q;
+  pulse_t       pulse_d;
+  logic   [1:0] mismatch;
+  logic         tick;
+  logic         settle;
+  logic         realign_request;
+  logic         resync_request;
+
+  always_comb begin
+    pulse_d.capture = timing.xing;
+    pulse_d.restart = timing.rephase;
+    if (tick) begin
+      pulse_d.realign = 1'b0;
+      pulse_d.resync  = 1'b0;
+    end else begin
+      pulse_d.realign = pulse_q.realign | cfg.realign | timing.rephase;
+      pulse_d.resync  = pulse_q.resync | timing.resync;
+    end
+  end
+
+  sey_tmr_reg #(
+      .Width     ($bits(pulse_t)),
+      .ResetValue('0)
+  ) u_pulse (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (pulse_d),
+      .q_o       (pulse_q),
+      .mismatch_o(mismatch[0])
+  );
+
+  assign tick            = timing.xing;
+  assign settle          = pulse_q.capture;
+  assign realign_request = pulse_q.realign | cfg.realign | timing.rephase;
+  assign resync_request  = pulse_q.resync | timing.resync;
+
+  // active configuration
+  control_t                  control;
+  control_t                  next;
+  logic     [       BxW-1:0] orbit_active;
+  logic                      orbit_changed;
+  logic     [ThresholdW-1:0] err_consecutive;
+  logic     [ThresholdW-1:0] err_in_span;
+
+  assign orbit_active = (cfg.orbit < BxW'(OrbitMin)) ? BxW'(OrbitMin) : cfg.orbit;
+  assign orbit_changed = orbit_active != control.orbit;
+  assign err_consecutive = (cfg.err_consecutive == '0) ? ThresholdW'(1) : cfg.err_consecutive;
+  assign err_in_span = (cfg.err_in_span == '0) ? ThresholdW'(1) : cfg.err_in_span;
+
+  // lanes
+  logic [NumLinks-1:0]          lane_known;
+  logic [NumLinks-1:0][    1:0] lane_state;
+  logic [NumLinks-1:0][BxW-1:0] lane_arrival;
+  logic [NumLinks-1:0]          lane_errored;
+  logic [NumLinks-1:0]          lane_ecc_single;
+  logic [NumLinks-1:0]          lane_ecc_double;
+  logic [NumLinks-1:0]          lane_out_of_sync;
+  logic [NumLinks-1:0]          lane_seu;
+  logic [NumLinks-1:0]          span;
+  logic                         realign_start;
+  logic                         measure_start;
+  logic                         freeze;
+  logic                         running;
+  logic                         apply;
+  logic                         admit;
+
+  assign running = control.fsm == AlignRunning;
+  assign freeze = (control.fsm == AlignScan) | (control.fsm == AlignReference) |
+      (control.fsm == AlignApply) | (control.fsm == AlignAdmit);
+  assign apply = (control.fsm == AlignApply) & ~realign_start;
+  assign admit = (control.fsm == AlignAdmit) & ~realign_start;
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_link
+    sey_aligner_lane u_lane (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .write_i          (settle),
+        .tick_i           (tick),
+        .word_i           (rx.word[link]),
+        .enable_i         (cfg.link_enable[link]),
+        .participating_i  (control.participating[link]),
+        .span_i           (span[link]),
+        .orbit_i          (control.orbit),
+        .arrival_count_i  (control.arrival_count),
+        .aligned_count_i  (control.aligned_count),
+        .reference_i      (control.anchor),
+        .offset_i         (control.offset),
+        .pointer_i        (control.pointer),
+        .running_i        (running),
+        .realign_i        (realign_start),
+        .measure_i        (measure_start),
+        .freeze_i         (freeze),
+        .apply_i          (apply),
+        .admit_i          (admit),
+        .resync_i         (resync_request),
+        .err_consecutive_i(err_consecutive),
+        .err_in_span_i    (err_in_span),
+        .counter_clear_i  (stat.counter_clear[link] | {AlignCountersPerLink{cfg.clear_counters}}),
+        .word_o           (aligned.row[link]),
+        .state_o          (lane_state[link]),
+        .delay_o          (stat.delay[link]),
+        .arrival_o        (lane_arrival[link]),
+        .known_o          (lane_known[link]),
+        .errored_o        (lane_errored[link]),
+        .ecc_single_o     (lane_ecc_single[link]),
+        .ecc_double_o     (lane_ecc_double[link]),
+        .out_of_sync_o    (lane_out_of_sync[link]),
+        .counter_o        (stat.counter[link]),
+        .seu_o            (lane_seu[link])
+    );
+  end
+
+  // reference search over the recorded arrivals
+  logic                load_span;
+  logic [LinkIdxW-1:0] span_link;
+  logic [  CountW-1:0] span_count;
+  logic [ ExtentW-1:0] span_extent;
+
+  assign load_span = tick & (((control.fsm == AlignScan) & ~control.index[LinkIdxW]) |
+      (control.fsm == AlignReference));
+  assign span_link = (control.fsm == AlignReference) ? control.best_link :
+      control.index[LinkIdxW-1:0];
+
+  sey_aligner_span u_span (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .load_i         (load_span),
+      .link_i         (span_link),
+      .arrival_i      (lane_arrival),
+      .participating_i(control.participating),
+      .orbit_i        (control.orbit),
+      .span_o         (span),
+      .count_o        (span_count),
+      .extent_o       (span_extent)
+  );
+
+  // arrival and aligned crossing counters
+  logic [BxW-1:0] arrival_next;
+  logic [  BxW:0] arrival_step;
+  logic [BxW+1:0] aligned_raw;
+  logic [BxW+1:0] aligned_once;
+  logic [BxW-1:0] aligned_next;
+
+  assign arrival_step = {1'b0, control.arrival_count} + (BxW + 1)'(1);
+  assign arrival_next = (arrival_step >= {1'b0, control.orbit}) ? '0 : arrival_step[BxW-1:0];
+
+  // the aligned counter of the next row: arrival - reference - offset, modulo the orbit
+  assign aligned_raw = {2'b0, arrival_next} - {2'b0, control.anchor} - (BxW + 2)'(control.offset);
+  assign aligned_once = aligned_raw[BxW+1] ? aligned_raw + {2'b0, control.orbit} : aligned_raw;
+  assign aligned_next = aligned_once[BxW+1] ? BxW'(aligned_once + {2'b0, control.orbit}) :
+      aligned_once[BxW-1:0];
+
+  // reference from the best span
+  logic [BxW-1:0] best_arrival;
+  logic [  BxW:0] reference_raw;
+  logic [BxW-1:0] reference_next;
+
+  assign best_arrival = lane_arrival[control.best_link];
+  assign reference_raw = {1'b0, best_arrival} + (BxW + 1)'(control.best_extent) +
+      (BxW + 1)'(AlignGuard);
+  assign reference_next = (reference_raw >= {1'b0, control.orbit}) ?
+      BxW'(reference_raw - {1'b0, control.orbit}) : reference_raw[BxW-1:0];
+
+  // sequencer
+  logic [NumLinks-1:0] all_locked;
+  logic [NumLinks-1:0] pending;
+  logic [NumLinks-1:0] recorded;
+  logic                timeout_event;
+  logic [LinkIdxW-1:0] scanned_link;
+
+  assign all_locked = rx.locked | ~cfg.link_enable;
+  assign pending = control.participating & cfg.link_enable & ~lane_known;
+  assign recorded = control.participating & cfg.link_enable & lane_known;
+  assign scanned_link = control.index[LinkIdxW-1:0] - LinkIdxW'(1);
+
+  // a new orbit length invalidates every arrival, so it starts a realign-all
+  assign realign_start = tick & (realign_request | orbit_changed);
+
+  always_comb begin
+    next                = control;
+    measure_start       = 1'b0;
+    timeout_event       = 1'b0;
+
+    // every crossing
+    next.arrival_count  = arrival_next;
+    next.aligned_count  = aligned_next;
+    next.pointer        = control.pointer + DelayAddrW'(1);
+    next.fill           = (control.fill == '1) ? control.fill : control.fill + FillW'(1);
+    next.started        = 1'b1;
+    next.orbit          = orbit_active;
+    next.offset         = cfg.global_offset;
+    next.offset_changed = cfg.global_offset != control.offset;
+    next.discontinuity  = control.offset_changed | orbit_changed;
+
+    if (realign_start) begin
+      next.fsm     = AlignWait;
+      next.timer   = '0;
+      next.timeout = 1'b0;
+      next.done    = 1'b0;
+    end else begin
+      case (control.fsm)
+        AlignWait: begin
+          if (control.timer != '1) begin
+            next.timer = control.timer + TimerW'(1);
+          end
+          if (control.timer >= TimerW'(LockDwell) &&
+              ((&all_locked) || control.timer >= cfg.align_timeout)) begin
+            next.fsm           = AlignMeasure;
+            next.timer         = '0;
+            next.participating = rx.locked & cfg.link_enable;
+            next.timeout       = ~&all_locked;
+            timeout_event      = ~&all_locked;
+            measure_start      = 1'b1;
+          end
+        end
+
+        // one arrival per locked link, or one full orbit
+        AlignMeasure: begin
+          next.timer = control.timer + TimerW'(1);
+          if (control.fill == '1 && (pending == '0 || control.timer > TimerW'(control.orbit))) begin
+            next.participating = recorded;
+            next.timer         = '0;
+            next.index         = '0;
+            next.best_count    = '0;
+            next.best_link     = '0;
+            next.best_extent   = '0;
+            next.fsm           = (recorded == '0) ? AlignWait : AlignScan;
+          end
+        end
+
+        // stage one loads link index, stage two judges link index - 1
+        AlignScan: begin
+          next.index = control.index + IndexW'(1);
+          if (control.index != '0 && control.participating[scanned_link] &&
+              span_count > control.best_count) begin
+            next.best_count  = span_count;
+            next.best_link   = scanned_link;
+            next.best_extent = span_extent;
+          end
+          if (control.index[LinkIdxW]) begin
+            next.fsm = AlignReference;
+          end
+        end
+
+        AlignReference: begin
+          next.anchor = reference_next;
+          next.fsm    = AlignApply;
+        end
+
+        AlignApply: begin
+          next.fsm = AlignAdmit;
+        end
+
+        AlignAdmit: begin
+          next.fsm           = AlignRunning;
+          next.done          = 1'b1;
+          next.discontinuity = 1'b1;
+        end
+
+        AlignRunning: begin
+        end
+
+        default: begin
+          next.fsm = AlignWait;
+        end
+      endcase
+    end
+  end
+
+  sey_tmr_reg #(
+      .Width     ($bits(control_t)),
+      .ResetValue(ControlReset)
+  ) u_control (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (tick),
+      .d_i       (next),
+      .q_o       (control),
+      .mismatch_o(mismatch[1])
+  );
+
+  // row markers travel with the row registered in the same tick
+  logic           row_discontinuity_q;
+  logic           strobe;
+  logic [BxW-1:0] bx_q;
+  logic [BxW-1:0] reference_bx_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      row_discontinuity_q <= 1'b0;
+      bx_q                <= '0;
+      reference_bx_q      <= '0;
+    end else if (tick) begin
+      row_discontinuity_q <= control.discontinuity;
+      bx_q                <= timing.bx;
+      if (running && control.aligned_count == '0) begin
+        reference_bx_q <= timing.bx;
+      end
+    end
+  end
+
+  assign strobe = settle & control.started;
+
+  assign aligned.strobe = strobe;
+  assign aligned.bx = bx_q;
+  assign aligned.discontinuity = strobe & row_discontinuity_q;
+
+  assign rx.restart_req = {NumLinks{pulse_q.restart}};
+
+  // status
+  always_comb begin
+    case (control.fsm)
+      AlignWait:    stat.state = 2'd0;
+      AlignRunning: stat.state = 2'd2;
+      default:      stat.state = 2'd1;
+    endcase
+  end
+
+  assign stat.timeout = control.timeout;
+  assign stat.done = control.done;
+  assign stat.reference = control.anchor;
+  assign stat.reference_bx = reference_bx_q;
+  assign stat.arrival = lane_arrival;
+  assign stat.link_state = lane_state;
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_status
+    assign stat.masked[link]       = lane_state[link] != StateAligned;
+    assign stat.out_of_range[link] = lane_state[link] == StateOutOfRange;
+  end
+
+  // event pulses
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ecc_single_o  <= 1'b0;
+      ecc_double_o  <= 1'b0;
+      link_error_o  <= 1'b0;
+      out_of_sync_o <= 1'b0;
+      timeout_o     <= 1'b0;
+      seu_o         <= 1'b0;
+    end else begin
+      ecc_single_o  <= |lane_ecc_single;
+      ecc_double_o  <= |lane_ecc_double;
+      link_error_o  <= |lane_errored;
+      out_of_sync_o <= |lane_out_of_sync;
+      timeout_o     <= tick & timeout_event & ~realign_start;
+      seu_o         <= (|mismatch) | (|lane_seu);
+    end
+  end
+
+endmodule

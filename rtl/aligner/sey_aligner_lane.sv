@@ -1,0 +1,454 @@
+module sey_aligner_lane
+  import sey_pkg::*;
+(
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  logic                                                   write_i,
+    input  logic                                                   tick_i,
+    input  rx_stub_t                                               word_i,
+    input  logic                                                   enable_i,
+    input  logic                                                   participating_i,
+    input  logic                                                   span_i,
+    input  logic          [                 BxW-1:0]               orbit_i,
+    input  logic          [                 BxW-1:0]               arrival_count_i,
+    input  logic          [                 BxW-1:0]               aligned_count_i,
+    input  logic          [                 BxW-1:0]               reference_i,
+    input  logic          [       GlobalOffsetW-1:0]               offset_i,
+    input  logic          [          DelayAddrW-1:0]               pointer_i,
+    input  logic                                                   running_i,
+    input  logic                                                   realign_i,
+    input  logic                                                   measure_i,
+    input  logic                                                   freeze_i,
+    input  logic                                                   apply_i,
+    input  logic                                                   admit_i,
+    input  logic                                                   resync_i,
+    input  logic          [                     7:0]               err_consecutive_i,
+    input  logic          [                     7:0]               err_in_span_i,
+    input  logic          [AlignCountersPerLink-1:0]               counter_clear_i,
+    output aligned_word_t                                          word_o,
+    output logic          [                     1:0]               state_o,
+    output logic          [              DelayW-1:0]               delay_o,
+    output logic          [                 BxW-1:0]               arrival_o,
+    output logic                                                   known_o,
+    output logic                                                   errored_o,
+    output logic                                                   ecc_single_o,
+    output logic                                                   ecc_double_o,
+    output logic                                                   out_of_sync_o,
+    output logic          [AlignCountersPerLink-1:0][CounterW-1:0] counter_o,
+    output logic                                                   seu_o
+);
+
+  localparam int RunW = BxW;
+  localparam int ConsecutiveW = 8;
+  localparam int BlockW = $clog2(AlignSpan);
+  localparam int BlockCountW = BlockW + 1;
+  localparam int MarkerCountW = 2;
+  localparam int RamDelayMin = 2;
+
+  typedef enum logic [1:0] {
+    LinkMasked     = 2'd0,
+    LinkAligned    = 2'd1,
+    LinkOutOfRange = 2'd2,
+    LinkDisabled   = 2'd3
+  } link_state_e;
+
+  typedef struct packed {
+    link_state_e             state;
+    logic [DelayW-1:0]       delay;
+    logic [BxW-1:0]          arrival;
+    logic                    known;
+    logic [RunW-1:0]         run;
+    logic [ConsecutiveW-1:0] consecutive;
+    logic [BlockCountW-1:0]  in_block;
+    logic                    missing_zero;
+    logic [MarkerCountW-1:0] markers;
+  } lane_t;
+
+  localparam int LaneW = $bits(lane_t);
+
+  lane_t                     current;
+  lane_t                     next;
+  logic          [LaneW-1:0] current_bits;
+
+  // input word
+  logic                      clean_in;
+  aligned_word_t             in_word;
+  aligned_word_t             held_q;
+
+  assign clean_in = word_i.present & ~word_i.rx_error & ~word_i.order_error &
+      ~word_i.parity_error & ~word_i.restart & ~word_i.slip;
+
+  always_comb begin
+    in_word.stub = word_i.stub;
+    if (!clean_in) begin
+      in_word.status = StatusErrored;
+    end else if (stub_valid(word_i.stub)) begin
+      in_word.status = StatusValid;
+    end else begin
+      in_word.status = StatusEmpty;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      held_q <= '{status: StatusErrored, stub: '0};
+    end else if (tick_i) begin
+      held_q <= in_word;
+    end
+  end
+
+  // delay line: read in the tick cycle, write in the cycle after it
+  logic          [    DelayW-1:0] total_delay;
+  logic          [    DelayW-1:0] selected_q;
+  logic          [DelayAddrW-1:0] write_addr;
+  logic          [DelayAddrW-1:0] read_addr;
+  logic                           read_req;
+  logic          [  EccWordW-1:0] write_code;
+  logic          [  EccWordW-1:0] read_code;
+  logic          [  AlignedW-1:0] decoded;
+  logic                           decoded_single;
+  logic                           decoded_double;
+  aligned_word_t                  stored_q;
+  logic                           stored_single_q;
+  logic                           stored_double_q;
+
+  assign total_delay = current.delay + DelayW'(offset_i);
+  assign write_addr  = pointer_i - DelayAddrW'(1);
+  assign read_addr   = pointer_i + DelayAddrW'(1) - DelayAddrW'(total_delay);
+  assign read_req    = tick_i & (total_delay >= DelayW'(RamDelayMin));
+
+  sey_secded_enc #(
+      .DataW (AlignedW),
+      .CheckW(EccCheckW)
+  ) u_encode (
+      .data_i(held_q),
+      .code_o(write_code)
+  );
+
+  sey_ram_1p #(
+      .Depth(DelayDepth),
+      .Width(EccWordW)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .req_i  (write_i | read_req),
+      .we_i   (write_i),
+      .addr_i (write_i ? write_addr : read_addr),
+      .wdata_i(write_code),
+      .wmask_i('1),
+      .rdata_o(read_code)
+  );
+
+  sey_secded_dec #(
+      .DataW (AlignedW),
+      .CheckW(EccCheckW)
+  ) u_decode (
+      .code_i  (read_code),
+      .data_o  (decoded),
+      .single_o(decoded_single),
+      .double_o(decoded_double)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stored_q        <= '{status: StatusErrored, stub: '0};
+      stored_single_q <= 1'b0;
+      stored_double_q <= 1'b0;
+    end else if (write_i) begin
+      stored_q        <= aligned_word_t'(decoded);
+      stored_single_q <= decoded_single;
+      stored_double_q <= decoded_double;
+    end
+  end
+
+  // the output of the next tick uses the delay this tick's read was made with
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      selected_q <= '0;
+    end else if (tick_i) begin
+      selected_q <= total_delay;
+    end
+  end
+
+  // delay-line output
+  aligned_word_t delayed;
+  logic          from_ram;
+
+  always_comb begin
+    from_ram = 1'b0;
+    if (selected_q == DelayW'(0)) begin
+      delayed = in_word;
+    end else if (selected_q == DelayW'(1)) begin
+      delayed = held_q;
+    end else begin
+      delayed  = stored_q;
+      from_ram = 1'b1;
+    end
+  end
+
+  // word checks
+  logic at_zero;
+  logic at_end;
+  logic marker;
+  logic marker_wrong;
+  logic marker_misplaced;
+  logic crossing_wrong;
+  logic status_wrong;
+  logic ecc_wrong;
+  logic errored;
+
+  assign at_zero          = aligned_count_i == '0;
+  assign at_end           = aligned_count_i == orbit_i - BxW'(1);
+  assign marker           = stub_bc0(delayed.stub);
+  assign marker_wrong     = marker != at_zero;
+  assign marker_misplaced = marker & ~at_zero;
+  assign crossing_wrong   = stub_bx_lsb(delayed.stub) != aligned_count_i[1:0];
+  assign status_wrong     = (delayed.status == StatusErrored) | (delayed.status == StatusMasked);
+  assign ecc_wrong        = from_ram & stored_double_q;
+  assign errored          = status_wrong | ecc_wrong | crossing_wrong | marker_wrong;
+
+  // automatic delay against the reference
+  logic [BxW:0] auto_difference;
+  logic [BxW:0] auto_delay;
+  logic         auto_in_range;
+
+  assign auto_difference = {1'b0, reference_i} - {1'b0, current.arrival};
+  assign auto_delay = auto_difference[BxW] ? auto_difference + {1'b0, orbit_i} : auto_difference;
+  assign auto_in_range = auto_delay <= (BxW + 1)'(AutoDelayMax);
+
+  // sync tracking of an aligned link
+  logic                    aligned_now;
+  logic                    checking;
+  logic [ConsecutiveW-1:0] consecutive_next;
+  logic [ BlockCountW-1:0] in_block_next;
+  logic                    missing_zero_next;
+  logic [MarkerCountW-1:0] markers_next;
+  logic                    consecutive_hit;
+  logic                    block_hit;
+  logic                    marker_hit;
+  logic                    input_loss;
+  logic                    out_of_sync;
+  logic                    errored_out;
+
+  assign aligned_now = current.state == LinkAligned;
+  assign checking    = aligned_now & running_i & ~realign_i;
+
+  always_comb begin
+    if (!errored) begin
+      consecutive_next = '0;
+    end else if (current.consecutive == '1) begin
+      consecutive_next = current.consecutive;
+    end else begin
+      consecutive_next = current.consecutive + ConsecutiveW'(1);
+    end
+
+    if (aligned_count_i[BlockW-1:0] == '0) begin
+      in_block_next = BlockCountW'(errored);
+    end else begin
+      in_block_next = current.in_block + BlockCountW'(errored);
+    end
+
+    if (at_zero) begin
+      missing_zero_next = ~marker;
+      markers_next      = '0;
+    end else begin
+      missing_zero_next = current.missing_zero;
+      if (marker && current.markers != '1) begin
+        markers_next = current.markers + MarkerCountW'(1);
+      end else begin
+        markers_next = current.markers;
+      end
+    end
+  end
+
+  assign consecutive_hit = errored & (consecutive_next >= err_consecutive_i);
+  assign block_hit = errored & ({1'b0, in_block_next} >= err_in_span_i);
+  assign marker_hit = at_end & missing_zero_next & (markers_next == MarkerCountW'(1));
+  assign input_loss = word_i.restart | word_i.slip;
+  assign out_of_sync = checking & (input_loss | consecutive_hit | block_hit | marker_hit);
+
+  // the word that takes the link out of sync is delivered errored
+  assign errored_out = errored | out_of_sync;
+
+  // clean run at the input
+  logic [RunW-1:0] run_next;
+  logic            run_continues;
+  logic [     1:0] crossing_in;
+  logic [     1:0] crossing_held;
+
+  assign crossing_in = stub_bx_lsb(word_i.stub);
+  assign crossing_held = stub_bx_lsb(held_q.stub);
+  assign run_continues = (current.run != '0) & (held_q.status != StatusErrored) &
+      (crossing_in == crossing_held + 2'd1);
+
+  always_comb begin
+    if (!clean_in) begin
+      run_next = '0;
+    end else if (!run_continues) begin
+      run_next = RunW'(1);
+    end else if (current.run == '1) begin
+      run_next = current.run;
+    end else begin
+      run_next = current.run + RunW'(1);
+    end
+  end
+
+  // state update, applied at the tick
+  logic searching;
+  logic readmit;
+  logic admitted;
+
+  assign searching = (current.state == LinkMasked) | (current.state == LinkOutOfRange);
+
+  always_comb begin
+    next     = current;
+    readmit  = 1'b0;
+    admitted = 1'b0;
+
+    // arrival of the marker at the delay-line input
+    next.run = run_next;
+    if (clean_in && stub_bc0(word_i.stub) && !freeze_i) begin
+      next.arrival = arrival_count_i;
+      next.known   = 1'b1;
+    end else if (run_next <= RunW'(1)) begin
+      next.known = 1'b0;
+    end else if (measure_i) begin
+      next.known = 1'b0;
+    end
+
+    if (!enable_i) begin
+      next.state = LinkDisabled;
+      next.known = 1'b0;
+      next.run   = '0;
+    end else if (realign_i) begin
+      next.state = LinkMasked;
+    end else if (current.state == LinkDisabled) begin
+      next.state = LinkMasked;
+    end else if (apply_i) begin
+      if (span_i) begin
+        next.delay = auto_delay[DelayW-1:0];
+      end
+    end else if (admit_i) begin
+      if (span_i && participating_i && current.known) begin
+        next.state = LinkAligned;
+        admitted   = 1'b1;
+      end else begin
+        next.state = (participating_i && !span_i) ? LinkOutOfRange : LinkMasked;
+      end
+    end else if (checking) begin
+      next.consecutive  = consecutive_next;
+      next.in_block     = in_block_next;
+      next.missing_zero = missing_zero_next;
+      next.markers      = markers_next;
+      if (out_of_sync) begin
+        next.state = LinkMasked;
+      end
+    end else if (running_i && searching) begin
+      if (resync_i) begin
+        next.state = LinkMasked;
+        next.run   = '0;
+        next.known = 1'b0;
+      end else if (current.known) begin
+        if (!auto_in_range) begin
+          next.state = LinkOutOfRange;
+        end else if (current.run < orbit_i) begin
+          next.state = LinkMasked;
+        end else if (current.delay != auto_delay[DelayW-1:0]) begin
+          // the delay settles one tick before the link is admitted, so the
+          // read made in the admitting tick already uses it
+          next.state = LinkMasked;
+          next.delay = auto_delay[DelayW-1:0];
+        end else begin
+          next.state = LinkAligned;
+          readmit    = 1'b1;
+          admitted   = 1'b1;
+        end
+      end
+    end
+
+    // a partial first orbit and the first block start clean
+    if (admitted) begin
+      next.consecutive  = '0;
+      next.in_block     = '0;
+      next.missing_zero = 1'b0;
+      next.markers      = '0;
+    end
+  end
+
+  sey_tmr_reg #(
+      .Width     (LaneW),
+      .ResetValue('0)
+  ) u_state (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (tick_i),
+      .d_i       (next),
+      .q_o       (current_bits),
+      .mismatch_o(seu_o)
+  );
+
+  assign current = lane_t'(current_bits);
+
+  // aligned word
+  aligned_word_t word_q;
+  aligned_word_t word_next;
+
+  always_comb begin
+    word_next.stub = delayed.stub;
+    if (!aligned_now) begin
+      word_next = '{status: StatusMasked, stub: '0};
+    end else if (errored_out) begin
+      word_next.status = StatusErrored;
+    end else if (stub_valid(delayed.stub)) begin
+      word_next.status = StatusValid;
+    end else begin
+      word_next.status = StatusEmpty;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      word_q <= '{status: StatusMasked, stub: '0};
+    end else if (tick_i) begin
+      word_q <= word_next;
+    end
+  end
+
+  // counters
+  logic [AlignCountersPerLink-1:0] counter_event;
+
+  always_comb begin
+    counter_event                       = '0;
+    counter_event[AlignCntErrored]      = aligned_now & errored_out;
+    counter_event[AlignCntOutOfSync]    = out_of_sync;
+    counter_event[AlignCntReadmit]      = readmit;
+    counter_event[AlignCntBc0Misplaced] = aligned_now & marker_misplaced;
+  end
+
+  for (genvar index = 0; index < AlignCountersPerLink; index++) begin : gen_counter
+    logic [CounterW-1:0] count_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        count_q <= '0;
+      end else if (counter_clear_i[index]) begin
+        count_q <= '0;
+      end else if (tick_i && counter_event[index] && count_q != '1) begin
+        count_q <= count_q + CounterW'(1);
+      end
+    end
+
+    assign counter_o[index] = count_q;
+  end
+
+  // outputs
+  assign word_o        = word_q;
+  assign state_o       = current.state;
+  assign delay_o       = total_delay;
+  assign arrival_o     = current.arrival;
+  assign known_o       = current.known;
+  assign errored_o     = tick_i & aligned_now & errored_out;
+  assign ecc_single_o  = tick_i & aligned_now & from_ram & stored_single_q;
+  assign ecc_double_o  = tick_i & aligned_now & from_ram & stored_double_q;
+  assign out_of_sync_o = tick_i & out_of_sync;
+
+endmodule

@@ -1,0 +1,16 @@
+bind sey_aligner sey_aligner_chk u_aligner_chk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .tick_i         (tick),
+    .settle_i       (settle),
+    .started_i      (control.started),
+    .strobe_i       (aligned.strobe),
+    .discontinuity_i(aligned.discontinuity),
+    .row_i          (aligned.row),
+    .restart_req_i  (rx.restart_req),
+    .state_i        (stat.state),
+    .reference_i    (stat.reference),
+    .offset_i       (control.offset),
+    .link_state_i   (stat.link_state),
+    .delay_i        (stat.delay)
+);

@@ -1,0 +1,66 @@
+module sey_aligner_chk
+  import sey_pkg::*;
+(
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input logic                                         tick_i,
+    input logic                                         settle_i,
+    input logic                                         started_i,
+    input logic                                         strobe_i,
+    input logic                                         discontinuity_i,
+    input aligned_row_t                                 row_i,
+    input logic         [     NumLinks-1:0]             restart_req_i,
+    input logic         [              1:0]             state_i,
+    input logic         [          BxW-1:0]             reference_i,
+    input logic         [GlobalOffsetW-1:0]             offset_i,
+    input logic         [     NumLinks-1:0][       1:0] link_state_i,
+    input logic         [     NumLinks-1:0][DelayW-1:0] delay_i
+);
+
+  localparam logic [1:0] StateRunning = 2'd2;
+  localparam logic [1:0] LinkAligned = 2'd1;
+  localparam int TotalDelayMax = AutoDelayMax + (1 << GlobalOffsetW) - 1;
+
+  // one strobe per crossing, in the cycle after the xing cycle
+  strobe_after_xing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) strobe_i |-> settle_i);
+
+  strobe_every_crossing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settle_i && started_i |-> strobe_i);
+
+  strobe_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) strobe_i |=> !strobe_i);
+
+  discontinuity_with_strobe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) discontinuity_i |-> strobe_i);
+
+  // the row changes only after a tick
+  row_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tick_i |=> $stable(row_i));
+
+  // the delay line reads in the tick cycle and writes in the cycle after it
+  ram_phases_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(tick_i && settle_i));
+
+  restart_single_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |restart_req_i |=> restart_req_i == '0);
+
+  reference_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_i == StateRunning ##1 state_i == StateRunning |-> $stable(
+      reference_i
+  ));
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_link
+    masked_zero_stub :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        row_i[link].status == StatusMasked |-> row_i[link].stub == '0);
+
+    aligned_delay_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        link_state_i[link] == LinkAligned |->
+        delay_i[link] - DelayW'(offset_i) <= DelayW'(AutoDelayMax) &&
+        delay_i[link] <= DelayW'(TotalDelayMax));
+  end
+
+endmodule
