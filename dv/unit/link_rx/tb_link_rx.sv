@@ -1,0 +1,1055 @@
+module tb_link_rx;
+  import sey_pkg::*;
+
+  localparam int Period = 12500;
+  localparam int Half = Period / 2;
+  localparam longint LatencyMin = 3 * Period;
+  localparam longint LatencyMax = 5 * Period;
+  localparam int QueueLimit = 64;
+  localparam longint unsigned WatchdogCycles = 3_000_000;
+
+  // clocks and pins
+  logic                                           clk = 1'b0;
+  logic                                           rst_n = 1'b0;
+  logic                                           rx_clk = 1'b0;
+  logic                                           rx_rst_n = 1'b0;
+  logic     [        LinkWordW-1:0]               rx_data = '0;
+  logic                                           rx_dv = 1'b0;
+  logic                                           rx_er = 1'b0;
+  logic                                           rx_sd = 1'b0;
+  logic                                           xing = 1'b0;
+  logic     [                  3:0]               order_slip = 4'd4;
+  logic                                           restart_req = 1'b0;
+  rx_stub_t                                       word;
+  logic                                           locked;
+  logic     [RxCountersPerLink-1:0][CounterW-1:0] counter;
+  logic     [RxCountersPerLink-1:0]               counter_clear = '0;
+  logic     [RxCountersPerLink-1:0]               latched;
+  logic     [RxCountersPerLink-1:0]               latched_clear = '0;
+  logic                                           error_event;
+  logic                                           seu;
+
+  sey_link_rx #(
+      .LinkIndex(0)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .rx_clk_i       (rx_clk),
+      .rx_rst_ni      (rx_rst_n),
+      .rx_data_i      (rx_data),
+      .rx_dv_i        (rx_dv),
+      .rx_er_i        (rx_er),
+      .rx_sd_i        (rx_sd),
+      .xing_i         (xing),
+      .order_slip_i   (order_slip),
+      .restart_req_i  (restart_req),
+      .word_o         (word),
+      .locked_o       (locked),
+      .counter_o      (counter),
+      .counter_clear_i(counter_clear),
+      .latched_o      (latched),
+      .latched_clear_i(latched_clear),
+      .error_event_o  (error_event),
+      .seu_o          (seu)
+  );
+
+  // results
+  int passed = 0;
+  int failed = 0;
+  int errors = 0;
+
+  task automatic error(string message);
+    errors++;
+    if (errors <= 20) $display("  %0t ps: %s", $time, message);
+  endtask
+
+  task automatic note(string what);
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", what);
+    end else begin
+      failed++;
+      $display("FAIL %s: %0d errors", what, errors);
+    end
+    errors = 0;
+  endtask
+
+  // core clock and crossings
+  int xing_length = 2;
+  int xing_cycle = 0;
+  longint unsigned core_cycles = 0;
+
+  always #Half clk = ~clk;
+
+  always @(posedge clk) begin
+    core_cycles <= core_cycles + 1;
+    if (xing_cycle >= xing_length - 1) begin
+      xing_cycle <= 0;
+      xing       <= 1'b1;
+    end else begin
+      xing_cycle <= xing_cycle + 1;
+      xing       <= 1'b0;
+    end
+  end
+
+  initial begin
+    wait (core_cycles == WatchdogCycles);
+    $display("watchdog expired");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  end
+
+  // receive clock, frequency-locked to the core with a chosen phase
+  int rx_phase = Period / 3;
+  bit rx_enable = 1'b0;
+  bit rx_running = 1'b0;
+
+  initial begin
+    forever begin
+      wait (rx_enable);
+      @(posedge clk);
+      // the phase is always chosen between 500 ps and a period less 500 ps
+      /* verilator lint_off ZERODLY */
+      #(rx_phase);
+      /* verilator lint_on ZERODLY */
+      rx_running = 1'b1;
+      while (rx_enable) begin
+        rx_clk = 1'b1;
+        #(Half);
+        rx_clk = 1'b0;
+        #(Half);
+      end
+      rx_running = 1'b0;
+    end
+  end
+
+  // transmitter
+  typedef struct {
+    logic sd;
+    logic dv;
+    logic er;
+    bit   flip;
+    bit   extra;
+    bit   random_marker;
+  } word_spec_t;
+
+  word_spec_t        spec_q          [$];
+  bit                tx_first = 1'b1;
+  logic       [14:0] tx_count = '0;
+
+  function automatic word_spec_t normal_spec();
+    word_spec_t spec;
+    spec.sd = 1'b1;
+    spec.dv = 1'b1;
+    spec.er = 1'b0;
+    spec.flip = 1'b0;
+    spec.extra = 1'b0;
+    spec.random_marker = 1'b0;
+    return spec;
+  endfunction
+
+  always @(negedge rx_clk) begin
+    word_spec_t spec;
+    logic marker;
+    spec = (spec_q.size() != 0) ? spec_q.pop_front() : normal_spec();
+    if (spec.extra) begin
+      marker = !tx_first;
+    end else begin
+      marker   = tx_first;
+      tx_first = !tx_first;
+    end
+    if (spec.flip) marker = !marker;
+    if (spec.random_marker) marker = 1'($urandom());
+    rx_data  <= {marker, tx_count};
+    rx_sd    <= spec.sd;
+    rx_dv    <= spec.dv;
+    rx_er    <= spec.er;
+    tx_count <= tx_count + 1'b1;
+  end
+
+  // reference model of the receive side
+  typedef enum int {
+    MLos,
+    MIdle,
+    MCarrier,
+    MErrorProp,
+    MNormal
+  } mstatus_e;
+
+  typedef struct {
+    stub_t  stub;
+    bit     rx_error;
+    bit     order_error;
+    bit     parity_error;
+    longint e0;
+  } expected_t;
+
+  expected_t        expected_q            [                $];
+  bit               m_second = 1'b0;
+  bit               m_after_gap = 1'b1;
+  int               m_slip_count = 0;
+  logic      [15:0] m_first_word = '0;
+  mstatus_e         m_first_status = MLos;
+  int               m_threshold = 4;
+  longint           m_count               [RxCountersPerLink];
+  int               m_rephases = 0;
+  int               m_both_wrong = 0;
+
+  function automatic mstatus_e decode(logic sd, logic dv, logic er);
+    if (!sd) return MLos;
+    if (!dv) return er ? MCarrier : MIdle;
+    return er ? MErrorProp : MNormal;
+  endfunction
+
+  always @(posedge rx_clk) begin
+    mstatus_e status;
+    bit normal;
+    bit marker;
+    bit phase_set;
+    bit second;
+    bit first_wrong;
+    bit second_wrong;
+    expected_t entry;
+
+    status = decode(rx_sd, rx_dv, rx_er);
+    normal = status == MNormal;
+    marker = rx_data[15];
+    // words sampled while the receive reset pin is low are never counted; the
+    // scenarios keep every word near a reset edge normal
+    if (rx_rst_n) begin
+      case (status)
+        MLos: m_count[RxCntLossOfSignal]++;
+        MIdle: m_count[RxCntIdle]++;
+        MCarrier: m_count[RxCntCarrierExtend]++;
+        MErrorProp: m_count[RxCntErrorWord]++;
+        default: ;
+      endcase
+    end
+
+    phase_set = normal && m_after_gap;
+    second = phase_set ? !marker : m_second;
+    if (phase_set && second != m_second) m_rephases++;
+
+    if (second) begin
+      first_wrong = (m_first_status == MNormal) && !m_first_word[15];
+      second_wrong = normal && marker;
+      entry.stub = {m_first_word, rx_data};
+      entry.rx_error = (m_first_status != MNormal) || !normal;
+      entry.order_error = first_wrong || second_wrong;
+      entry.parity_error = 1'b0;
+      entry.e0 = longint'($time);
+      expected_q.push_back(entry);
+      if (entry.order_error) m_count[RxCntOrderError]++;
+      if (first_wrong && second_wrong) begin
+        m_both_wrong++;
+        m_slip_count++;
+      end else begin
+        m_slip_count = 0;
+      end
+      if (m_slip_count >= m_threshold) begin
+        m_rephases++;
+        m_slip_count   = 0;
+        m_second       = 1'b1;
+        m_first_word   = rx_data;
+        m_first_status = status;
+      end else begin
+        m_second = 1'b0;
+      end
+    end else begin
+      m_first_word   = rx_data;
+      m_first_status = status;
+      m_second       = 1'b1;
+    end
+
+    if (status != MNormal && status != MErrorProp) begin
+      m_after_gap = 1'b1;
+    end else if (normal) begin
+      m_after_gap = 1'b0;
+    end
+  end
+
+  // parity injection target
+  stub_t    parity_stub;
+  bit       parity_stub_valid = 1'b0;
+  bit       parity_seen = 1'b0;
+
+  // delivered words
+  rx_stub_t last_word;
+  bit       restart_since_present = 1'b1;
+  int       presents = 0;
+  int       restarts = 0;
+  int       slips_seen = 0;
+  int       unclean = 0;
+  int       error_events = 0;
+  int       seu_pulses = 0;
+  bit       latency_on = 1'b1;
+  longint   latency_ref = -1;
+  longint   latency_low = -1;
+  longint   latency_high = -1;
+  bit       expect_event = 1'b0;
+  bit       check_locked = 1'b1;
+  bit       in_reset_before = 1'b0;
+  bit       first_after_core_reset = 1'b0;
+  rx_stub_t first_word_after_core_reset;
+  bit       first_seen_after_core_reset = 1'b0;
+
+  task automatic take_delivered(rx_stub_t delivered, longint sample_edge);
+    int index;
+    expected_t entry;
+    longint latency;
+
+    if (!delivered.present) begin
+      if (!delivered.restart) error("word not present and not flagged restart");
+      if (delivered.rx_error || delivered.order_error || delivered.parity_error) begin
+        error("restart word carries receive flags");
+      end
+      restart_since_present = 1'b1;
+      latency_ref = -1;
+      restarts++;
+      if (delivered.slip) slips_seen++;
+      while (expected_q.size() > QueueLimit) void'(expected_q.pop_front());
+      return;
+    end
+
+    if (delivered.restart || delivered.slip) error("present word flagged restart or slip");
+    index = -1;
+    for (int position = 0; position < expected_q.size(); position++) begin
+      if (expected_q[position].stub == delivered.stub) begin
+        index = position;
+        break;
+      end
+    end
+    if (index < 0) begin
+      error($sformatf("unexpected stub %h", delivered.stub));
+      return;
+    end
+    if (index > 0 && !restart_since_present) begin
+      error($sformatf("%0d stubs lost before %h without a restart", index, delivered.stub));
+    end
+    entry = expected_q[index];
+    for (int count = 0; count <= index; count++) void'(expected_q.pop_front());
+    restart_since_present = 1'b0;
+    presents++;
+
+    if (delivered.rx_error != entry.rx_error) begin
+      error($sformatf(
+            "stub %h rx_error %b, expected %b", delivered.stub, delivered.rx_error, entry.rx_error
+            ));
+    end
+    if (delivered.order_error != entry.order_error) begin
+      error($sformatf(
+            "stub %h order_error %b, expected %b",
+            delivered.stub,
+            delivered.order_error,
+            entry.order_error
+            ));
+    end
+    if (delivered.parity_error != (parity_stub_valid && delivered.stub == parity_stub)) begin
+      error($sformatf("stub %h parity_error %b", delivered.stub, delivered.parity_error));
+    end
+    if (parity_stub_valid && delivered.stub == parity_stub) parity_seen = 1'b1;
+
+    latency = sample_edge - entry.e0;
+    if (latency_on) begin
+      if (latency < LatencyMin || latency > LatencyMax) begin
+        error($sformatf("latency %0d ps outside the budget", latency));
+      end
+      if (latency_ref < 0) begin
+        latency_ref = latency;
+      end else if (latency != latency_ref) begin
+        error($sformatf("latency %0d ps, earlier %0d ps in the same run", latency, latency_ref));
+      end
+      if (latency_low < 0 || latency < latency_low) latency_low = latency;
+      if (latency > latency_high) latency_high = latency;
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (xing) begin
+        take_delivered(word, longint'($time) - longint'(Half));
+        if (!word.present || word.rx_error || word.order_error || word.parity_error ||
+            word.restart || word.slip) begin
+          unclean++;
+        end
+        if (check_locked && locked != (word.present && !word.rx_error)) begin
+          error($sformatf(
+                "locked %b with word present %b rx_error %b", locked, word.present, word.rx_error));
+        end
+        if (first_after_core_reset) begin
+          first_word_after_core_reset = word;
+          first_seen_after_core_reset = 1'b1;
+          first_after_core_reset = 1'b0;
+        end
+      end else if (word != last_word) begin
+        error("word changed outside the first cycle of its crossing");
+      end
+      if (error_event != expect_event) begin
+        error($sformatf("error event %b, expected %b", error_event, expect_event));
+      end
+      if (error_event) error_events++;
+      if (seu) seu_pulses++;
+      expect_event = xing && (!word.present || word.rx_error || word.order_error ||
+                              word.parity_error || word.restart || word.slip);
+      last_word = word;
+    end else begin
+      expect_event = 1'b0;
+      last_word = word;
+      if (in_reset_before) begin
+        if (word.present || !word.restart) error("word during core reset is not a restart word");
+        if (locked) error("locked during core reset");
+        if (error_event) error("error event during core reset");
+      end
+    end
+    in_reset_before = !rst_n;
+  end
+
+  // helpers
+  task automatic core_cycles_wait(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic crossings_wait(int count);
+    repeat (count) begin
+      @(posedge clk);
+      while (!xing) @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_running(int limit, string what);
+    int start;
+    start = presents;
+    for (int crossing = 0; crossing < limit; crossing++) begin
+      crossings_wait(1);
+      if (presents > start + 2) return;
+    end
+    error($sformatf("%s: no delivery within %0d crossings", what, limit));
+  endtask
+
+  task automatic queue_normal(int count);
+    repeat (count) spec_q.push_back(normal_spec());
+  endtask
+
+  task automatic drain_specs();
+    while (spec_q.size() != 0) @(posedge clk);
+  endtask
+
+  task automatic clear_all();
+    @(negedge clk);
+    counter_clear = '1;
+    latched_clear = '1;
+    @(negedge clk);
+    counter_clear = '0;
+    latched_clear = '0;
+    for (int index = 0; index < RxCountersPerLink; index++) m_count[index] = 0;
+  endtask
+
+  task automatic check_counters(longint expected[RxCountersPerLink], string what);
+    for (int index = 0; index < RxCountersPerLink; index++) begin
+      longint value;
+      value = (expected[index] > 65535) ? 65535 : expected[index];
+      if (counter[index] != CounterW'(value)) begin
+        error($sformatf("%s: counter %0d is %0d, expected %0d", what, index, counter[index], value
+              ));
+      end
+      if (latched[index] != (expected[index] != 0)) begin
+        error($sformatf("%s: latched %0d is %b", what, index, latched[index]));
+      end
+    end
+  endtask
+
+  function automatic longint slip_count_now();
+    return longint'(counter[RxCntFifoSlip]);
+  endfunction
+
+  task automatic restart_latency_window();
+    latency_low  = -1;
+    latency_high = -1;
+  endtask
+
+  task automatic rx_clock_stop();
+    rx_enable = 1'b0;
+    wait (!rx_running);
+  endtask
+
+  task automatic rx_clock_start(int phase);
+    rx_phase  = phase;
+    rx_enable = 1'b1;
+    wait (rx_running);
+  endtask
+
+  task automatic core_reset(int cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    core_cycles_wait(cycles);
+    rst_n <= 1'b1;
+    for (int index = 0; index < RxCountersPerLink; index++) m_count[index] = 0;
+    first_after_core_reset = 1'b1;
+    first_seen_after_core_reset = 1'b0;
+  endtask
+
+  task automatic check_first_after_core_reset(string what);
+    wait (first_seen_after_core_reset);
+    if (first_word_after_core_reset.present || !first_word_after_core_reset.restart ||
+        first_word_after_core_reset.slip) begin
+      error($sformatf(
+            "%s: first crossing after reset delivered %p", what, first_word_after_core_reset));
+    end
+  endtask
+
+  task automatic inject_upset(string which);
+    case (which)
+      "rd_ptr": begin
+        logic [3:0] value;
+        value = dut.u_fifo.u_rd_ptr.copy_q[1];
+        @(negedge clk);
+        force dut.u_fifo.u_rd_ptr.copy_q[1] = value ^ 4'b0100;
+        @(negedge clk);
+        release dut.u_fifo.u_rd_ptr.copy_q[1];
+      end
+      "running": begin
+        logic value;
+        value = dut.u_running.copy_q[0];
+        @(negedge clk);
+        force dut.u_running.copy_q[0] = !value;
+        @(negedge clk);
+        release dut.u_running.copy_q[0];
+      end
+      "wr_ptr": begin
+        logic [3:0] value;
+        @(negedge rx_clk);
+        value = dut.u_fifo.u_wr_ptr.copy_q[2];
+        force dut.u_fifo.u_wr_ptr.copy_q[2] = value ^ 4'b0010;
+        @(negedge rx_clk);
+        release dut.u_fifo.u_wr_ptr.copy_q[2];
+      end
+      default: begin
+        logic value;
+        @(negedge rx_clk);
+        value = dut.u_front.u_second.copy_q[1];
+        force dut.u_front.u_second.copy_q[1] = !value;
+        @(negedge rx_clk);
+        release dut.u_front.u_second.copy_q[1];
+      end
+    endcase
+  endtask
+
+  // flip the parity bit of the entry written last, before the core can read it
+  task automatic inject_parity();
+    logic [ 2:0] pointer;
+    logic [39:0] entry;
+    @(posedge rx_clk);
+    while (!dut.u_fifo.wr_write) @(posedge rx_clk);
+    #1;
+    pointer = dut.u_fifo.wr_ptr_q[2:0] - 1'b1;
+    case (pointer)
+      3'd0: entry = dut.u_fifo.mem_q[0];
+      3'd1: entry = dut.u_fifo.mem_q[1];
+      3'd2: entry = dut.u_fifo.mem_q[2];
+      3'd3: entry = dut.u_fifo.mem_q[3];
+      3'd4: entry = dut.u_fifo.mem_q[4];
+      3'd5: entry = dut.u_fifo.mem_q[5];
+      3'd6: entry = dut.u_fifo.mem_q[6];
+      default: entry = dut.u_fifo.mem_q[7];
+    endcase
+    parity_stub = entry[StubW-1:0];
+    parity_stub_valid = 1'b1;
+    entry[39] = !entry[39];
+    case (pointer)
+      3'd0: force dut.u_fifo.mem_q[0] = entry;
+      3'd1: force dut.u_fifo.mem_q[1] = entry;
+      3'd2: force dut.u_fifo.mem_q[2] = entry;
+      3'd3: force dut.u_fifo.mem_q[3] = entry;
+      3'd4: force dut.u_fifo.mem_q[4] = entry;
+      3'd5: force dut.u_fifo.mem_q[5] = entry;
+      3'd6: force dut.u_fifo.mem_q[6] = entry;
+      default: force dut.u_fifo.mem_q[7] = entry;
+    endcase
+    #1;
+    case (pointer)
+      3'd0: release dut.u_fifo.mem_q[0];
+      3'd1: release dut.u_fifo.mem_q[1];
+      3'd2: release dut.u_fifo.mem_q[2];
+      3'd3: release dut.u_fifo.mem_q[3];
+      3'd4: release dut.u_fifo.mem_q[4];
+      3'd5: release dut.u_fifo.mem_q[5];
+      3'd6: release dut.u_fifo.mem_q[6];
+      default: release dut.u_fifo.mem_q[7];
+    endcase
+  endtask
+
+  // latency table
+  string latency_table[$];
+
+  task automatic measure_latency(string label);
+    restart_latency_window();
+    crossings_wait(100);
+    if (latency_low < 0) begin
+      error($sformatf("%s: no latency measured", label));
+    end else begin
+      latency_table.push_back($sformatf(
+                              "%s: %0.2f to %0.2f core cycles",
+                              label,
+                              real'(latency_low) / Period,
+                              real'(latency_high) / Period
+                              ));
+      if (latency_low != latency_high) error($sformatf("%s: latency not constant", label));
+    end
+  endtask
+
+  // shift the crossing grid by one core cycle and restart, as a re-phase does
+  task automatic shift_crossings();
+    @(negedge clk);
+    while (!xing) @(negedge clk);
+    latency_on  = 1'b0;
+    xing_length = 3;
+    @(negedge clk);
+    @(negedge clk);
+    xing_length = 2;
+    crossings_wait(1);
+    @(negedge clk);
+    restart_req  = 1'b1;
+    check_locked = 1'b0;
+    @(negedge clk);
+    restart_req = 1'b0;
+    latency_on  = 1'b1;
+    wait_running(60, "crossing shift");
+    check_locked = 1'b1;
+  endtask
+
+  // scenarios
+  longint expected[RxCountersPerLink];
+  int combinations[8] = '{default: 0};
+  int seed_phase;
+
+  initial begin
+    int start_slips;
+    int start_presents;
+    int start_both;
+    int start_restarts;
+    int start_rephases;
+    int start_seu;
+
+    for (int index = 0; index < RxCountersPerLink; index++) m_count[index] = 0;
+    if (!$value$plusargs("phase=%d", seed_phase)) begin
+      seed_phase = 500 + int'($urandom_range(Period - 1000));
+    end
+    $display("receive clock phase %0d ps", seed_phase);
+
+    // both resets from random state
+    rx_rst_n = 1'b0;
+    rst_n = 1'b0;
+    rx_clock_start(seed_phase);
+    core_cycles_wait(12);
+    @(negedge rx_clk);
+    rx_rst_n = 1'b1;
+    core_cycles_wait(int'($urandom_range(6)));
+    rst_n <= 1'b1;
+    first_after_core_reset = 1'b1;
+    check_first_after_core_reset("power-up");
+    check_counters('{default: 0}, "after reset");
+    wait_running(40, "power-up");
+    crossings_wait(20);
+    note("power-up, both resets, first crossing after reset");
+
+    // steady traffic
+    clear_all();
+    start_restarts = restarts;
+    restart_latency_window();
+    crossings_wait(300);
+    if (restarts != start_restarts) error("restart during clean traffic");
+    if (presents < 300) error("too few deliveries");
+    check_counters('{default: 0}, "clean traffic");
+    latency_table.push_back(
+        $sformatf("phase %0d ps: %0.2f core cycles", seed_phase, real'(latency_low) / Period));
+    note("clean traffic, ordering and constant latency");
+
+    // every status combination
+    clear_all();
+    start_restarts = restarts;
+    for (int count = 0; count < 600; count++) begin
+      word_spec_t spec;
+      int run;
+      spec = normal_spec();
+      {spec.sd, spec.dv, spec.er} = 3'($urandom());
+      spec.random_marker = !(spec.sd && spec.dv && !spec.er);
+      run = 1 + int'($urandom_range(3));
+      combinations[{spec.sd, spec.dv, spec.er}] += run;
+      repeat (run) spec_q.push_back(spec);
+    end
+    drain_specs();
+    crossings_wait(20);
+    for (int index = 0; index < RxCountersPerLink; index++) expected[index] = m_count[index];
+    expected[RxCntFifoSlip] = 0;
+    check_counters(expected, "status mix");
+    if (m_count[RxCntOrderError] != 0) error("model saw order errors in the status mix");
+    if (restarts != start_restarts) error("restart during the status mix");
+    $display("  status mix: los %0d idle %0d carrier %0d error %0d", m_count[0], m_count[1],
+             m_count[2], m_count[3]);
+    foreach (combinations[index]) begin
+      if (combinations[index] == 0) error($sformatf("combination %b never driven", 3'(index)));
+    end
+    note("status decode, counters and latched bits");
+
+    // latched clear and single-counter clear
+    @(negedge clk);
+    latched_clear = 6'b000101;
+    counter_clear = 6'b000010;
+    @(negedge clk);
+    latched_clear = '0;
+    counter_clear = '0;
+    for (int index = 0; index < RxCountersPerLink; index++) begin
+      if (latched[index] != ((expected[index] != 0) && index != 0 && index != 2)) begin
+        error($sformatf("latched %0d after clear is %b", index, latched[index]));
+      end
+    end
+    expected[RxCntIdle] = 0;
+    for (int index = 0; index < RxCountersPerLink; index++) begin
+      if (counter[index] != CounterW'(expected[index])) error("clear touched another counter");
+    end
+    note("single counter clear and latched clear");
+
+    // single wrong markers, threshold 1 so any re-phase would show
+    order_slip  = 4'd0;
+    m_threshold = 1;
+    crossings_wait(4);
+    clear_all();
+    start_restarts = restarts;
+    start_rephases = m_rephases;
+    queue_normal(10);
+    begin
+      word_spec_t spec;
+      spec = normal_spec();
+      spec.flip = 1'b1;
+      while (tx_first != 1'b1 || spec_q.size() != 0) @(posedge rx_clk);
+      spec_q.push_back(spec);
+      queue_normal(9);
+      spec_q.push_back(spec);
+      queue_normal(20);
+      spec_q.push_back(spec);
+      spec_q.push_back(normal_spec());
+      spec_q.push_back(normal_spec());
+      spec_q.push_back(spec);
+    end
+    drain_specs();
+    crossings_wait(20);
+    expected = '{default: 0};
+    expected[RxCntOrderError] = 4;
+    check_counters(expected, "single marker");
+    if (m_count[RxCntOrderError] != 4) error("model order count differs");
+    if (restarts != start_restarts) error("single wrong marker restarted the FIFO");
+    if (m_rephases != start_rephases) error("model re-phased on a single marker");
+    note("single wrong order marker flags only");
+
+    // both markers wrong in one crossing, below the threshold
+    order_slip  = 4'd4;
+    m_threshold = 4;
+    crossings_wait(4);
+    clear_all();
+    start_restarts = restarts;
+    begin
+      word_spec_t spec;
+      spec = normal_spec();
+      spec.flip = 1'b1;
+      while (tx_first != 1'b1 || spec_q.size() != 0) @(posedge rx_clk);
+      spec_q.push_back(spec);
+      spec_q.push_back(spec);
+      queue_normal(6);
+      repeat (6) spec_q.push_back(spec);
+      queue_normal(20);
+    end
+    drain_specs();
+    crossings_wait(20);
+    expected = '{default: 0};
+    expected[RxCntOrderError] = 4;
+    check_counters(expected, "both markers below threshold");
+    if (restarts != start_restarts) error("restart below the slip threshold");
+    note("both markers wrong below the threshold");
+
+    // real word slips at several thresholds
+    for (int trial = 0; trial < 3; trial++) begin
+      int threshold;
+      threshold   = (trial == 0) ? 4 : ((trial == 1) ? 0 : 3);
+      order_slip  = 4'(threshold);
+      m_threshold = (threshold == 0) ? 1 : threshold;
+      crossings_wait(4);
+      clear_all();
+      start_restarts = restarts;
+      start_rephases = m_rephases;
+      start_both = m_both_wrong;
+      check_locked = 1'b0;
+      begin
+        word_spec_t spec;
+        spec = normal_spec();
+        spec.extra = 1'b1;
+        while (tx_first != 1'b1 || spec_q.size() != 0) @(posedge rx_clk);
+        spec_q.push_back(spec);
+      end
+      drain_specs();
+      crossings_wait(4);
+      wait_running(60, "word slip");
+      check_locked = 1'b1;
+      measure_latency($sformatf("phase %0d ps after a word slip", seed_phase));
+      expected = '{default: 0};
+      expected[RxCntOrderError] = longint'(m_threshold);
+      check_counters(expected, "word slip");
+      if (m_rephases != start_rephases + 1) error("model did not re-phase once");
+      if (m_both_wrong != start_both + m_threshold) error("model both-wrong count differs");
+      if (restarts == start_restarts) error("word slip did not restart the FIFO");
+      note($sformatf("word slip re-phases after %0d crossings", m_threshold));
+    end
+
+    // a non-data period followed by data in the other word phase
+    order_slip  = 4'd4;
+    m_threshold = 4;
+    crossings_wait(4);
+    clear_all();
+    start_restarts = restarts;
+    start_rephases = m_rephases;
+    check_locked   = 1'b0;
+    begin
+      word_spec_t spec;
+      spec = normal_spec();
+      spec.dv = 1'b0;
+      while (tx_first != 1'b1 || spec_q.size() != 0) @(posedge rx_clk);
+      repeat (7) spec_q.push_back(spec);
+      spec.dv = 1'b1;
+      spec.extra = 1'b1;
+      spec_q.push_back(spec);
+      spec.extra = 1'b0;
+      spec_q.push_back(spec);
+    end
+    drain_specs();
+    wait_running(60, "phase set after idle");
+    check_locked = 1'b1;
+    crossings_wait(20);
+    expected = '{default: 0};
+    expected[RxCntIdle] = 7;
+    check_counters(expected, "phase set after idle");
+    if (m_rephases != start_rephases + 1) error("model did not set a new phase");
+    if (restarts == start_restarts) error("new phase did not restart the FIFO");
+    note("first normal word after a non-data period sets the phase");
+
+    // receive clock stopped and restarted
+    clear_all();
+    start_slips  = slips_seen;
+    check_locked = 1'b0;
+    rx_clock_stop();
+    crossings_wait(40);
+    if (slips_seen != start_slips + 1) error("stopped clock did not slip exactly once");
+    if (locked) error("locked with the receive clock stopped");
+    rx_clock_start(seed_phase);
+    wait_running(60, "clock restart");
+    check_locked = 1'b1;
+    measure_latency($sformatf("phase %0d ps after a clock stop", seed_phase));
+    expected = '{default: 0};
+    expected[RxCntFifoSlip] = 1;
+    check_counters(expected, "clock stop");
+    note("receive clock stopped and restarted");
+
+    // receive reset alone in mid-traffic, short and long
+    for (int trial = 0; trial < 2; trial++) begin
+      int length;
+      int first_present;
+      length = (trial == 0) ? 4 : 30;
+      clear_all();
+      start_slips = slips_seen;
+      start_restarts = restarts;
+      check_locked = 1'b0;
+      @(negedge rx_clk);
+      rx_rst_n = 1'b0;
+      for (int cycle = 0; cycle < length; cycle++) begin
+        @(negedge rx_clk);
+        if (trial == 1 && cycle == 4) begin
+          word_spec_t spec;
+          spec = normal_spec();
+          spec.sd = 1'b0;
+          repeat (length - 10) spec_q.push_back(spec);
+        end
+      end
+      rx_rst_n = 1'b1;
+      first_present = presents;
+      crossings_wait(1);
+      if (trial == 1 && presents != first_present) begin
+        error("first crossing after a long receive reset delivered a word");
+      end
+      wait_running(60, "receive reset");
+      check_locked = 1'b1;
+      measure_latency($sformatf("phase %0d ps after a receive reset", seed_phase));
+      if (slips_seen != start_slips) error("receive reset counted as a slip");
+      if (restarts == start_restarts) error("receive reset did not restart the FIFO");
+      check_counters('{default: 0}, "receive reset");
+      note($sformatf("receive reset alone, %0d cycles", length));
+    end
+
+    // receive reset while the read side waits for the write side to run
+    clear_all();
+    start_slips  = slips_seen;
+    check_locked = 1'b0;
+    @(negedge clk);
+    restart_req = 1'b1;
+    @(negedge clk);
+    restart_req = 1'b0;
+    for (int cycle = 0; cycle < 40 && dut.u_fifo.wr_state_raw != 2'b01; cycle++) begin
+      @(negedge rx_clk);
+    end
+    if (dut.u_fifo.wr_state_raw != 2'b01) error("write side never acknowledged");
+    rx_rst_n = 1'b0;
+    repeat (20) @(negedge rx_clk);
+    rx_rst_n = 1'b1;
+    wait_running(60, "receive reset in the handshake");
+    check_locked = 1'b1;
+    if (slips_seen != start_slips) error("receive reset in the handshake counted as a slip");
+    check_counters('{default: 0}, "receive reset in the handshake");
+    note("receive reset during the flush handshake");
+
+    // core reset alone in mid-traffic
+    for (int trial = 0; trial < 2; trial++) begin
+      check_locked = 1'b0;
+      core_reset(3 + int'($urandom_range(8)));
+      check_first_after_core_reset("core reset");
+      check_counters('{default: 0}, "core reset");
+      if (trial == 1) shift_crossings();
+      wait_running(60, "core reset");
+      check_locked = 1'b1;
+      measure_latency($sformatf("phase %0d ps after a core reset", seed_phase));
+      check_counters('{default: 0}, "after core reset");
+      note("core reset alone in mid-traffic");
+    end
+
+    // core reset while the receive clock is stopped
+    check_locked = 1'b0;
+    rx_clock_stop();
+    crossings_wait(10);
+    core_reset(6);
+    check_first_after_core_reset("core reset with clock stopped");
+    start_presents = presents;
+    crossings_wait(100);
+    if (presents != start_presents) error("delivery with the receive clock stopped");
+    if (locked) error("locked with the receive clock stopped");
+    check_counters('{default: 0}, "clock stopped after core reset");
+    rx_clock_start(seed_phase);
+    wait_running(60, "clock restart after core reset");
+    check_locked = 1'b1;
+    crossings_wait(20);
+    check_counters('{default: 0}, "clock restarted after core reset");
+    note("core reset with the receive clock stopped");
+
+    // restart request from the aligner
+    clear_all();
+    start_restarts = restarts;
+    @(negedge clk);
+    restart_req  = 1'b1;
+    check_locked = 1'b0;
+    @(negedge clk);
+    restart_req = 1'b0;
+    wait_running(60, "restart request");
+    check_locked = 1'b1;
+    crossings_wait(10);
+    if (restarts == start_restarts) error("restart request did not restart");
+    check_counters('{default: 0}, "restart request");
+    note("restart request");
+
+    // overflow with long crossings, then a restart back at minimum depth
+    clear_all();
+    start_slips  = slips_seen;
+    latency_on   = 1'b0;
+    check_locked = 1'b0;
+    @(negedge clk);
+    xing_length = 3;
+    crossings_wait(200);
+    @(negedge clk);
+    xing_length = 2;
+    crossings_wait(2);
+    @(negedge clk);
+    restart_req = 1'b1;
+    @(negedge clk);
+    restart_req = 1'b0;
+    latency_on  = 1'b1;
+    wait_running(60, "after overflow");
+    check_locked = 1'b1;
+    measure_latency($sformatf("phase %0d ps after overflow", seed_phase));
+    if (slips_seen == start_slips) error("no overflow with long crossings");
+    expected = '{default: 0};
+    expected[RxCntFifoSlip] = longint'(slips_seen) - longint'(start_slips);
+    check_counters(expected, "overflow");
+    $display("  overflow: %0d slips", slips_seen - start_slips);
+    note("overflow slips counted and recovered");
+
+    // upsets in triplicated state
+    start_restarts = restarts;
+    start_seu = seu_pulses;
+    inject_upset("rd_ptr");
+    core_cycles_wait(4);
+    if (seu_pulses == start_seu) error("read pointer upset not reported");
+    start_seu = seu_pulses;
+    inject_upset("running");
+    core_cycles_wait(4);
+    if (seu_pulses == start_seu) error("running flag upset not reported");
+    start_seu = seu_pulses;
+    inject_upset("wr_ptr");
+    core_cycles_wait(8);
+    if (seu_pulses == start_seu) error("write pointer upset not reported");
+    start_seu = seu_pulses;
+    inject_upset("second");
+    core_cycles_wait(8);
+    if (seu_pulses == start_seu) error("word phase upset not reported");
+    crossings_wait(20);
+    if (restarts != start_restarts) error("an upset disturbed delivery");
+    note("upsets corrected and reported");
+
+    // parity of a FIFO entry
+    parity_seen = 1'b0;
+    inject_parity();
+    crossings_wait(10);
+    if (!parity_seen) error("entry with a parity upset not delivered");
+    parity_stub_valid = 1'b0;
+    note("FIFO entry parity");
+
+    // saturation, and a clear in the same cycle as an increment
+    clear_all();
+    begin
+      word_spec_t spec;
+      spec = normal_spec();
+      spec.sd = 1'b0;
+      check_locked = 1'b0;
+      repeat (66000) spec_q.push_back(spec);
+      while (spec_q.size() > 100) @(posedge clk);
+      if (counter[RxCntLossOfSignal] != '1) error("loss-of-signal counter not saturated");
+      @(negedge clk);
+      counter_clear = 6'b000001;
+      @(negedge clk);
+      counter_clear = '0;
+      if (counter[RxCntLossOfSignal] != '0) error("clear lost against an increment");
+      @(negedge clk);
+      if (counter[RxCntLossOfSignal] == '0) error("no increment after the clear");
+      drain_specs();
+      crossings_wait(10);
+      check_locked = 1'b1;
+    end
+    note("counter saturation and clear priority");
+
+    // latency at several receive clock phases, both crossing alignments
+    for (int step = 0; step < 5; step++) begin
+      int phase;
+      phase = Period / 10 + step * Period / 5;
+      check_locked = 1'b0;
+      rx_clock_stop();
+      crossings_wait(10);
+      rx_clock_start(phase);
+      wait_running(60, "phase change");
+      check_locked = 1'b1;
+      measure_latency($sformatf("phase %0d ps, first alignment", phase));
+      shift_crossings();
+      measure_latency($sformatf("phase %0d ps, second alignment", phase));
+      note($sformatf("latency at phase %0d ps", phase));
+    end
+
+    foreach (latency_table[index]) $display("latency %s", latency_table[index]);
+    $display("error events %0d, unclean crossings %0d", error_events, unclean);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "link receiver test failed");
+    $finish;
+  end
+
+endmodule

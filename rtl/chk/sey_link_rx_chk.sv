@@ -1,0 +1,149 @@
+module sey_link_rx_chk
+  import sey_pkg::*;
+#(
+    parameter int LinkIndex = 0,
+    parameter int PtrW = 4,
+    parameter int Depth = 8
+) (
+    // core side
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                xing_i,
+    input rx_stub_t            word_o,
+    input logic                restart_req_i,
+    input logic                rd_pop,
+    input logic     [PtrW-1:0] rd_ptr,
+    input logic     [PtrW-1:0] rd_gray,
+    input logic     [     1:0] rd_state,
+    input logic     [     1:0] wr_state_sync,
+
+    // receive side
+    input logic            rx_clk_i,
+    input logic            rx_rst_ni,
+    input logic            rx_rst_n,
+    input logic            wr_write,
+    input logic [PtrW-1:0] wr_ptr,
+    input logic [PtrW-1:0] wr_gray,
+    input logic [     1:0] wr_state,
+    input logic            flush_req_sync
+);
+
+  localparam logic [1:0] WrIdle = 2'b00;
+  localparam logic [1:0] WrAck = 2'b01;
+  localparam logic [1:0] WrRun = 2'b11;
+  localparam logic [1:0] RdRelease = 2'b00;
+  localparam logic [1:0] RdOpen = 2'b01;
+  localparam logic [1:0] RdFlush = 2'b10;
+
+  logic [PtrW-1:0] occupancy;
+  logic            rx_active;
+
+  // the synchronized reset is unknown until the raw pin has been sampled twice
+  assign rx_active = rx_rst_ni && rx_rst_n;
+
+  assign occupancy = wr_ptr - rd_ptr;
+
+  // delivery
+  word_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !xing_i |-> $stable(word_o))
+  else $error("link %0d: word changed outside the crossing's first cycle", LinkIndex);
+
+  crossing_length_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xing_i |=> !xing_i)
+  else $error("link %0d: crossing shorter than two cycles", LinkIndex);
+
+  present_clean_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_o.present |-> !word_o.restart && !word_o.slip)
+  else $error("link %0d: delivered word flagged as restart", LinkIndex);
+
+  // no read of an empty entry
+  read_not_empty_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_pop && (wr_state == WrRun) |-> (occupancy != '0) && (occupancy <= PtrW'(Depth)))
+  else $error("link %0d: read of an empty entry", LinkIndex);
+
+  read_open_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_pop |-> rd_state == RdOpen)
+  else $error("link %0d: read outside the open state", LinkIndex);
+
+  // no write to a full entry
+  write_not_full_a :
+  assert property (@(posedge rx_clk_i) disable iff (!rx_active || !rst_ni)
+      wr_write && (rd_state == RdOpen) |-> occupancy < PtrW'(Depth))
+  else $error("link %0d: write to a full entry", LinkIndex);
+
+  write_running_a :
+  assert property (@(posedge rx_clk_i) disable iff (!rx_active) wr_write |-> wr_state == WrRun)
+  else $error("link %0d: write outside the running state", LinkIndex);
+
+  // Gray pointers step one bit at a time; the write side rebases only while acknowledging
+  rd_gray_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(rd_gray ^ $past(rd_gray)) <= 1)
+  else $error("link %0d: read Gray pointer changed more than one bit", LinkIndex);
+
+  wr_gray_step_a :
+  assert property (@(posedge rx_clk_i) disable iff (!rx_active) $past(
+      wr_state
+  ) != WrAck |-> $countones(
+      wr_gray ^ $past(wr_gray)
+  ) <= 1)
+  else $error("link %0d: write Gray pointer changed more than one bit", LinkIndex);
+
+  // flush handshake ordering
+  ack_after_req_a :
+  assert property (@(posedge rx_clk_i) disable iff (!rx_active) (wr_state == WrAck) && ($past(
+      wr_state
+  ) != WrAck) |-> $past(
+      flush_req_sync
+  ))
+  else $error("link %0d: acknowledge without a flush request", LinkIndex);
+
+  run_after_release_a :
+  assert property (@(posedge rx_clk_i) disable iff (!rx_active) (wr_state == WrRun) && ($past(
+      wr_state
+  ) != WrRun) |-> ($past(
+      wr_state
+  ) == WrAck) && !$past(
+      flush_req_sync
+  ))
+  else $error("link %0d: writing started without a completed handshake", LinkIndex);
+
+  req_falls_after_ack_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_state == RdRelease) && ($past(
+      rd_state
+  ) == RdFlush) |-> ($past(
+      wr_state_sync
+  ) == WrAck) && !$past(
+      restart_req_i
+  ))
+  else $error("link %0d: flush request released before the acknowledge", LinkIndex);
+
+  open_after_run_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_state == RdOpen) && ($past(
+      rd_state
+  ) != RdOpen) |-> ($past(
+      rd_state
+  ) == RdRelease) && ($past(
+      wr_state_sync
+  ) == WrRun))
+  else $error("link %0d: read side opened without a running write side", LinkIndex);
+
+  restart_flushes_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_req_i |=> rd_state == RdFlush)
+  else $error("link %0d: restart request did not flush", LinkIndex);
+
+  // cover points
+  handshake_done_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      (rd_state == RdRelease) ##1 (rd_state == RdOpen));
+
+  rebase_c :
+  cover property (@(posedge rx_clk_i) disable iff (!rx_active)
+      (wr_state == WrAck) ##1 (wr_state == WrRun));
+
+  idle_after_run_c :
+  cover property (@(posedge rx_clk_i) disable iff (!rx_active)
+      (wr_state == WrRun) ##1 (wr_state == WrIdle));
+
+endmodule
