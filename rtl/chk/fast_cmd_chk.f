@@ -1,0 +1,2 @@
+rtl/chk/sey_fast_cmd_chk.sv
+rtl/chk/sey_fast_cmd_bind.sv

@@ -1,0 +1,3 @@
+rtl/fast_cmd/sey_fast_cmd_decoder.sv
+rtl/fast_cmd/sey_fast_cmd_flywheel.sv
+rtl/fast_cmd/sey_fast_cmd.sv

@@ -1,0 +1,1 @@
+rtl/readout/event_builder/sey_event_builder.sv
