@@ -13,7 +13,7 @@ module sey_tmr_reg #(
   localparam int Copies = 3;
 
   (* keep *)
-  logic [Width-1:0] copy_q[Copies];
+  logic [Copies-1:0][Width-1:0] copy_q;
   logic [Width-1:0] next;
 
   // majority vote
