@@ -1,0 +1,9 @@
+`verilator_config
+
+// the selector reads only the row and strobe of its input interface
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_aligned_if.sv" -match "*'bx'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_aligned_if.sv" -match "*'discontinuity'*"
+
+// stimulus passes integer expressions to narrow fields on purpose
+lint_off -rule WIDTHTRUNC -file "*dv/unit/selector/tb_selector.sv"
+lint_off -rule WIDTHEXPAND -file "*dv/unit/selector/tb_selector.sv"

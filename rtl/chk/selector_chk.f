@@ -1,0 +1,2 @@
+rtl/chk/sey_selector_chk.sv
+rtl/chk/sey_selector_bind.sv

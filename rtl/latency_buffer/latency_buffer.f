@@ -1,0 +1,1 @@
+rtl/latency_buffer/sey_latency_buffer.sv

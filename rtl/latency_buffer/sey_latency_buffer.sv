@@ -1,0 +1,195 @@
+module sey_latency_buffer
+  import sey_pkg::*;
+(
+    input  logic              clk_i,
+    input  logic              rst_ni,
+           sey_timing_if.unit timing,
+           sey_cfg_if.unit    cfg,
+           sey_aligned_if.dst aligned,
+           sey_row_if.src     row,
+    output logic              ecc_single_o,
+    output logic              ecc_double_o,
+    output logic              seu_o
+);
+
+  // read by the bound checker: injected rows arrive in the timing.xing cycle, so row.strobe
+  // comes one cycle after it
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int RowStrobeAfterXing = 1;
+  /* verilator lint_on UNUSEDPARAM */
+  localparam int RowW = NumLinks * EccWordW;
+
+  typedef logic [LatencyAddrW-1:0] address_t;
+
+  logic                         write;
+  logic                         read;
+  logic                         read_seu;
+  address_t                     write_address;
+  address_t                     write_address_d;
+  logic                         write_address_seu;
+  address_t                     written;
+  address_t                     written_d;
+  logic                         written_seu;
+
+  address_t                     depth;
+  address_t                     depth_q;
+  address_t                     read_address;
+
+  logic          [    RowW-1:0] code;
+  logic          [    RowW-1:0] ram_rdata;
+  logic                         ram_req;
+  address_t                     ram_addr;
+
+  aligned_word_t [NumLinks-1:0] decoded;
+  logic          [NumLinks-1:0] single;
+  logic          [NumLinks-1:0] double;
+  logic                         stale;
+  aligned_row_t                 row_q;
+  logic                         stale_q;
+  logic                         ecc_single_q;
+  logic                         ecc_double_q;
+
+  // Every row is written in its strobe cycle and the next row to present is read in the cycle
+  // after, so the two accesses of a crossing fall in different phases.
+  assign write = aligned.strobe;
+
+  sey_tmr_reg #(
+      .Width(1)
+  ) u_read (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (write),
+      .q_o       (read),
+      .mismatch_o(read_seu)
+  );
+
+  // active depth
+  assign depth = cfg.depth < address_t'(DepthMin) ? address_t'(DepthMin) : cfg.depth;
+
+  // write pointer
+  assign write_address_d = write_address + 1'b1;
+
+  sey_tmr_reg #(
+      .Width(LatencyAddrW)
+  ) u_write_address (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (write),
+      .d_i       (write_address_d),
+      .q_o       (write_address),
+      .mismatch_o(write_address_seu)
+  );
+
+  // The read serves the next crossing, whose own row will take write_address + 1.
+  assign read_address = write_address + 1'b1 - depth;
+
+  // rows written since reset or discontinuity, saturating
+  always_comb begin
+    written_d = written;
+    if (aligned.discontinuity) begin
+      written_d = address_t'(1);
+    end else if (written != '1) begin
+      written_d = written + 1'b1;
+    end
+  end
+
+  sey_tmr_reg #(
+      .Width(LatencyAddrW)
+  ) u_written (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (write),
+      .d_i       (written_d),
+      .q_o       (written),
+      .mismatch_o(written_seu)
+  );
+
+  // buffer memory
+  for (genvar link = 0; link < NumLinks; link++) begin : gen_encode
+    sey_secded_enc #(
+        .DataW (AlignedW),
+        .CheckW(EccCheckW)
+    ) u_enc (
+        .data_i(aligned.row[link]),
+        .code_o(code[link*EccWordW+:EccWordW])
+    );
+  end
+
+  assign ram_req  = write | read;
+  assign ram_addr = write ? write_address : read_address;
+
+  sey_ram_1p #(
+      .Depth(LatencyDepth),
+      .Width(RowW)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (write),
+      .addr_i (ram_addr),
+      .wdata_i(code),
+      .wmask_i('1),
+      .rdata_o(ram_rdata)
+  );
+
+  // decode at the next strobe, when the count includes the row arriving with it
+  for (genvar link = 0; link < NumLinks; link++) begin : gen_decode
+    sey_secded_dec #(
+        .DataW (AlignedW),
+        .CheckW(EccCheckW)
+    ) u_dec (
+        .code_i  (ram_rdata[link*EccWordW+:EccWordW]),
+        .data_o  (decoded[link]),
+        .single_o(single[link]),
+        .double_o(double[link])
+    );
+  end
+
+  // The depth of the read decides the stale test too. It resets to the largest depth, so rows
+  // presented before the first read after reset are stale.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      depth_q <= '1;
+    end else if (read) begin
+      depth_q <= depth;
+    end
+  end
+
+  assign stale = written_d < depth_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stale_q      <= 1'b1;
+      ecc_single_q <= 1'b0;
+      ecc_double_q <= 1'b0;
+    end else begin
+      ecc_single_q <= write & ~stale & |single;
+      ecc_double_q <= write & ~stale & |double;
+      if (write) begin
+        stale_q <= stale;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        row_q[link] <= decoded[link];
+        if (stale) begin
+          row_q[link] <= '{status: StatusErrored, stub: '0};
+        end else if (double[link]) begin
+          row_q[link].status <= StatusErrored;
+        end
+      end
+    end
+  end
+
+  assign row.row      = row_q;
+  assign row.stale    = stale_q;
+  assign row.strobe   = read;
+  assign ecc_single_o = ecc_single_q;
+  assign ecc_double_o = ecc_double_q;
+
+  assign seu_o        = read_seu | write_address_seu | written_seu;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/pattern/sey_pattern.sv

@@ -1,0 +1,1 @@
+rtl/selector/sey_selector.sv
