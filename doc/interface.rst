@@ -33,11 +33,16 @@ marks phase 0. The timing unit keeps a flywheel that runs on when the strobe is 
      - re-phase: the crossing in progress is stretched to three cycles so that the next phase 0 falls on
        the strobe. A crossing is never shortened.
 
+After a core reset no crossing runs until the first strobe. That strobe sets the phase and its byte is
+ignored, and the first crossing, with crossing counter 0, starts at the next strobe. A strobe one cycle
+late counts as both missing and misplaced.
+
 A re-phase moves the core against every link by one core cycle. After a re-phase every link FIFO is
 restarted through its flush handshake and a realign-all is started, so the latency and the window
 position are restored. Words are delivered as errored until the links are readmitted.
 
-Core crossing ``w`` is the crossing whose phase-0 cycle is the ``w``-th strobe cycle seen by the core.
+Core crossing ``w`` is the crossing whose phase-0 cycle is the ``w``-th strobe cycle after the one that
+set the phase.
 Every crossing number below refers to this count. The 12-bit crossing counter ``bx`` counts core
 crossings modulo the orbit length. It is set to 0 in the crossing that carries a crossing-counter reset
 and wraps from ``orbit - 1`` to 0.
@@ -521,15 +526,14 @@ global offset) in crossings. It is constant while the link stays aligned and is 
 
    * - Stage
      - Cycles
-   * - rx input register and stub assembly
-     - 1
-   * - receiver FIFO write, pointer synchronizer and read (starts one entry deep)
-     - 3 to 4
+   * - rx input register, stub assembly, FIFO write, pointer synchronizer and read (the FIFO starts one
+       entry deep), from the sampling rx edge to the core edge, depending on the rx clock phase
+     - 3 to 5
    * - aligner check and delay line (delays below two crossings served from registers)
      - 1
-   * - pattern multiplexer and selector
-     - 2
-   * - output register
+   * - pattern multiplexer
+     - 1
+   * - selector and output register
      - 1
 
 Pattern injection
@@ -543,6 +547,11 @@ test pulse, or the crossing in which the command takes effect, the row of crossi
 the aligned word of every link whose ``PATTERN_ENABLE`` bit is set is replaced by its pattern word, with
 status valid when the stub valid bit is set and empty otherwise. A pattern word with a double error is
 delivered errored. The injected rows feed both the selector and the latency buffer.
+
+A stop in crossing ``S`` lets the rows from ``S + 2`` on pass unchanged. A start and a stop in the same
+crossing leave playback stopped. Lowering the last address below the current one ends playback at the
+next step. Pattern ECC events count only words that replace a link word and words read back.
+``READOUT_STATUS`` bit 10 is set while a start is pending or playback runs.
 
 Link receiver
 -------------
@@ -558,6 +567,13 @@ through a flush request from the core and an acknowledge from the receive side. 
 core side waits until the FIFO holds one entry, then reads one entry in every crossing. From the flush
 request until the first entry is read, the link's words are delivered errored with the restart flag.
 An overflow or underflow is a slip: it is counted, reported to the aligner and restarts the FIFO.
+
+Order markers are checked only on words with normal status, and an error-propagation word does not end a
+non-data period. When the slip threshold is reached, the word that completes it (order marker 1) opens the
+next pair. A move of the word phase while the FIFO runs restarts the FIFO. Only an underflow or overflow
+counts as a FIFO slip; an rx reset, a word-phase move or a restart requested by the core restarts the FIFO
+without counting. A latched status bit stays set when a new event meets its clear in the same cycle,
+whereas a counter cleared in the cycle of an increment reads 0.
 
 Alignment
 ---------
@@ -621,6 +637,9 @@ aligned links.
      - at the crossing that reaches the count
 
 The word that makes a link out of sync is delivered errored. From the next crossing the link is masked.
+A receiver slip or restart acts when its flagged word enters the delay line, so the word leaving the delay
+line in that crossing is delivered errored, the link is masked from the next crossing, and the flagged word
+and the words behind it are never delivered.
 Isolated errors, such as corrupted words at 1e-3, reach neither count. A transmitter slip by a multiple
 of four crossings keeps the crossing LSBs matching, so it is seen only at the next BC0 marker and the
 words before it are not flagged.
@@ -628,10 +647,25 @@ words before it are not flagged.
 A masked link searches again using the reference it already has. Its new arrival is measured at the
 delay-line input and its delay becomes ``(R - p(n)) mod orbit`` plus the global offset, so no other
 link's delay changes. Clean data is counted at the input as a run of words with normal status and
-consecutive crossing LSBs. The link is readmitted when its new arrival is known, its automatic delay is
+consecutive crossing LSBs, where the crossing after the last of the orbit is crossing 0, so its LSBs are 00
+whatever the orbit length. The link is readmitted when its new arrival is known, its automatic delay is
 between 0 and 65 and the run has reached one orbit. That happens within two orbits of the start of clean
 data. A link whose new delay is out of range stays masked and reports it. A Resync restarts the search on
 every masked link. A disabled link is masked and takes no part in alignment.
+
+The following details complete the rules above.
+
+* A change of the orbit length, like one of the global offset, takes effect through the shadow registers,
+  and an orbit change also starts a realign-all.
+* A realign-all that records no arrival at all returns to waiting for lock.
+* Lock is judged no earlier than 8 crossings into the wait, and arrivals are measured no earlier than 127
+  crossings after the core reset.
+* The clean run and the arrival of every link are tracked at the delay-line input all the time, so a link
+  whose input stayed clean can be readmitted soon after it was declared out of sync.
+* The aligner's counter 3 counts markers seen at a wrong crossing. A missing marker is counted as an
+  errored word only. Links admitted by a realign-all are not counted as readmissions.
+* The monitor events for delay-line ECC and out-of-sync declarations count crossings, so several links
+  hit in one crossing count once.
 
 Readout
 -------
@@ -684,7 +718,9 @@ Stale rows
 The latency buffer counts the rows written since the last core reset or aligned-stream discontinuity
 (the end of a realign-all, or the application of shadow configuration). A row read before ``D`` rows
 have been written since then is stale: every link word of it is delivered errored with a zero stub, and a
-window containing it sets the stale flag.
+window containing it sets the stale flag. The count includes the row being written in the crossing, the
+first row after a discontinuity counts as row 1, and a core reset sets the count to 0. A stale row raises no
+ECC event.
 
 Event counter
 ~~~~~~~~~~~~~

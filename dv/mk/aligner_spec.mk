@@ -1,0 +1,8 @@
+TESTS += aligner_spec
+
+aligner_spec_TOP := tb_aligner_spec
+aligner_spec_SOURCES := rtl/pkg/sey_pkg.sv $(sort $(wildcard rtl/if/*.sv)) \
+  $(sort $(wildcard rtl/prim/*.sv)) $(MODEL_FILES) $(shell cat rtl/aligner/aligner.f) \
+  $(shell cat rtl/chk/aligner_chk.f) dv/unit/aligner_spec/tb_aligner_spec.sv
+# rolled model loops cut the C++ build of this testbench to about a third
+aligner_spec_VFLAGS := -Wall $(LINT_WAIVERS) dv/unit/aligner_spec/tb_aligner_spec.vlt --unroll-count 2

@@ -1,0 +1,1955 @@
+module tb_aligner_spec;
+  import sey_pkg::*;
+
+  localparam int HistDepth = 8192;
+  localparam int ResetXings = 4;
+  localparam int RestartXings = 4;
+  localparam int CheckLag = 4;
+  localparam int Slack = 4;
+  localparam int MaxPrint = 12;
+  localparam int MaxPipeline = 2;
+  localparam int BlockLen = 64;
+  localparam longint WatchdogCycles = 3_000_000;
+
+  typedef enum int {
+    ModeOff,
+    ModeDisabled,
+    ModeDisableWindow,
+    ModeRealignPending,
+    ModeAdmit,
+    ModeAligned,
+    ModeSearch
+  } mode_e;
+
+  typedef enum int {
+    GenNormal,
+    GenFrozen,
+    GenDead
+  } gen_e;
+
+  // expected link_state codes
+  localparam int StMasked = 0;
+  localparam int StAligned = 1;
+  localparam int StOutOfRange = 2;
+  localparam int StDisabled = 3;
+
+  // one-shot flag bits
+  localparam int FlagRxError = 0;
+  localparam int FlagOrder = 1;
+  localparam int FlagParity = 2;
+  localparam int FlagRestart = 3;
+  localparam int FlagSlip = 4;
+
+  // clock and device under test
+
+  logic clk;
+  logic rst_n = 1'b0;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  sey_timing_if timing ();
+  sey_cfg_if cfg ();
+  sey_rx_if rx ();
+  sey_aligned_if aligned ();
+  sey_align_stat_if stat ();
+
+  logic ecc_single;
+  logic ecc_double;
+  logic link_error;
+  logic out_of_sync;
+  logic align_timeout;
+  logic seu;
+
+  sey_aligner dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .timing       (timing),
+      .cfg          (cfg),
+      .rx           (rx),
+      .aligned      (aligned),
+      .stat         (stat),
+      .ecc_single_o (ecc_single),
+      .ecc_double_o (ecc_double),
+      .link_error_o (link_error),
+      .out_of_sync_o(out_of_sync),
+      .timeout_o    (align_timeout),
+      .seu_o        (seu)
+  );
+
+  assign stat.counter_clear = '0;
+
+  // bookkeeping of the run
+
+  string test_name = "none";
+  int test_fail;
+  int tests_passed;
+  int tests_failed;
+  longint cycles;
+  event ev_xing;
+
+  longint unsigned rng_state;
+
+  function automatic int unsigned rnd32();
+    rng_state ^= rng_state >> 12;
+    rng_state ^= rng_state << 25;
+    rng_state ^= rng_state >> 27;
+    return 32'((rng_state * 64'h2545_F491_4F6C_DD1D) >> 32);
+  endfunction
+
+  function automatic int rnd_below(int limit);
+    return int'(rnd32() % 32'(limit));
+  endfunction
+
+  function automatic int mod(int value, int base);
+    int r;
+    r = value % base;
+    return (r < 0) ? r + base : r;
+  endfunction
+
+  function automatic void fail(string msg);
+    test_fail++;
+    if (test_fail <= MaxPrint) $display("FAIL %s: %s", test_name, msg);
+    else if (test_fail == MaxPrint + 1)
+      $display("FAIL %s: further failures not printed", test_name);
+  endfunction
+
+  function automatic void note(string msg);
+    $display("  %s: %s", test_name, msg);
+  endfunction
+
+  // configuration driven by the tests
+
+  logic [NumLinks-1:0] c_enable = '1;
+  int c_orbit = 200;
+  int c_offset = 0;
+  int c_consecutive = 8;
+  int c_in_span = 16;
+  int c_timeout = 2000;
+
+  // requests from the tests, applied at the next crossing
+  bit req_reset;
+  bit req_realign;
+  bit req_resync;
+  bit req_rephase;
+  bit req_clear;
+  bit hold_reset = 1'b1;
+
+  // timing state
+  int k_cur = -1;
+  int cycles_left;
+  int reset_left;
+  bit prev_reset = 1'b1;
+  int k_release = 0;
+  int delta = 0;
+  bit delta_known;
+
+  // link generators
+  int g_lc[NumLinks];
+  gen_e g_mode[NumLinks];
+  stub_t g_frozen[NumLinks];
+  int g_restart_left[NumLinks];
+  bit g_hold[NumLinks];
+  int g_rate[NumLinks];
+  logic [4:0] g_os_flags[NumLinks];
+  stub_t g_os_xor[NumLinks];
+  int g_stim_clean[NumLinks];
+  int g_bc0_last[NumLinks];
+  int g_run_len[NumLinks];
+  logic [1:0] g_prev_lsb[NumLinks];
+  bit g_rq_seen[NumLinks];
+  int g_rq_count[NumLinks];
+
+  // history of every crossing
+  rx_stub_t h_word[NumLinks][HistDepth];
+  int h_run_start[NumLinks][HistDepth];
+  int h_bc0_last[NumLinks][HistDepth];
+  int h_stim_clean[NumLinks][HistDepth];
+  logic [NumLinks-1:0] h_locked[HistDepth];
+  logic [NumLinks-1:0] h_enable[HistDepth];
+  bit h_reset[HistDepth];
+  bit h_trig[HistDepth];
+  bit h_resync[HistDepth];
+  aligned_row_t o_row[HistDepth];
+  int o_strobes[HistDepth];
+  logic [BxW-1:0] o_bx[HistDepth];
+  bit o_disc[HistDepth];
+  logic [BxW-1:0] i_bx[HistDepth];
+
+  // alarm pulses of the current test
+  int p_oos;
+  int p_err;
+  int p_timeout;
+  int p_ecc;
+  int p_seu;
+
+  // realign-all seen in real time
+  bit rl_active;
+  int rl_trig;
+  int rl_wait_end;
+  bit rl_left_aligned;
+  logic [NumLinks-1:0] rl_locked;
+  bit rl_timeout;
+
+  // alignment computed from the specification rules
+  bit al_valid;
+  int al_k;
+  int al_ref;
+  int al_orbit;
+  int al_offset;
+  logic [NumLinks-1:0] al_span;
+  logic [NumLinks-1:0] al_locked;
+  int al_auto[NumLinks];
+  int al_arrival[NumLinks];
+  int al_count;
+
+  // constant pipeline part, learned once
+  int pipe = -1;
+  int disc_count;
+  int disc_outside;
+
+  // reference model state, one entry per link
+  mode_e m_mode[NumLinks];
+  int m_delay[NumLinks];
+  int m_delay_old[NumLinks];
+  bit m_old_ok[NumLinks];
+  int m_consec[NumLinks];
+  int m_span_cnt[NumLinks];
+  bit m_seen0[NumLinks];
+  bit m_missing0[NumLinks];
+  int m_other[NumLinks];
+  int m_resync_k[NumLinks];
+  int m_enable_k[NumLinks];
+  int m_window_end[NumLinks];
+  int m_oos_k[NumLinks];
+  int m_ref;
+  int m_orbit;
+  int m_offset;
+  int m_next = 0;
+  int m_last_readmit[NumLinks];
+  int m_readmit_time[NumLinks];
+
+  // model counts of the current test
+  int m_cnt_err[NumLinks];
+  int m_cnt_oos[NumLinks];
+  int m_cnt_readmit[NumLinks];
+  int m_cnt_admit[NumLinks];
+  int m_cnt_misplaced[NumLinks];
+  int m_cnt_missing[NumLinks];
+  bit m_diverged[NumLinks];
+  int ref_bx_seen = -1;
+  int bx_lag = -1;
+  int al_tests;
+  int trace_link = -1;
+  int trace_from = 0;
+  int trace_to = 0;
+  int m_trig_k = -1;
+
+  // stub generation
+
+  function automatic stub_t make_stub(int lc);
+    stub_t s;
+    s = stub_t'(rnd32());
+    s[StubOrder1Bit] = 1'b1;
+    s[StubBc0Bit] = (lc == 0);
+    s[StubBxLsbHi:StubBxLsbLo] = 2'(lc);
+    s[StubOrder2Bit] = 1'b0;
+    return s;
+  endfunction
+
+  function automatic rx_stub_t gen_word(int n, bit in_reset);
+    rx_stub_t w;
+    stub_t s;
+    int lc;
+    int kind;
+    lc = g_lc[n];
+    g_lc[n] = mod(lc + 1, c_orbit);
+    w = '0;
+    w.present = 1'b1;
+    case (g_mode[n])
+      GenFrozen: s = g_frozen[n];
+      GenDead: begin
+        s = stub_t'(rnd32());
+        w.rx_error = 1'b1;
+      end
+      default:   s = make_stub(lc);
+    endcase
+    if (in_reset && g_restart_left[n] < RestartXings) g_restart_left[n] = RestartXings;
+    if (g_restart_left[n] > 0) begin
+      w.restart = 1'b1;
+      if (!in_reset) g_restart_left[n]--;
+      if (g_restart_left[n] == 0) g_stim_clean[n] = k_cur + 1;
+    end
+    if (g_rate[n] > 0 && rnd_below(1_000_000) < g_rate[n]) begin
+      kind = rnd_below(6);
+      case (kind)
+        0: w.rx_error = 1'b1;
+        1: begin
+          w.order_error = 1'b1;
+          if (rnd_below(2) == 0) s[StubOrder1Bit] = ~s[StubOrder1Bit];
+          else s[StubOrder2Bit] = ~s[StubOrder2Bit];
+        end
+        2: w.parity_error = 1'b1;
+        3: s[StubBxLsbLo+rnd_below(2)] ^= 1'b1;
+        4: s[StubBc0Bit] ^= 1'b1;
+        default: s[rnd_below(15)] ^= 1'b1;
+      endcase
+    end
+    if (g_os_flags[n][FlagRxError]) w.rx_error = 1'b1;
+    if (g_os_flags[n][FlagOrder]) w.order_error = 1'b1;
+    if (g_os_flags[n][FlagParity]) w.parity_error = 1'b1;
+    if (g_os_flags[n][FlagRestart]) w.restart = 1'b1;
+    if (g_os_flags[n][FlagSlip]) w.slip = 1'b1;
+    s ^= g_os_xor[n];
+    g_os_flags[n] = '0;
+    g_os_xor[n] = '0;
+    w.stub = s;
+    return w;
+  endfunction
+
+  function automatic bit word_clean(rx_stub_t w);
+    return w.present && !w.rx_error && !w.order_error && !w.parity_error && !w.restart && !w.slip;
+  endfunction
+
+  // span rule of the specification
+  function automatic void compute_alignment(int k, logic [NumLinks-1:0] locked);
+    int best;
+    int best_count;
+    int count;
+    int m;
+    int diff;
+    int p[NumLinks];
+    al_valid = 1'b1;
+    al_k = k;
+    al_orbit = c_orbit;
+    al_offset = c_offset;
+    al_locked = locked;
+    al_span = '0;
+    al_count++;
+    al_tests++;
+    best = -1;
+    best_count = 0;
+    for (int n = 0; n < NumLinks; n++) begin
+      p[n] = mod(g_bc0_last[n], c_orbit);
+      al_arrival[n] = p[n];
+      al_auto[n] = -1;
+    end
+    for (int i = 0; i < NumLinks; i++) begin
+      if (!locked[i]) continue;
+      count = 0;
+      for (int j = 0; j < NumLinks; j++) begin
+        if (locked[j] && mod(p[j] - p[i], c_orbit) < AlignSpan) count++;
+      end
+      if (count > best_count) begin
+        best_count = count;
+        best = i;
+      end
+    end
+    if (best < 0) begin
+      al_ref = 0;
+      return;
+    end
+    m = 0;
+    for (int j = 0; j < NumLinks; j++) begin
+      diff = mod(p[j] - p[best], c_orbit);
+      if (locked[j] && diff < AlignSpan) begin
+        al_span[j] = 1'b1;
+        if (diff > m) m = diff;
+      end
+    end
+    al_ref = mod(p[best] + m + AlignGuard, c_orbit);
+    for (int n = 0; n < NumLinks; n++) begin
+      if (al_span[n]) al_auto[n] = mod(al_ref - p[n], c_orbit);
+    end
+  endfunction
+
+  // reference model of the delay line output
+
+  function automatic int threshold(int value);
+    return (value == 0) ? 1 : value;
+  endfunction
+
+  function automatic void expect_word(int n, int kc, int delay, output aligned_word_t e,
+                                      output bit err, output int a, output rx_stub_t w);
+    int t;
+    t = kc - pipe;
+    w = h_word[n][mod(t-delay, HistDepth)];
+    a = mod(t - m_ref - m_offset, m_orbit);
+    err = !word_clean(w) || (w.stub[StubBxLsbHi:StubBxLsbLo] != 2'(a)) ||
+        (w.stub[StubBc0Bit] != (a == 0));
+    e.stub = w.stub;
+    if (err) e.status = StatusErrored;
+    else e.status = w.stub[StubValidBit] ? StatusValid : StatusEmpty;
+  endfunction
+
+  function automatic string word_str(aligned_word_t x);
+    return $sformatf("{%0d,%08x}", x.status, x.stub);
+  endfunction
+
+  function automatic bit is_masked(aligned_word_t x);
+    return x.status == StatusMasked;
+  endfunction
+
+  function automatic void check_masked(int n, int kc, aligned_word_t got);
+    if (got.stub != '0)
+      fail($sformatf("k %0d link %0d masked with nonzero stub %08x", kc, n, got.stub));
+  endfunction
+
+  function automatic void reset_link_counts(int n);
+    m_consec[n] = 0;
+    m_span_cnt[n] = 0;
+    m_seen0[n] = 1'b0;
+    m_missing0[n] = 1'b0;
+    m_other[n] = 0;
+  endfunction
+
+  function automatic void step_aligned(int n, int kc, aligned_word_t got);
+    aligned_word_t e;
+    bit err;
+    bit oos;
+    bit bc0;
+    int a;
+    rx_stub_t w;
+    expect_word(n, kc, m_delay[n], e, err, a, w);
+    bc0 = w.stub[StubBc0Bit];
+    if (a % BlockLen == 0) m_span_cnt[n] = 0;
+    if (a == 0) begin
+      m_seen0[n] = 1'b1;
+      m_missing0[n] = !bc0;
+      m_other[n] = 0;
+    end
+    if (bc0 && a != 0) m_other[n]++;
+    if (err) begin
+      m_consec[n]++;
+      m_span_cnt[n]++;
+    end else begin
+      m_consec[n] = 0;
+    end
+    oos = w.restart || w.slip || (m_consec[n] >= threshold(c_consecutive)) ||
+        (m_span_cnt[n] >= threshold(c_in_span)) ||
+        (a == m_orbit - 1 && m_seen0[n] && m_missing0[n] && m_other[n] == 1);
+    if (oos) e.status = StatusErrored;
+    if (a == 0 && !is_masked(got)) ref_bx_seen = int'(o_bx[mod(kc, HistDepth)]);
+    if (got != e) begin
+      string why;
+      why = oos ? ", out of sync here" : "";
+      m_diverged[n] = 1'b1;
+      fail($sformatf(
+           "k %0d link %0d aligned crossing %0d delay %0d: expected %s got %s%s",
+           kc,
+           n,
+           a,
+           m_delay[n],
+           word_str(
+               e
+           ),
+           word_str(
+               got
+           ),
+           why
+           ));
+      if (is_masked(got)) begin
+        check_masked(n, kc, got);
+        m_mode[n] = ModeSearch;
+        m_delay_old[n] = m_delay[n];
+        m_oos_k[n] = kc;
+        m_resync_k[n] = -1;
+        return;
+      end
+    end
+    if (e.status == StatusErrored) m_cnt_err[n]++;
+    if (bc0 && a != 0) m_cnt_misplaced[n]++;
+    if (!bc0 && a == 0) m_cnt_missing[n]++;
+    if (oos) begin
+      m_cnt_oos[n]++;
+      m_mode[n] = ModeSearch;
+      m_delay_old[n] = m_delay[n];
+      m_oos_k[n] = kc;
+      m_resync_k[n] = -1;
+    end
+  endfunction
+
+  function automatic void step_readmit(int n, int kc, aligned_word_t got);
+    int t;
+    int cb;
+    int rs;
+    int auto_delay;
+    int clean;
+    int ref_delay;
+    int late;
+    t  = kc - pipe;
+    cb = h_bc0_last[n][mod(t, HistDepth)];
+    rs = h_run_start[n][mod(t, HistDepth)];
+    if (cb < 0 || cb < rs) begin
+      fail($sformatf(
+           "k %0d link %0d readmitted with no arrival inside its clean run (got %s)",
+           kc,
+           n,
+           word_str(
+               got
+           )
+           ));
+      cb = (cb < 0) ? 0 : cb;
+    end
+    auto_delay = mod(m_ref - cb, m_orbit);
+    if (auto_delay > AutoDelayMax)
+      fail($sformatf(
+           "k %0d link %0d readmitted with automatic delay %0d out of range", kc, n, auto_delay));
+    if (t < rs + m_orbit - 1 - Slack)
+      fail($sformatf(
+           "k %0d link %0d readmitted %0d crossings after its clean run began, before one orbit",
+           kc,
+           n,
+           t - rs
+           ));
+    if (m_resync_k[n] >= 0 && t < m_resync_k[n] + m_orbit - 1 - Slack)
+      fail($sformatf(
+           "k %0d link %0d readmitted %0d crossings after a Resync, before one orbit",
+           kc,
+           n,
+           t - m_resync_k[n]
+           ));
+    clean = (rs > h_stim_clean[n][mod(t, HistDepth)]) ? rs : h_stim_clean[n][mod(t, HistDepth)];
+    if (m_enable_k[n] > clean) clean = m_enable_k[n];
+    ref_delay = (m_delay_old[n] >= 0) ? m_delay_old[n] : auto_delay + m_offset;
+    late = t - (clean + ref_delay);
+    m_last_readmit[n] = kc;
+    m_readmit_time[n] = late;
+    if (late > 2 * m_orbit)
+      fail($sformatf(
+           "k %0d link %0d readmitted %0d crossings after clean output data, over two orbits (%0d)",
+           kc,
+           n,
+           late,
+           2 * m_orbit
+           ));
+    m_mode[n]  = ModeAligned;
+    m_delay[n] = auto_delay + m_offset;
+    m_cnt_readmit[n]++;
+    reset_link_counts(n);
+    step_aligned(n, kc, got);
+  endfunction
+
+  function automatic void apply_alignment(int kc);
+    m_ref = al_ref;
+    m_orbit = al_orbit;
+    m_offset = al_offset;
+    for (int n = 0; n < NumLinks; n++) begin
+      if (m_mode[n] == ModeOff || m_mode[n] == ModeDisabled || m_mode[n] == ModeDisableWindow)
+        continue;
+      m_delay_old[n] = -1;
+      m_resync_k[n]  = -1;
+      m_enable_k[n]  = -1;
+      if (al_span[n]) begin
+        m_mode[n]  = ModeAdmit;
+        m_delay[n] = al_auto[n] + al_offset;
+      end else begin
+        m_mode[n] = ModeSearch;
+      end
+    end
+  endfunction
+
+  function automatic void check_crossing(int kc);
+    int s;
+    int sp;
+    aligned_word_t got;
+    aligned_word_t e;
+    bit err;
+    int a;
+    rx_stub_t w;
+    s  = mod(kc, HistDepth);
+    sp = mod(kc - 1, HistDepth);
+    if (h_reset[s]) begin
+      for (int n = 0; n < NumLinks; n++) m_mode[n] = ModeOff;
+      return;
+    end
+    if (h_trig[s]) begin
+      m_trig_k = kc;
+      for (int n = 0; n < NumLinks; n++) begin
+        if (!h_enable[s][n]) m_mode[n] = ModeDisabled;
+        else begin
+          m_old_ok[n] = (m_mode[n] == ModeAligned);
+          m_mode[n]   = ModeRealignPending;
+        end
+      end
+    end
+    if (al_valid && kc == al_k) apply_alignment(kc);
+    if (!h_trig[s] && !h_reset[sp]) begin
+      for (int n = 0; n < NumLinks; n++) begin
+        if (h_enable[sp][n] && !h_enable[s][n] && m_mode[n] != ModeOff) begin
+          m_mode[n] = ModeDisableWindow;
+          m_window_end[n] = kc + pipe + Slack;
+        end
+        if (!h_enable[sp][n] && h_enable[s][n] && m_mode[n] == ModeDisabled) begin
+          m_mode[n] = ModeSearch;
+          m_delay_old[n] = -1;
+          m_resync_k[n] = -1;
+          m_enable_k[n] = kc;
+        end
+      end
+    end
+    if (h_resync[s]) begin
+      for (int n = 0; n < NumLinks; n++) if (m_mode[n] == ModeSearch) m_resync_k[n] = kc;
+    end
+    if (o_strobes[s] != 1 && !h_reset[mod(kc-2, HistDepth)])
+      fail($sformatf("k %0d: %0d row strobes in one crossing", kc, o_strobes[s]));
+    if (o_strobes[s] == 1 && !h_reset[mod(kc-2, HistDepth)]) begin
+      if (bx_lag < 0) begin
+        bx_lag = mod(int'(o_bx[s]) - int'(i_bx[s]), m_orbit);
+        $display("  %s: row bx runs %0d crossings after the driven bx", test_name, bx_lag);
+      end else if (mod(int'(o_bx[s]) - int'(i_bx[s]), m_orbit) != bx_lag)
+        fail($sformatf(
+             "k %0d: row bx %0d, driven bx %0d, lag learned %0d", kc, o_bx[s], i_bx[s], bx_lag));
+    end
+    if (o_disc[s]) begin
+      disc_count++;
+      if (m_trig_k < 0 || kc < m_trig_k || (al_k >= m_trig_k && kc > al_k + 120)) disc_outside++;
+    end
+    for (int n = 0; n < NumLinks; n++) begin
+      got = o_row[s][n];
+      if (n == trace_link && kc >= trace_from && kc <= trace_to)
+        $display(
+            "  trace k %0d link %0d mode %s delay %0d got %s in %08x flags %05b",
+            kc,
+            n,
+            m_mode[n].name(),
+            m_delay[n],
+            word_str(
+                got
+            ),
+            h_word[n][s].stub,
+            h_word[n][s][37:33]
+        );
+      case (m_mode[n])
+        ModeOff: ;
+        ModeDisabled: begin
+          if (!is_masked(got))
+            fail($sformatf("k %0d link %0d disabled but delivered %s", kc, n, word_str(got)));
+          else check_masked(n, kc, got);
+        end
+        ModeDisableWindow, ModeRealignPending: begin
+          if (m_mode[n] == ModeDisableWindow && kc >= m_window_end[n]) m_mode[n] = ModeDisabled;
+          if (is_masked(got)) check_masked(n, kc, got);
+          else if (m_mode[n] == ModeDisabled || (m_mode[n] == ModeRealignPending && !m_old_ok[n]))
+            fail($sformatf(
+                 "k %0d link %0d delivered %s while it must be masked (%s)",
+                 kc,
+                 n,
+                 word_str(
+                     got
+                 ),
+                 m_mode[n] == ModeDisabled ? "disabled" : "realign-all not finished"
+                 ));
+          else begin
+            expect_word(n, kc, m_delay[n], e, err, a, w);
+            if (got != e)
+              fail($sformatf(
+                   "k %0d link %0d during a mode change: expected %s or masked, got %s",
+                   kc,
+                   n,
+                   word_str(
+                       e
+                   ),
+                   word_str(
+                       got
+                   )
+                   ));
+            else if (e.status == StatusErrored) m_cnt_err[n]++;
+          end
+        end
+        ModeAdmit: begin
+          if (is_masked(got)) check_masked(n, kc, got);
+          else begin
+            m_mode[n] = ModeAligned;
+            m_cnt_admit[n]++;
+            reset_link_counts(n);
+            step_aligned(n, kc, got);
+          end
+        end
+        ModeSearch: begin
+          if (is_masked(got)) check_masked(n, kc, got);
+          else step_readmit(n, kc, got);
+        end
+        ModeAligned: step_aligned(n, kc, got);
+        default: ;
+      endcase
+    end
+  endfunction
+
+  function automatic bit row_all_masked(int kc);
+    int s;
+    s = mod(kc, HistDepth);
+    if (h_reset[s]) return 1'b1;
+    for (int n = 0; n < NumLinks; n++) if (!is_masked(o_row[s][n])) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void run_checker(int upto);
+    while (m_next <= upto) begin
+      if (pipe < 0 && !row_all_masked(m_next)) return;
+      check_crossing(m_next);
+      m_next++;
+    end
+  endfunction
+
+  // learn the constant pipeline part from the first aligned BC0 row
+  function automatic void learn_pipe(int kc);
+    int s;
+    int found;
+    aligned_word_t got;
+    s = mod(kc, HistDepth);
+    for (int n = 0; n < NumLinks; n++) begin
+      got = o_row[s][n];
+      if (!al_span[n] || is_masked(got) || got.status == StatusErrored || !got.stub[StubBc0Bit])
+        continue;
+      found = -1;
+      for (int lag = 0; lag <= 8 && found < 0; lag++) begin
+        if (h_word[n][mod(kc-al_auto[n]-al_offset-lag, HistDepth)].stub == got.stub) found = lag;
+      end
+      if (found < 0) begin
+        fail($sformatf(
+             "k %0d link %0d: BC0 row %s matches no input word at its delay", kc, n, word_str(got)
+             ));
+        continue;
+      end
+      if (pipe < 0) begin
+        pipe = found;
+        $display("  %s: constant pipeline part learned from crossing %0d link %0d: %0d crossings",
+                 test_name, kc, n, pipe);
+        if (pipe > MaxPipeline)
+          fail($sformatf("pipeline part %0d crossings exceeds %0d", pipe, MaxPipeline));
+      end else if (found != pipe) begin
+        fail($sformatf("k %0d link %0d: BC0 row gives pipeline %0d, learned %0d", kc, n, found, pipe
+             ));
+      end
+    end
+  endfunction
+
+  // per crossing: record what the design did, then drive the next crossing
+
+  function automatic void end_crossing(int k);
+    int s;
+    bit all_locked;
+    s = mod(k, HistDepth);
+    if (h_trig[s]) begin
+      rl_active = 1'b1;
+      rl_trig = k;
+      rl_wait_end = -1;
+      rl_left_aligned = 1'b0;
+    end
+    if (rl_active && !h_reset[s]) begin
+      all_locked = (h_locked[s] & h_enable[s]) == h_enable[s];
+      if (rl_wait_end < 0 && (all_locked || k - rl_trig >= c_timeout)) begin
+        rl_wait_end = k;
+        rl_locked   = h_locked[s] & h_enable[s];
+        rl_timeout  = ((h_locked[s] & h_enable[s]) != h_enable[s]);
+      end
+      if (stat.state != 2'd2) rl_left_aligned = 1'b1;
+      if (rl_left_aligned && stat.state == 2'd2) begin
+        if (rl_wait_end < 0) begin
+          fail($sformatf("k %0d: alignment finished before every enabled link was locked", k));
+          rl_locked = h_locked[s] & h_enable[s];
+        end
+        compute_alignment(k - 2, rl_locked);
+        rl_active = 1'b0;
+      end else if (!rl_left_aligned && k - rl_trig > 8) begin
+        fail($sformatf(
+             "k %0d: realign-all requested at %0d never left the aligned state", k, rl_trig));
+        compute_alignment(k - 2, h_locked[s] & h_enable[s]);
+        rl_active = 1'b0;
+      end
+    end
+    if (pipe < 0 && al_valid && k >= al_k) learn_pipe(k);
+    run_checker(k - CheckLag);
+  endfunction
+
+  function automatic void begin_crossing(int k, output bit rst_now, output bit stretch);
+    int s;
+    rx_stub_t w;
+    bit clean;
+    s = mod(k, HistDepth);
+    if (req_reset) begin
+      reset_left = ResetXings;
+      req_reset  = 1'b0;
+    end
+    if (hold_reset && reset_left < 2) reset_left = 2;
+    rst_now = (reset_left > 0);
+    if (rst_now) reset_left--;
+    h_reset[s] = rst_now;
+    h_trig[s]  = 1'b0;
+    if (!rst_now && prev_reset) begin
+      k_release = k;
+      h_trig[s] = 1'b1;
+    end
+    prev_reset = rst_now;
+    h_trig[s] |= (req_realign || req_rephase) && !rst_now;
+    h_resync[s] = req_resync && !rst_now;
+    stretch = req_rephase;
+    h_enable[s] = c_enable;
+    o_strobes[s] = 0;
+    o_disc[s] = 1'b0;
+    for (int n = 0; n < NumLinks; n++) begin
+      o_row[s][n].status = StatusMasked;
+      o_row[s][n].stub   = '0;
+    end
+    i_bx[s] = BxW'(mod(k - k_release, c_orbit));
+    for (int n = 0; n < NumLinks; n++) begin
+      if (g_rq_seen[n] && g_restart_left[n] < RestartXings) g_restart_left[n] = RestartXings;
+      g_rq_seen[n] = 1'b0;
+      w = gen_word(n, rst_now);
+      h_word[n][s] = w;
+      h_locked[s][n] = !rst_now && !g_hold[n] && g_mode[n] != GenDead && !w.restart;
+      clean = word_clean(w);
+      if (!clean) g_run_len[n] = 0;
+      else if (g_run_len[n] > 0 && w.stub[StubBxLsbHi:StubBxLsbLo] == g_prev_lsb[n] + 2'd1)
+        g_run_len[n]++;
+      else g_run_len[n] = 1;
+      g_prev_lsb[n] = w.stub[StubBxLsbHi:StubBxLsbLo];
+      if (clean && w.stub[StubBc0Bit]) g_bc0_last[n] = k;
+      h_run_start[n][s]  = (g_run_len[n] > 0) ? k - g_run_len[n] + 1 : k + 1;
+      h_bc0_last[n][s]   = g_bc0_last[n];
+      h_stim_clean[n][s] = g_stim_clean[n];
+    end
+  endfunction
+
+  rx_stub_t [NumLinks-1:0] nx_word;
+  logic [NumLinks-1:0] nx_locked;
+
+  always @(posedge clk) begin
+    bit rst_now;
+    bit stretch;
+    int s;
+    cycles++;
+    if (cycles > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycles);
+    if (k_cur >= 0 && rst_n) begin
+      s = mod(k_cur, HistDepth);
+      if (aligned.strobe) begin
+        o_row[s] = aligned.row;
+        o_strobes[s]++;
+        o_bx[s] = aligned.bx;
+      end
+      if (aligned.discontinuity) o_disc[s] = 1'b1;
+      for (int n = 0; n < NumLinks; n++) begin
+        if (rx.restart_req[n]) begin
+          if (!g_rq_seen[n]) g_rq_count[n]++;
+          g_rq_seen[n] = 1'b1;
+        end
+      end
+      if (out_of_sync) p_oos++;
+      if (link_error) p_err++;
+      if (align_timeout) p_timeout++;
+      if (ecc_single || ecc_double) p_ecc++;
+      if (seu) p_seu++;
+    end
+    if (cycles_left > 1) begin
+      cycles_left--;
+      timing.phase <= 1'b1;
+      timing.xing <= 1'b0;
+      timing.resync <= 1'b0;
+      timing.rephase <= 1'b0;
+      cfg.realign <= 1'b0;
+      cfg.clear_counters <= 1'b0;
+    end else begin
+      if (k_cur >= 0) end_crossing(k_cur);
+      k_cur++;
+      begin_crossing(k_cur, rst_now, stretch);
+      for (int n = 0; n < NumLinks; n++) begin
+        nx_word[n]   = h_word[n][mod(k_cur, HistDepth)];
+        nx_locked[n] = h_locked[mod(k_cur, HistDepth)][n];
+      end
+      cycles_left = stretch ? 3 : 2;
+      rst_n <= !rst_now;
+      timing.phase <= 1'b0;
+      timing.xing <= 1'b1;
+      timing.bx <= i_bx[mod(k_cur, HistDepth)];
+      timing.resync <= req_resync;
+      timing.rephase <= req_rephase;
+      cfg.realign <= req_realign;
+      cfg.clear_counters <= req_clear;
+      cfg.link_enable <= c_enable;
+      cfg.orbit <= BxW'(c_orbit);
+      cfg.global_offset <= GlobalOffsetW'(c_offset);
+      cfg.err_consecutive <= 8'(c_consecutive);
+      cfg.err_in_span <= 8'(c_in_span);
+      cfg.align_timeout <= 16'(c_timeout);
+      rx.word <= nx_word;
+      rx.locked <= nx_locked;
+      req_resync  = 1'b0;
+      req_rephase = 1'b0;
+      req_realign = 1'b0;
+      req_clear   = 1'b0;
+      ->ev_xing;
+    end
+  end
+
+  // fixed inputs of no concern to the aligner
+  initial begin
+    timing.l1a = 1'b0;
+    timing.evt = '0;
+    timing.bc0 = 1'b0;
+    timing.bcr = 1'b0;
+    timing.ecr = 1'b0;
+    timing.test_pulse = 1'b0;
+    timing.apply_shadow = 1'b0;
+    cfg.pattern_enable = '0;
+    cfg.depth = LatencyAddrW'(DepthDefault);
+    cfg.window = WindowW'(3);
+    cfg.order_slip = 4'd4;
+    cfg.trunc_limit = StubCountW'(TruncMax);
+    cfg.throttle_high = 7'h30;
+    cfg.throttle_low = 7'h20;
+    cfg.pattern_last = '0;
+    cfg.pattern_loop = 1'b0;
+    cfg.pattern_on_test_pulse = 1'b0;
+    cfg.pattern_start = 1'b0;
+    cfg.pattern_stop = 1'b0;
+    cfg.clear_latched = 1'b0;
+  end
+
+  // test helpers
+
+  task automatic xings(int count);
+    repeat (count) @(ev_xing);
+  endtask
+
+  function automatic void clear_test_counts();
+    p_oos = 0;
+    p_err = 0;
+    p_timeout = 0;
+    p_ecc = 0;
+    p_seu = 0;
+    disc_count = 0;
+    disc_outside = 0;
+    al_tests = 0;
+    for (int n = 0; n < NumLinks; n++) begin
+      m_cnt_err[n] = 0;
+      m_cnt_oos[n] = 0;
+      m_cnt_readmit[n] = 0;
+      m_cnt_admit[n] = 0;
+      m_cnt_misplaced[n] = 0;
+      m_cnt_missing[n] = 0;
+      m_diverged[n] = 1'b0;
+      g_rq_count[n] = 0;
+      m_readmit_time[n] = -1;
+      m_last_readmit[n] = -1;
+      m_enable_k[n] = -1;
+    end
+    ref_bx_seen = -1;
+  endfunction
+
+  task automatic begin_test(string name, longint unsigned seed);
+    test_name = name;
+    test_fail = 0;
+    rng_state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+    for (int n = 0; n < NumLinks; n++) begin
+      g_mode[n] = GenNormal;
+      g_hold[n] = 1'b0;
+      g_rate[n] = 0;
+      g_os_flags[n] = '0;
+      g_os_xor[n] = '0;
+    end
+    c_enable = '1;
+    c_orbit = 200;
+    c_offset = 0;
+    c_consecutive = 8;
+    c_in_span = 16;
+    c_timeout = 2000;
+    $display("test %s", name);
+  endtask
+
+  // reset the design with link n's BC0 arriving at arrival[n] of the design's counter
+  task automatic start_epoch(int arrival[NumLinks]);
+    int k_rel;
+    k_rel = k_cur + 1 + ResetXings;
+    for (int n = 0; n < NumLinks; n++) begin
+      g_lc[n] = mod(k_cur + 1 - k_rel - (arrival[n] - delta), c_orbit);
+      g_stim_clean[n] = k_rel;
+      g_restart_left[n] = 0;
+    end
+    req_reset  = 1'b1;
+    hold_reset = 1'b0;
+    al_valid   = 1'b0;
+    while (k_cur < k_rel) @(ev_xing);
+    clear_test_counts();
+  endtask
+
+  function automatic logic [NumLinks-1:0] model_aligned();
+    logic [NumLinks-1:0] mask;
+    for (int n = 0; n < NumLinks; n++) mask[n] = (m_mode[n] == ModeAligned);
+    return mask;
+  endfunction
+
+  task automatic wait_aligned(logic [NumLinks-1:0] mask, int limit, string what);
+    int start;
+    start = k_cur;
+    while ((model_aligned() & mask) != mask && k_cur - start < limit) @(ev_xing);
+    if ((model_aligned() & mask) != mask)
+      fail($sformatf(
+           "%s: links %04x not aligned within %0d crossings (aligned %04x)",
+           what,
+           mask,
+           limit,
+           model_aligned()
+           ));
+    else note($sformatf("%s: links %04x aligned after %0d crossings", what, mask, k_cur - start));
+  endtask
+
+  task automatic wait_readmit(int n, int earlier, int limit, string what);
+    int start;
+    start = k_cur;
+    while (!(m_cnt_readmit[n] > earlier && m_mode[n] == ModeAligned) && k_cur - start < limit)
+      @(ev_xing);
+    if (m_cnt_readmit[n] > earlier && m_mode[n] == ModeAligned)
+      note($sformatf(
+           "%s: link %0d readmitted %0d crossings after clean data reached the output",
+           what,
+           n,
+           m_readmit_time[n]
+           ));
+    else fail($sformatf("%s: link %0d not readmitted within %0d crossings", what, n, limit));
+  endtask
+
+  // wait until link n's next word carries link crossing lc
+  task automatic wait_lc(int n, int lc);
+    while (g_lc[n] != lc) @(ev_xing);
+  endtask
+
+  task automatic inject(int n, int lc, logic [4:0] flags, stub_t flip);
+    wait_lc(n, lc);
+    g_os_flags[n] = flags;
+    g_os_xor[n]   = flip;
+    @(ev_xing);
+    g_stim_clean[n] = k_cur + 1;
+  endtask
+
+  task automatic inject_run(int n, int lc, int length, logic [4:0] flags);
+    wait_lc(n, lc);
+    for (int i = 0; i < length; i++) begin
+      g_os_flags[n] = flags;
+      @(ev_xing);
+    end
+    g_stim_clean[n] = k_cur + 1;
+  endtask
+
+  // the transmitter's stream moves by shift crossings, positive later
+  task automatic tx_slip(int n, int shift);
+    g_lc[n] = mod(g_lc[n] - shift, c_orbit);
+    g_stim_clean[n] = k_cur + 1;
+  endtask
+
+  // the receiver restarts its FIFO and comes back shift crossings later
+  task automatic relock(int n, int shift, int length);
+    g_restart_left[n] = length;
+    g_lc[n] = mod(g_lc[n] - shift, c_orbit);
+  endtask
+
+  task automatic pulse_resync();
+    req_resync = 1'b1;
+    @(ev_xing);
+  endtask
+
+  task automatic pulse_realign();
+    req_realign = 1'b1;
+    @(ev_xing);
+  endtask
+
+  function automatic int design_counter_now();
+    return mod(k_cur - k_release + delta, c_orbit);
+  endfunction
+
+  task automatic wait_counter(int value);
+    while (design_counter_now() != value) @(ev_xing);
+  endtask
+
+  // compare status outputs with the model
+  task automatic expect_states(string what, int state[NumLinks]);
+    int ref_link;
+    xings(CheckLag + 2);
+    if (stat.state != 2'd2 || !stat.done)
+      fail($sformatf("%s: state %0d done %0d", what, stat.state, stat.done));
+    if (stat.timeout != rl_timeout)
+      fail($sformatf("%s: timeout status %0d, expected %0d", what, stat.timeout, rl_timeout));
+    ref_link = -1;
+    for (int n = 0; n < NumLinks; n++) begin
+      if (stat.link_state[n] != 2'(state[n]))
+        fail($sformatf("%s: link %0d state %0d, expected %0d", what, n, stat.link_state[n], state[n]
+             ));
+      if (stat.masked[n] != (state[n] != StAligned))
+        fail($sformatf(
+             "%s: link %0d masked %0d, expected %0d", what, n, stat.masked[n], state[n] != StAligned
+             ));
+      if (stat.out_of_range[n] != (state[n] == StOutOfRange))
+        fail($sformatf("%s: link %0d out_of_range %0d", what, n, stat.out_of_range[n]));
+      if ((state[n] == StAligned) != (m_mode[n] == ModeAligned))
+        fail($sformatf(
+             "%s: link %0d model mode %s, expected state %0d", what, n, m_mode[n].name(), state[n]
+             ));
+      if (state[n] == StAligned && m_mode[n] == ModeAligned) begin
+        if (int'(stat.delay[n]) != m_delay[n])
+          fail($sformatf(
+               "%s: link %0d total delay %0d, expected %0d", what, n, stat.delay[n], m_delay[n]));
+        if (mod(int'(stat.reference) - int'(stat.arrival[n]), m_orbit) != m_delay[n] - m_offset)
+          fail($sformatf(
+               "%s: link %0d reference %0d less arrival %0d is not its automatic delay %0d",
+               what,
+               n,
+               stat.reference,
+               stat.arrival[n],
+               m_delay[n] - m_offset
+               ));
+        if (ref_link < 0) ref_link = n;
+        else if (mod(
+                int'(stat.arrival[n]) - int'(stat.arrival[ref_link]), m_orbit
+            ) != mod(
+                g_bc0_last[n] - g_bc0_last[ref_link], m_orbit
+            ))
+          fail($sformatf(
+               "%s: arrivals of links %0d and %0d are %0d and %0d, input BC0 distance is %0d",
+               what,
+               ref_link,
+               n,
+               stat.arrival[ref_link],
+               stat.arrival[n],
+               mod(
+                   g_bc0_last[n] - g_bc0_last[ref_link], m_orbit
+               )
+               ));
+      end
+      if (state[n] == StOutOfRange && mod(
+              int'(stat.reference) - int'(stat.arrival[n]), m_orbit
+          ) <= AutoDelayMax)
+        fail($sformatf(
+             "%s: link %0d out of range but reference %0d less arrival %0d is in range",
+             what,
+             n,
+             stat.reference,
+             stat.arrival[n]
+             ));
+    end
+    if (ref_bx_seen >= 0 && int'(stat.reference_bx) != ref_bx_seen)
+      fail($sformatf(
+           "%s: reference_bx %0d, row of aligned crossing 0 carries bx %0d",
+           what,
+           stat.reference_bx,
+           ref_bx_seen
+           ));
+  endtask
+
+  task automatic end_test();
+    int oos_total;
+    int err_total;
+    bit diverged;
+    xings(CheckLag + 4);
+    if (pipe < 0) begin
+      fail("the constant pipeline part was never learned; rows left unchecked");
+      m_next = k_cur;
+    end
+    oos_total = 0;
+    err_total = 0;
+    diverged  = 1'b0;
+    for (int n = 0; n < NumLinks; n++) begin
+      oos_total += m_cnt_oos[n];
+      err_total += m_cnt_err[n];
+      // a link whose output already disagreed has no model count to compare
+      if (m_diverged[n]) begin
+        diverged = 1'b1;
+        continue;
+      end
+      if (int'(stat.counter[n][AlignCntErrored]) != m_cnt_err[n])
+        fail($sformatf(
+             "link %0d errored-word counter %0d, model %0d",
+             n,
+             stat.counter[n][AlignCntErrored],
+             m_cnt_err[n]
+             ));
+      if (int'(stat.counter[n][AlignCntOutOfSync]) != m_cnt_oos[n])
+        fail($sformatf(
+             "link %0d out-of-sync counter %0d, model %0d",
+             n,
+             stat.counter[n][AlignCntOutOfSync],
+             m_cnt_oos[n]
+             ));
+      if (int'(stat.counter[n][AlignCntReadmit]) != m_cnt_readmit[n] &&
+          int'(stat.counter[n][AlignCntReadmit]) != m_cnt_readmit[n] + m_cnt_admit[n])
+        fail($sformatf(
+             "link %0d readmission counter %0d, model %0d readmissions and %0d admissions",
+             n,
+             stat.counter[n][AlignCntReadmit],
+             m_cnt_readmit[n],
+             m_cnt_admit[n]
+             ));
+      if (int'(stat.counter[n][AlignCntBc0Misplaced]) != m_cnt_misplaced[n] &&
+          int'(stat.counter[n][AlignCntBc0Misplaced]) != m_cnt_misplaced[n] + m_cnt_missing[n])
+        fail($sformatf(
+             "link %0d misplaced-BC0 counter %0d, model %0d misplaced and %0d missing",
+             n,
+             stat.counter[n][AlignCntBc0Misplaced],
+             m_cnt_misplaced[n],
+             m_cnt_missing[n]
+             ));
+    end
+    if (!diverged) begin
+      if ((oos_total > 0) != (p_oos > 0))
+        fail($sformatf(
+             "out_of_sync_o pulsed %0d cycles, model has %0d declarations", p_oos, oos_total));
+      if ((err_total > 0) != (p_err > 0))
+        fail($sformatf(
+             "link_error_o pulsed %0d cycles, model has %0d errored words", p_err, err_total));
+    end
+    if (disc_count < al_tests)
+      fail($sformatf("%0d discontinuity pulses for %0d realign-alls", disc_count, al_tests));
+    if (p_ecc != 0 || p_seu != 0)
+      fail($sformatf("ecc alarm %0d cycles, seu alarm %0d cycles", p_ecc, p_seu));
+    if (disc_outside != 0)
+      fail($sformatf("%0d discontinuity pulses outside a realign-all", disc_outside));
+    for (int n = 0; n < NumLinks; n++)
+      if (g_rq_count[n] != 0)
+        note($sformatf("link %0d: %0d FIFO restart requests", n, g_rq_count[n]));
+    hold_reset = 1'b1;
+    xings(2);
+    if (test_fail == 0) begin
+      tests_passed++;
+      $display("PASS %s", test_name);
+    end else begin
+      tests_failed++;
+      $display("FAIL %s (%0d failures)", test_name, test_fail);
+    end
+  endtask
+
+  function automatic void all_states(output int state[NumLinks], input int value);
+    for (int n = 0; n < NumLinks; n++) state[n] = value;
+  endfunction
+
+  function automatic void spread(output int arrival[NumLinks], input int base, input int width);
+    for (int n = 0; n < NumLinks; n++) arrival[n] = mod(base + rnd_below(width + 1), c_orbit);
+  endfunction
+
+  // the link whose automatic delay is the guard
+  function automatic int latest_link();
+    for (int n = 0; n < NumLinks; n++)
+    if (m_mode[n] == ModeAligned && m_delay[n] - m_offset == AlignGuard) return n;
+    return 0;
+  endfunction
+
+  // tests
+
+  task automatic t_align_basic();
+    int arrival[NumLinks];
+    int state  [NumLinks];
+    begin_test("align_basic", 1);
+    spread(arrival, 70, 60);
+    arrival[3]  = 70;
+    arrival[11] = 130;
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "first alignment");
+    if (!delta_known && m_mode[3] == ModeAligned) begin
+      delta = mod(int'(stat.arrival[3]) - mod(g_bc0_last[3] - k_release, c_orbit), c_orbit);
+      delta_known = 1'b1;
+      note($sformatf("arrival counter offset %0d", delta));
+    end
+    xings(3 * c_orbit);
+    all_states(state, StAligned);
+    expect_states("steady", state);
+    if (int'(stat.arrival[3]) != 70 || int'(stat.arrival[11]) != 130)
+      fail($sformatf("arrivals %0d and %0d, placed at 70 and 130", stat.arrival[3], stat.arrival[11]
+           ));
+    end_test();
+  endtask
+
+  task automatic t_wrap_short();
+    int arrival[NumLinks];
+    int state  [NumLinks];
+    begin_test("wrap_orbit_128", 2);
+    c_orbit  = 128;
+    c_offset = 5;
+    spread(arrival, 100, 31);
+    arrival[0] = 124;
+    arrival[1] = 3;
+    arrival[2] = 100;
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "alignment across the orbit boundary");
+    if (int'(stat.arrival[0]) != 124 || int'(stat.arrival[1]) != 3)
+      fail($sformatf(
+           "arrivals placed at 124 and 3 read %0d and %0d", stat.arrival[0], stat.arrival[1]));
+    if (m_mode[2] == ModeAligned && m_delay[2] != 33 + 5)
+      fail($sformatf("link 2 model delay %0d", m_delay[2]));
+    xings(3 * c_orbit);
+    all_states(state, StAligned);
+    expect_states("steady", state);
+    end_test();
+  endtask
+
+  task automatic t_orbit_odd();
+    int arrival[NumLinks];
+    int state  [NumLinks];
+    begin_test("orbit_130_offset_31", 14);
+    c_orbit  = 130;
+    c_offset = 31;
+    spread(arrival, 10, 63);
+    arrival[0] = 10;
+    arrival[1] = 73;
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "alignment with a 63-crossing spread");
+    xings(4 * c_orbit);
+    all_states(state, StAligned);
+    expect_states("steady", state);
+    if (int'(stat.delay[0]) != AutoDelayMax + 31)
+      fail($sformatf("link 0 total delay %0d", stat.delay[0]));
+    end_test();
+  endtask
+
+  task automatic t_long_orbit();
+    int arrival[NumLinks];
+    int state  [NumLinks];
+    int bad;
+    begin_test("orbit_3564_boundary_far_link_random_errors", 3);
+    c_orbit = OrbitDefault;
+    c_timeout = 8000;
+    bad = 7;
+    spread(arrival, 3540, 54);
+    arrival[0]   = 3560;
+    arrival[1]   = 3;
+    arrival[2]   = 3540;
+    arrival[3]   = 30;
+    arrival[bad] = 530;
+    for (int n = 0; n < NumLinks; n++) g_hold[n] = 1'b1;
+    start_epoch(arrival);
+    // lock every link just before the far link's BC0, so it is seen first
+    wait_counter(500);
+    for (int n = 0; n < NumLinks; n++) g_hold[n] = 1'b0;
+    wait_aligned(~(16'(1) << bad), 3 * c_orbit, "first alignment, far link seen first");
+    all_states(state, StAligned);
+    state[bad] = StOutOfRange;
+    expect_states("after first alignment", state);
+    if (int'(stat.arrival[0]) != 3560 || int'(stat.arrival[1]) != 3)
+      fail($sformatf(
+           "arrivals placed at 3560 and 3 read %0d and %0d", stat.arrival[0], stat.arrival[1]));
+    if (int'(stat.reference) != 32) fail($sformatf("reference %0d, expected 32", stat.reference));
+    // realign-all started where a good link is seen first
+    wait_counter(3500);
+    pulse_realign();
+    xings(20);
+    wait_aligned(~(16'(1) << bad), 3 * c_orbit, "realign-all, good link seen first");
+    expect_states("after realign-all, good link first", state);
+    if (int'(stat.reference) != 32) fail($sformatf("reference %0d, expected 32", stat.reference));
+    // and once more with the far link seen first
+    wait_counter(505);
+    pulse_realign();
+    xings(20);
+    wait_aligned(~(16'(1) << bad), 3 * c_orbit, "realign-all, far link seen first");
+    expect_states("after realign-all, far link first", state);
+    if (int'(stat.reference) != 32) fail($sformatf("reference %0d, expected 32", stat.reference));
+    // word errors at 1e-3 on four links
+    g_rate[0]  = 1000;
+    g_rate[1]  = 1000;
+    g_rate[5]  = 1000;
+    g_rate[12] = 1000;
+    xings(4 * c_orbit);
+    g_rate[0]  = 0;
+    g_rate[1]  = 0;
+    g_rate[5]  = 0;
+    g_rate[12] = 0;
+    xings(200);
+    note($sformatf(
+         "errored words on links 0 1 5 12: %0d %0d %0d %0d",
+         m_cnt_err[0],
+         m_cnt_err[1],
+         m_cnt_err[5],
+         m_cnt_err[12]
+         ));
+    if (m_cnt_err[0] + m_cnt_err[1] + m_cnt_err[5] + m_cnt_err[12] < 20)
+      fail("too few errored words injected");
+    expect_states("after 1e-3 errors", state);
+    end_test();
+  endtask
+
+  task automatic t_word_checks();
+    int arrival[NumLinks];
+    int state[NumLinks];
+    stub_t bc0_bit;
+    begin_test("word_checks", 4);
+    c_offset = 3;
+    spread(arrival, 40, 50);
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "alignment");
+    bc0_bit = stub_t'(1) << StubBc0Bit;
+    inject(0, 17, 5'b00001, '0);
+    inject(1, 40, 5'b00010, stub_t'(1) << StubOrder1Bit);
+    inject(1, 90, 5'b00010, '0);
+    inject(1, 120, 5'b00010, stub_t'(1) << StubOrder2Bit);
+    inject(2, 33, 5'b00100, '0);
+    inject(3, 50, 5'b00000, stub_t'(1) << StubBxLsbLo);
+    inject(3, 51, 5'b00000, stub_t'(1) << StubBxLsbHi);
+    // BC0 misplaced in one orbit, missing in the next: never out of sync
+    inject(4, 77, 5'b00000, bc0_bit);
+    inject(4, 0, 5'b00000, bc0_bit);
+    // missing and present at two other crossings in one orbit: not the one-orbit rule
+    inject(5, 0, 5'b00000, bc0_bit);
+    inject(5, 60, 5'b00000, bc0_bit);
+    inject(5, 61, 5'b00000, bc0_bit);
+    // missing and present at exactly one other crossing: out of sync at the orbit end
+    inject(9, 0, 5'b00000, bc0_bit);
+    inject(9, 100, 5'b00000, bc0_bit);
+    // FIFO restart and slip words: out of sync at once
+    inject(6, 25, 5'b01000, '0);
+    inject(8, 140, 5'b10000, '0);
+    // three consecutive receiver errors
+    inject_run(10, 70, 3, 5'b00001);
+    // 15 errored crossings in one block stay below err_in_span 16, 16 in the next reach it
+    wait_lc(11, 0);
+    for (int i = 0; i < 15; i++) inject(11, 2 + 3 * i, 5'b00100, '0);
+    for (int i = 0; i < 16; i++) inject(11, 66 + 3 * i, 5'b00100, '0);
+    xings(3 * c_orbit);
+    all_states(state, StAligned);
+    expect_states("after every check", state);
+    for (int n = 0; n < 12; n++)
+      note($sformatf(
+           "link %0d: %0d errored, %0d out of sync, readmitted %0d after clean data",
+           n,
+           m_cnt_err[n],
+           m_cnt_oos[n],
+           m_readmit_time[n]
+           ));
+    if ((!m_diverged[6] && m_cnt_oos[6] != 1) || (!m_diverged[8] && m_cnt_oos[8] != 1) ||
+        m_cnt_oos[9] != 1 ||
+        m_cnt_oos[11] != 1)
+      fail("stimulus did not produce the model's four out-of-sync cases");
+    end_test();
+  endtask
+
+  task automatic t_consecutive();
+    int arrival[NumLinks];
+    int state  [NumLinks];
+    begin_test("consecutive_threshold", 5);
+    c_consecutive = 5;
+    c_in_span = 40;
+    spread(arrival, 20, 60);
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "alignment");
+    inject_run(2, 20, 4, 5'b00001);
+    inject_run(5, 20, 5, 5'b00001);
+    inject_run(9, 20, 6, 5'b00001);
+    // loss of signal on one link
+    wait_lc(12, 30);
+    g_mode[12] = GenDead;
+    xings(30);
+    g_mode[12] = GenNormal;
+    g_stim_clean[12] = k_cur + 1;
+    xings(3 * c_orbit);
+    all_states(state, StAligned);
+    expect_states("after threshold runs", state);
+    if (m_cnt_oos[2] != 0 || m_cnt_oos[5] != 1 || m_cnt_oos[9] != 1 || m_cnt_oos[12] != 1)
+      fail("stimulus did not produce the expected out-of-sync pattern");
+    for (int n = 2; n <= 12; n++)
+      if (m_cnt_oos[n] != 0)
+        note($sformatf("link %0d readmitted %0d crossings after clean data", n, m_readmit_time[n]));
+    end_test();
+  endtask
+
+  task automatic t_frozen();
+    int arrival[NumLinks];
+    int state[NumLinks];
+    stub_t s;
+    begin_test("frozen_transmitter", 6);
+    spread(arrival, 60, 60);
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "alignment");
+    s = make_stub(1);
+    s[StubValidBit] = 1'b1;
+    s[StubQualityHi:StubQualityLo] = '1;
+    // 15 errored crossings end block 0, so the count must restart at crossing 64
+    wait_lc(4, 44);
+    g_frozen[4] = s;
+    g_mode[4]   = GenFrozen;
+    xings(150);
+    wait_lc(4, 0);
+    g_mode[4] = GenNormal;
+    g_stim_clean[4] = k_cur + 1;
+    wait_readmit(4, 0, 4 * c_orbit, "frozen transmitter");
+    xings(c_orbit);
+    all_states(state, StAligned);
+    expect_states("after frozen transmitter", state);
+    if (m_cnt_oos[4] != 1)
+      fail($sformatf("model counts %0d out-of-sync declarations", m_cnt_oos[4]));
+    note($sformatf(
+         "link 4: %0d errored words, readmitted %0d after clean data",
+         m_cnt_err[4],
+         m_readmit_time[4]
+         ));
+    end_test();
+  endtask
+
+  task automatic t_bc0_early();
+    int arrival[NumLinks];
+    int state[NumLinks];
+    int earlier;
+    begin_test("bc0_one_early", 7);
+    c_consecutive = 255;
+    c_in_span = 255;
+    spread(arrival, 30, 60);
+    arrival[6] = 40;
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "alignment");
+    earlier = m_delay[6];
+    wait_lc(6, 50);
+    tx_slip(6, -1);
+    wait_readmit(6, 0, 4 * c_orbit, "BC0 one crossing early");
+    xings(c_orbit);
+    all_states(state, StAligned);
+    expect_states("after BC0 one crossing early", state);
+    if (m_cnt_oos[6] != 1)
+      fail($sformatf("model counts %0d out-of-sync declarations", m_cnt_oos[6]));
+    if (m_delay[6] != earlier + 1)
+      fail($sformatf("link 6 delay %0d, was %0d", m_delay[6], earlier));
+    note($sformatf("link 6 out of sync at k %0d, slip at link crossing 50", m_oos_k[6]));
+    end_test();
+  endtask
+
+  task automatic t_slips();
+    int arrival[NumLinks];
+    int state[NumLinks];
+    int shifts[6] = '{1, -1, 4, -4, 5, -5};
+    int link;
+    begin_test("transmitter_and_fifo_slips", 8);
+    spread(arrival, 20, 60);
+    link = 3;
+    arrival[link] = 40;
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "alignment");
+    all_states(state, StAligned);
+    foreach (shifts[i]) begin
+      // just after the BC0 is the worst place for a slip by four
+      wait_lc(link, (i % 2 == 0) ? 1 : 97);
+      tx_slip(link, shifts[i]);
+      wait_readmit(link, m_cnt_readmit[link], 4 * c_orbit, $sformatf("slip %0d", shifts[i]));
+      xings(10);
+    end
+    // FIFO slip: flagged word, restart, stream one crossing later
+    wait_lc(link, 120);
+    g_os_flags[link] = 5'b10000;
+    @(ev_xing);
+    relock(link, 1, RestartXings);
+    wait_readmit(link, m_cnt_readmit[link], 4 * c_orbit, "FIFO slip");
+    expect_states("after slips", state);
+    if (!m_diverged[link] && m_cnt_oos[link] != 7)
+      fail($sformatf("model counts %0d out-of-sync declarations, expected 7", m_cnt_oos[link]));
+    end_test();
+  endtask
+
+  task automatic t_relock_latest();
+    int arrival[NumLinks];
+    int state[NumLinks];
+    int link;
+    int reference;
+    int steps[6] = '{1, -1, 2, -2, 3, -3};
+    begin_test("relock_latest_link", 9);
+    c_orbit  = 256;
+    c_offset = 2;
+    spread(arrival, 150, 50);
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "alignment");
+    link = latest_link();
+    reference = int'(stat.reference);
+    note($sformatf("latest link %0d, reference %0d", link, reference));
+    all_states(state, StAligned);
+    foreach (steps[i]) begin
+      int earlier;
+      wait_lc(link, 100);
+      earlier = m_cnt_readmit[link];
+      relock(link, steps[i], 6);
+      xings(10);
+      if (steps[i] == 3) begin
+        xings(3 * c_orbit);
+        state[link] = StOutOfRange;
+        expect_states("relock three crossings later", state);
+        state[link] = StAligned;
+      end else begin
+        if (steps[i] == -3) pulse_resync();
+        wait_readmit(link, earlier, 4 * c_orbit, $sformatf("relock %0d", steps[i]));
+        xings(20);
+        expect_states($sformatf("after relock %0d", steps[i]), state);
+      end
+      if (int'(stat.reference) != reference)
+        fail($sformatf(
+             "reference moved from %0d to %0d after relock %0d", reference, stat.reference, steps[i]
+             ));
+    end
+    end_test();
+  endtask
+
+  task automatic t_disabled();
+    int arrival[NumLinks];
+    int state  [NumLinks];
+    begin_test("disabled_links", 10);
+    spread(arrival, 50, 60);
+    arrival[3] = 170;
+    c_enable   = 16'hEFF7;
+    g_mode[3]  = GenDead;
+    g_mode[12] = GenDead;
+    start_epoch(arrival);
+    wait_aligned(16'hEFF7, 3 * c_orbit, "alignment with links 3 and 12 disabled");
+    all_states(state, StAligned);
+    state[3]  = StDisabled;
+    state[12] = StDisabled;
+    expect_states("links 3 and 12 disabled", state);
+    if (stat.timeout) fail("timeout set with disabled links not locked");
+    // disable an aligned link, then enable it again
+    c_enable[7] = 1'b0;
+    xings(2 * c_orbit);
+    state[7] = StDisabled;
+    expect_states("link 7 disabled", state);
+    c_enable[7] = 1'b1;
+    xings(2);
+    pulse_resync();
+    wait_aligned(16'h0080, 3 * c_orbit, "link 7 enabled again");
+    state[7] = StAligned;
+    // link 3 comes up with its BC0 in range
+    g_mode[3] = GenNormal;
+    g_lc[3] = mod(g_lc[7], c_orbit);
+    g_stim_clean[3] = k_cur + 1;
+    c_enable[3] = 1'b1;
+    xings(4);
+    pulse_resync();
+    wait_aligned(16'h0008, 3 * c_orbit, "link 3 enabled");
+    state[3] = StAligned;
+    xings(c_orbit);
+    expect_states("after enabling", state);
+    end_test();
+  endtask
+
+  task automatic t_timeout();
+    int arrival[NumLinks];
+    int state  [NumLinks];
+    int start;
+    begin_test("lock_timeout", 11);
+    c_timeout = 300;
+    spread(arrival, 50, 60);
+    g_mode[9] = GenDead;
+    start_epoch(arrival);
+    start = k_cur;
+    wait_aligned(16'hFDFF, 300 + 3 * c_orbit, "alignment after timeout");
+    if (k_cur - start < 300)
+      fail($sformatf("aligned %0d crossings after reset, before the timeout", k_cur - start));
+    all_states(state, StAligned);
+    state[9] = StMasked;
+    expect_states("link 9 never locked", state);
+    if (!stat.timeout) fail("timeout status not set");
+    if (p_timeout == 0) fail("timeout_o never pulsed");
+    // link 9 locks with its BC0 among the others
+    wait_lc(0, 0);
+    g_lc[9] = g_lc[0];
+    g_mode[9] = GenNormal;
+    g_stim_clean[9] = k_cur + 1;
+    xings(4);
+    pulse_resync();
+    wait_aligned(16'h0200, 3 * c_orbit, "link 9 after it locks");
+    state[9] = StAligned;
+    xings(c_orbit);
+    expect_states("link 9 readmitted", state);
+    end_test();
+  endtask
+
+  task automatic t_resync();
+    int arrival[NumLinks];
+    int state  [NumLinks];
+    int start;
+    begin_test("resync_restarts_search", 12);
+    spread(arrival, 50, 50);
+    arrival[5] = 150;
+    start_epoch(arrival);
+    wait_aligned(16'hFFDF, 4 * c_orbit, "alignment");
+    all_states(state, StAligned);
+    state[5] = StOutOfRange;
+    expect_states("link 5 out of range", state);
+    // a Resync with only an out-of-range link masked changes nothing else
+    pulse_resync();
+    xings(2 * c_orbit);
+    expect_states("after Resync", state);
+    // link 5 relocks in range; a Resync half an orbit later restarts its search
+    relock(5, mod(arrival[0] - arrival[5], c_orbit), 6);
+    xings(6 + c_orbit / 2);
+    start = k_cur;
+    pulse_resync();
+    wait_aligned(16'h0020, 3 * c_orbit, "link 5 after Resync");
+    note($sformatf(
+         "link 5 arrival %0d reference %0d delay %0d, input BC0 distance to link 0 is %0d",
+         stat.arrival[5],
+         stat.reference,
+         stat.delay[5],
+         mod(
+             g_bc0_last[5] - g_bc0_last[0], c_orbit
+         )
+         ));
+    note($sformatf("link 5 readmitted %0d crossings after the Resync", m_last_readmit[5] - start));
+    if (m_last_readmit[5] >= 0 && m_last_readmit[5] - start > 2 * c_orbit + AutoDelayMax + 8)
+      fail("readmission more than two orbits after the Resync");
+    state[5] = StAligned;
+    xings(c_orbit);
+    expect_states("link 5 readmitted", state);
+    end_test();
+  endtask
+
+  task automatic t_realign_rephase();
+    int arrival[NumLinks];
+    int state[NumLinks];
+    int reference;
+    int delays[NumLinks];
+    begin_test("realign_command_and_rephase", 13);
+    c_offset = 9;
+    spread(arrival, 10, 60);
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "alignment");
+    all_states(state, StAligned);
+    expect_states("first alignment", state);
+    reference = int'(stat.reference);
+    for (int n = 0; n < NumLinks; n++) delays[n] = m_delay[n];
+    pulse_realign();
+    xings(10);
+    wait_aligned('1, 4 * c_orbit, "realign command");
+    xings(c_orbit);
+    expect_states("after realign command", state);
+    for (int n = 0; n < NumLinks; n++)
+      if (m_delay[n] != delays[n]) fail($sformatf("link %0d delay moved", n));
+    if (int'(stat.reference) != reference)
+      fail($sformatf("reference moved to %0d", stat.reference));
+    for (int n = 0; n < NumLinks; n++) g_rq_count[n] = 0;
+    req_rephase = 1'b1;
+    xings(10);
+    for (int n = 0; n < NumLinks; n++)
+      if (g_rq_count[n] == 0)
+        fail($sformatf("no FIFO restart request to link %0d after a re-phase", n));
+    wait_aligned('1, 4 * c_orbit, "re-phase");
+    xings(c_orbit);
+    expect_states("after re-phase", state);
+    for (int n = 0; n < NumLinks; n++)
+      if (m_delay[n] != delays[n]) fail($sformatf("link %0d delay moved", n));
+    end_test();
+  endtask
+
+  // readmission at the ends of the automatic delay range, 0 and 65
+  task automatic t_range_edges();
+    int arrival[NumLinks];
+    int state[NumLinks];
+    int reference;
+    begin_test("readmission_range_edges", 16);
+    c_offset = 4;
+    spread(arrival, 12, 59);
+    arrival[2]  = 10;
+    arrival[13] = 71;
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "alignment");
+    reference = int'(stat.reference);
+    all_states(state, StAligned);
+    expect_states("first alignment", state);
+    if (m_delay[2] != 63 + 4 || m_delay[13] != 2 + 4)
+      fail($sformatf("model delays %0d and %0d", m_delay[2], m_delay[13]));
+    // earliest link two crossings earlier: automatic delay 65
+    wait_lc(2, 30);
+    tx_slip(2, -2);
+    wait_readmit(2, 0, 4 * c_orbit, "automatic delay 65");
+    // one more: 66 is out of range
+    wait_lc(2, 30);
+    tx_slip(2, -1);
+    xings(3 * c_orbit);
+    state[2] = StOutOfRange;
+    expect_states("automatic delay 66", state);
+    // latest link two crossings later: automatic delay 0
+    wait_lc(13, 30);
+    tx_slip(13, 2);
+    wait_readmit(13, 0, 4 * c_orbit, "automatic delay 0");
+    // one more: -1 is out of range
+    wait_lc(13, 30);
+    tx_slip(13, 1);
+    xings(3 * c_orbit);
+    state[13] = StOutOfRange;
+    expect_states("automatic delay -1", state);
+    // both back into range, then a Resync
+    tx_slip(2, 3);
+    tx_slip(13, -3);
+    xings(4);
+    pulse_resync();
+    wait_aligned(16'h2004, 3 * c_orbit, "back in range after a Resync");
+    state[2]  = StAligned;
+    state[13] = StAligned;
+    xings(c_orbit);
+    expect_states("back in range", state);
+    if (int'(stat.reference) != reference)
+      fail($sformatf("reference moved from %0d to %0d", reference, stat.reference));
+    end_test();
+  endtask
+
+  // two spans of eight links each: the span of the lowest link index wins
+  task automatic t_span_tie();
+    int arrival[NumLinks];
+    int state  [NumLinks];
+    begin_test("span_tie_lowest_link", 15);
+    c_orbit = 256;
+    for (int n = 0; n < 8; n++) arrival[n] = 141 + rnd_below(40);
+    for (int n = 8; n < NumLinks; n++) arrival[n] = 21 + rnd_below(40);
+    arrival[0] = 140;
+    arrival[8] = 20;
+    start_epoch(arrival);
+    wait_aligned(16'h00FF, 4 * c_orbit, "alignment of links 0 to 7");
+    xings(c_orbit);
+    for (int n = 0; n < NumLinks; n++) state[n] = (n < 8) ? StAligned : StOutOfRange;
+    expect_states("links 8 to 15 out of range", state);
+    end_test();
+  endtask
+
+  // random faults on random links, each link left alone for three orbits after its fault
+  task automatic t_random(int seed);
+    int arrival[NumLinks];
+    int state[NumLinks];
+    int orbits[5] = '{128, 160, 200, 256, 300};
+    int last_event[NumLinks];
+    int events;
+    int link;
+    int kind;
+    int lc;
+    int length;
+    int shift;
+    int auto_delay;
+    int tries;
+    stub_t flip;
+    logic [4:0] flags;
+    begin_test($sformatf("random_faults_seed_%0d", seed), 64'(seed));
+    c_orbit = orbits[rnd_below(5)];
+    c_offset = rnd_below(32);
+    c_consecutive = 4 + rnd_below(9);
+    c_in_span = c_consecutive + 4 + rnd_below(20);
+    spread(arrival, rnd_below(c_orbit), rnd_below(64));
+    note($sformatf(
+         "orbit %0d offset %0d err_consecutive %0d err_in_span %0d",
+         c_orbit,
+         c_offset,
+         c_consecutive,
+         c_in_span
+         ));
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "alignment");
+    for (int n = 0; n < NumLinks; n++) last_event[n] = k_cur;
+    events = 0;
+    while (events < 24) begin
+      xings(40 + rnd_below(100));
+      link  = rnd_below(NumLinks);
+      tries = 0;
+      while ((m_mode[link] != ModeAligned || k_cur - last_event[link] < 3 * c_orbit) &&
+             tries < NumLinks) begin
+        link = (link + 1) % NumLinks;
+        tries++;
+      end
+      if (tries == NumLinks) continue;
+      events++;
+      kind = rnd_below(6);
+      lc   = rnd_below(c_orbit);
+      case (kind)
+        0: begin
+          flags = '0;
+          flip  = '0;
+          case (rnd_below(
+              5
+          ))
+            0: flags[FlagRxError] = 1'b1;
+            1: flags[FlagOrder] = 1'b1;
+            2: flags[FlagParity] = 1'b1;
+            3: flip[StubBxLsbLo+rnd_below(2)] = 1'b1;
+            default: flip[StubBc0Bit] = 1'b1;
+          endcase
+          note($sformatf("link %0d: one error at link crossing %0d", link, lc));
+          inject(link, lc, flags, flip);
+        end
+        1: begin
+          length = 1 + rnd_below(c_consecutive + 2);
+          note($sformatf("link %0d: %0d receiver errors from link crossing %0d", link, length, lc));
+          inject_run(link, lc, length, 5'b00001);
+        end
+        2: begin
+          auto_delay = m_delay[link] - m_offset;
+          shift = 0;
+          while (shift == 0 || auto_delay - shift < 0 || auto_delay - shift > AutoDelayMax)
+          shift = rnd_below(13) - 6;
+          note($sformatf("link %0d: transmitter slip %0d at link crossing %0d", link, shift, lc));
+          wait_lc(link, lc);
+          tx_slip(link, shift);
+        end
+        3: begin
+          length = 60 + rnd_below(140);
+          note($sformatf("link %0d: frozen for %0d crossings", link, length));
+          wait_lc(link, lc);
+          g_frozen[link] = make_stub(1 + rnd_below(c_orbit - 1));
+          g_mode[link]   = GenFrozen;
+          xings(length);
+          g_mode[link] = GenNormal;
+          g_stim_clean[link] = k_cur + 1;
+        end
+        4: begin
+          length = 5 + rnd_below(60);
+          note($sformatf("link %0d: loss of signal for %0d crossings", link, length));
+          wait_lc(link, lc);
+          g_mode[link] = GenDead;
+          xings(length);
+          g_mode[link] = GenNormal;
+          g_stim_clean[link] = k_cur + 1;
+        end
+        default: begin
+          lc = 1 + rnd_below(c_orbit - 1);
+          note($sformatf("link %0d: BC0 missing and present at link crossing %0d", link, lc));
+          inject(link, 0, 5'b00000, stub_t'(1) << StubBc0Bit);
+          inject(link, lc, 5'b00000, stub_t'(1) << StubBc0Bit);
+        end
+      endcase
+      last_event[link] = k_cur;
+    end
+    xings(3 * c_orbit);
+    all_states(state, StAligned);
+    expect_states("after random faults", state);
+    for (int n = 0; n < NumLinks; n++)
+      if (m_cnt_oos[n] != 0)
+        note($sformatf(
+             "link %0d: %0d out of sync, last readmission %0d crossings after clean data",
+             n,
+             m_cnt_oos[n],
+             m_readmit_time[n]
+             ));
+    end_test();
+  endtask
+
+  initial begin
+    string only;
+    $display("aligner testbench from the interface specification");
+    if (!$value$plusargs("only=%s", only)) only = "";
+    void'($value$plusargs("trace_link=%d", trace_link));
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
+    xings(8);
+    t_align_basic();
+    if (only == "" || only == "wrap") t_wrap_short();
+    if (only == "" || only == "odd") t_orbit_odd();
+    if (only == "" || only == "checks") t_word_checks();
+    if (only == "" || only == "consecutive") t_consecutive();
+    if (only == "" || only == "frozen") t_frozen();
+    if (only == "" || only == "early") t_bc0_early();
+    if (only == "" || only == "slips") t_slips();
+    if (only == "" || only == "relock") t_relock_latest();
+    if (only == "" || only == "disabled") t_disabled();
+    if (only == "" || only == "timeout") t_timeout();
+    if (only == "" || only == "resync") t_resync();
+    if (only == "" || only == "realign") t_realign_rephase();
+    if (only == "" || only == "edges") t_range_edges();
+    if (only == "" || only == "tie") t_span_tie();
+    if (only == "" || only == "long") t_long_orbit();
+    if (only == "" || only == "random") begin
+      t_random(101);
+      t_random(202);
+      t_random(303);
+      t_random(404);
+      t_random(505);
+    end
+    $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0) $fatal(1, "aligner specification tests failed");
+    $finish;
+  end
+
+endmodule
