@@ -8,6 +8,7 @@ BUILD := build
 
 TOP := sey_roc_top
 FILELIST := rtl/sey_roc_top.f
+CHKLIST := rtl/sey_roc_chk.f
 MODEL_FILES := $(sort $(wildcard dv/models/*.sv))
 
 VERILATOR ?= verilator
@@ -47,7 +48,7 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	@mkdir -p $(BUILD)/lint
 	@echo "lint: verilator -Wall, top $(TOP)"
-	@$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(FILELIST) \
+	@$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) -f $(FILELIST) -f $(CHKLIST) \
 	  $(MODEL_FILES) > $(BUILD)/lint/verilator.log 2>&1 \
 	  || { cat $(BUILD)/lint/verilator.log; echo "lint: verilator failed"; exit 1; }
 	@echo "lint: verilator clean"
@@ -55,7 +56,7 @@ lint-verilator:
 lint-slang:
 	@mkdir -p $(BUILD)/lint
 	@echo "lint: slang, top $(TOP)"
-	@$(SLANG) --quiet -Werror --top $(TOP) -f $(FILELIST) $(MODEL_FILES) \
+	@$(SLANG) --quiet -Werror --top $(TOP) -f $(FILELIST) -f $(CHKLIST) $(MODEL_FILES) \
 	  > $(BUILD)/lint/slang.log 2>&1 \
 	  || { cat $(BUILD)/lint/slang.log; echo "lint: slang failed"; exit 1; }
 	@echo "lint: slang clean"

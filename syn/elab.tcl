@@ -10,7 +10,7 @@ foreach lib $::env(ELAB_LIBS) {
 }
 
 # unpacked arrays stay flops, so a RAM that is not a macro shows up as flops
-read_slang --top $top --no-implicit-memories --ignore-assertions -f $filelist
+read_slang --top $top --keep-hierarchy --no-implicit-memories --ignore-assertions -f $filelist
 hierarchy -check -top $top
 
 # every RAM is a macro
@@ -19,6 +19,8 @@ select -assert-none t:\$mem t:\$mem_v2 t:\$memrd t:\$memrd_v2 t:\$memwr t:\$memw
 # loops (the frontend turns an incomplete always_comb into one), latches,
 # conflicting drivers, used nets without a driver and initial values
 check -assert -nolatches -noinit -initdrv
+
+flatten
 
 # the frontend ties undriven bits to x through buffers, which opt_clean
 # turns into direct connections
