@@ -371,12 +371,22 @@ module sey_aligner
       .mismatch_o(mismatch[1])
   );
 
+  // crossing counter of the row that holds aligned crossing 0
+  logic [  BxW:0] reference_bx_raw;
+  logic [BxW-1:0] reference_bx_next;
+
+  assign reference_bx_raw = {1'b0, timing.bx} - {1'b0, control.aligned_count};
+  assign reference_bx_next = reference_bx_raw[BxW] ?
+      BxW'(reference_bx_raw + {1'b0, control.orbit}) : reference_bx_raw[BxW-1:0];
+
   // row markers travel with the row registered in the same tick
   logic           row_discontinuity_q;
   logic           strobe;
   logic [BxW-1:0] bx_q;
   logic [BxW-1:0] reference_bx_q;
 
+  // the mapping is taken from every row from the admitting tick on, so a
+  // crossing-counter reset or an offset change shows with its first row
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       row_discontinuity_q <= 1'b0;
@@ -385,8 +395,8 @@ module sey_aligner
     end else if (tick) begin
       row_discontinuity_q <= control.discontinuity;
       bx_q                <= timing.bx;
-      if (running && control.aligned_count == '0) begin
-        reference_bx_q <= timing.bx;
+      if (running || admit) begin
+        reference_bx_q <= reference_bx_next;
       end
     end
   end
@@ -410,7 +420,7 @@ module sey_aligner
 
   assign stat.timeout = control.timeout;
   assign stat.done = control.done;
-  assign stat.reference = control.anchor;
+  assign stat.reference_arrival = control.anchor;
   assign stat.reference_bx = reference_bx_q;
   assign stat.arrival = lane_arrival;
   assign stat.link_state = lane_state;

@@ -274,11 +274,21 @@ module sey_aligner_lane
   logic            run_continues;
   logic [     1:0] crossing_in;
   logic [     1:0] crossing_held;
+  logic [     1:0] crossing_last;
+  logic            crossing_step;
+  logic            crossing_wrap;
+  logic            marker_in;
 
+  // the marker word is crossing 0 and follows the last crossing of the
+  // orbit, whose low bits are not 11 when the orbit is no multiple of four
   assign crossing_in = stub_bx_lsb(word_i.stub);
   assign crossing_held = stub_bx_lsb(held_q.stub);
+  assign crossing_last = orbit_i[1:0] - 2'd1;
+  assign crossing_step = crossing_in == crossing_held + 2'd1;
+  assign marker_in = stub_bc0(word_i.stub);
+  assign crossing_wrap = marker_in & (crossing_in == 2'd0) & (crossing_held == crossing_last);
   assign run_continues = (current.run != '0) & (held_q.status != StatusErrored) &
-      (crossing_in == crossing_held + 2'd1);
+      (crossing_step | crossing_wrap);
 
   always_comb begin
     if (!clean_in) begin
@@ -341,6 +351,9 @@ module sey_aligner_lane
       next.markers      = markers_next;
       if (out_of_sync) begin
         next.state = LinkMasked;
+        if (current.known && auto_in_range) begin
+          next.delay = auto_delay[DelayW-1:0];
+        end
       end
     end else if (running_i && searching) begin
       if (resync_i) begin
@@ -350,17 +363,17 @@ module sey_aligner_lane
       end else if (current.known) begin
         if (!auto_in_range) begin
           next.state = LinkOutOfRange;
-        end else if (current.run < orbit_i) begin
-          next.state = LinkMasked;
-        end else if (current.delay != auto_delay[DelayW-1:0]) begin
-          // the delay settles one tick before the link is admitted, so the
-          // read made in the admitting tick already uses it
+        end else begin
+          // the delay follows the arrival while the link is masked and must
+          // have settled one tick before the link is admitted, so the read
+          // made in the admitting tick already uses it
           next.state = LinkMasked;
           next.delay = auto_delay[DelayW-1:0];
-        end else begin
-          next.state = LinkAligned;
-          readmit    = 1'b1;
-          admitted   = 1'b1;
+          if (current.run >= orbit_i && current.delay == auto_delay[DelayW-1:0]) begin
+            next.state = LinkAligned;
+            readmit    = 1'b1;
+            admitted   = 1'b1;
+          end
         end
       end
     end

@@ -9,7 +9,7 @@ bind sey_aligner sey_aligner_chk u_aligner_chk (
     .row_i          (aligned.row),
     .restart_req_i  (rx.restart_req),
     .state_i        (stat.state),
-    .reference_i    (stat.reference),
+    .reference_i    (stat.reference_arrival),
     .offset_i       (control.offset),
     .link_state_i   (stat.link_state),
     .delay_i        (stat.delay)

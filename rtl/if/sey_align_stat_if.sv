@@ -4,7 +4,7 @@ interface sey_align_stat_if;
   logic [         1:0]                                         state;
   logic                                                        timeout;
   logic                                                        done;
-  logic [     BxW-1:0]                                         reference;
+  logic [     BxW-1:0]                                         reference_arrival;
   logic [     BxW-1:0]                                         reference_bx;
   logic [NumLinks-1:0]                                         masked;
   logic [NumLinks-1:0]                                         out_of_range;
@@ -18,7 +18,7 @@ interface sey_align_stat_if;
       output state,
       output timeout,
       output done,
-      output reference,
+      output reference_arrival,
       output reference_bx,
       output masked,
       output out_of_range,
@@ -33,7 +33,7 @@ interface sey_align_stat_if;
       input state,
       input timeout,
       input done,
-      input reference,
+      input reference_arrival,
       input reference_bx,
       input masked,
       input out_of_range,

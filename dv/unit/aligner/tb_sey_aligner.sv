@@ -15,7 +15,10 @@ module tb_sey_aligner;
   localparam int MarkerSlip = 4;
   localparam int CrossingSlipLink = 5;
   localparam int CrossingSlip = 1;
-  localparam int WatchdogCycles = 60 * Orbit;
+  localparam int OddOrbit = Orbit + 2;
+  localparam int OddRestartLink = 7;
+  localparam int OddRestartCrossing = OddOrbit / 2;
+  localparam int WatchdogCycles = 80 * Orbit;
 
   // arrival of each link relative to Base; links 8 and 9 are the two latest
   localparam int ArrivalOffset[NumLinks] = '{
@@ -114,6 +117,8 @@ module tb_sey_aligner;
 
   // crossing timing: xing every second cycle, bx counted in the xing cycle
   int crossing;
+  int orbit_length = Orbit;
+  int bx_origin = 0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -125,7 +130,7 @@ module tb_sey_aligner;
       timing.xing  <= ~timing.xing;
       timing.phase <= timing.xing;
       if (!timing.xing) begin
-        timing.bx <= BxW'((crossing + 1) % Orbit);
+        timing.bx <= BxW'(modulo(crossing + 1 - bx_origin));
         crossing  <= crossing + 1;
       end
     end
@@ -151,7 +156,7 @@ module tb_sey_aligner;
   int input_index;
 
   function automatic int modulo(input int value);
-    return ((value % Orbit) + Orbit) % Orbit;
+    return ((value % orbit_length) + orbit_length) % orbit_length;
   endfunction
 
   function automatic stub_t link_stub(input int link, input int link_crossing);
@@ -239,6 +244,7 @@ module tb_sey_aligner;
   bit             monitor_on;
   int             previous_common;
   int             errored_rows        [NumLinks];
+  int             masked_rows         [NumLinks];
   bit             exempt              [NumLinks];
   int             unmasked_misplaced;
   int             inconsistent_rows;
@@ -254,6 +260,9 @@ module tb_sey_aligner;
   int             reference_bx_errors;
   bit             check_reference_bx;
   logic [BxW-1:0] zero_row_bx;
+  bit             mapping_on;
+  int             mapping_checks;
+  int             mapping_errors;
   int             restart_pulses;
   int             restart_cycles;
   int             timeout_pulses;
@@ -277,8 +286,12 @@ module tb_sey_aligner;
     bx_errors = 0;
     reference_bx_errors = 0;
     check_reference_bx = 1'b0;
+    mapping_on = 1'b0;
+    mapping_checks = 0;
+    mapping_errors = 0;
     for (int link = 0; link < NumLinks; link++) begin
       errored_rows[link] = 0;
+      masked_rows[link] = 0;
       exempt[link] = 1'b0;
     end
   end
@@ -313,7 +326,10 @@ module tb_sey_aligner;
           int            link_crossing;
           word = aligned.row[link];
           link_crossing = int'(word.stub[11:0]);
-          if (word.status == StatusMasked) continue;
+          if (word.status == StatusMasked) begin
+            masked_rows[link]++;
+            continue;
+          end
           if (word.status == StatusErrored) begin
             errored_rows[link]++;
             continue;
@@ -351,6 +367,24 @@ module tb_sey_aligner;
     end
   end
 
+  // every row: its bx less its aligned crossing is the reference bx
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (!rst_n || !aligned.strobe || !mapping_on) continue;
+      for (int link = 0; link < NumLinks; link++) begin
+        aligned_word_t word;
+        word = aligned.row[link];
+        if (exempt[link] || word.status == StatusMasked || word.status == StatusErrored) continue;
+        mapping_checks++;
+        if (int'(stat.reference_bx) != modulo(int'(aligned.bx) - int'(word.stub[11:0]))) begin
+          mapping_errors++;
+        end
+        break;
+      end
+    end
+  end
+
   // watchdog
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
@@ -378,6 +412,11 @@ module tb_sey_aligner;
   bit arrivals_consistent;
   bit straddles_low;
   bit straddles_high;
+  int masked_before;
+  int origin_step;
+  int restart_index;
+  int readmit_before;
+  logic [BxW-1:0] reference_bx_before;
 
   task automatic check_alignment(input int offset, input string label);
     for (int link = 0; link < NumLinks; link++) begin
@@ -390,8 +429,9 @@ module tb_sey_aligner;
               stat.delay[link],
               expected_auto[link] + offset
               ));
-        check(modulo(int'(stat.reference) - int'(stat.arrival[link])) == expected_auto[link],
-              $sformatf("%s: link %0d reference minus arrival", label, link));
+        check(modulo(int'(stat.reference_arrival) - int'(stat.arrival[link])
+              ) == expected_auto[link], $sformatf(
+              "%s: link %0d reference minus arrival", label, link));
       end else begin
         check(stat.link_state[link] == 2'd2, $sformatf("%s: link %0d out of range", label, link));
       end
@@ -436,8 +476,18 @@ module tb_sey_aligner;
     end
     check(arrivals_consistent, "arrivals match the link model up to a constant");
     check(straddles_low && straddles_high, "arrivals straddle the orbit boundary");
-    $display("arrival counter origin offset %0d, reference %0d", arrival_shift, stat.reference);
+    $display("arrival counter origin offset %0d, reference %0d", arrival_shift,
+             stat.reference_arrival);
     check_alignment(0, "after reset");
+
+    // the reference bx is valid as soon as alignment is done
+    mapping_on = 1'b1;
+    wait_crossings(2);
+    check(mapping_checks > 0 && mapping_errors == 0, $sformatf(
+          "reference bx names the row of aligned crossing 0 at once (%0d checks, %0d errors)",
+          mapping_checks,
+          mapping_errors
+          ));
 
     // data of every aligned link for two orbits
     wait_crossings(4);
@@ -510,6 +560,7 @@ module tb_sey_aligner;
 
     // transmitter slips: by four the marker alone shows it, by one the crossing LSBs do
     @(negedge clk);
+    masked_before = masked_rows[MarkerSlipLink];
     exempt[MarkerSlipLink] = 1'b1;
     link_phase[MarkerSlipLink] = link_phase[MarkerSlipLink] - MarkerSlip;
     link_phase[CrossingSlipLink] = link_phase[CrossingSlipLink] - CrossingSlip;
@@ -528,6 +579,10 @@ module tb_sey_aligner;
           ));
     check(errored_rows[MarkerSlipLink] > 0 && errored_rows[MarkerSlipLink] <= 3, $sformatf(
           "slip by four: %0d errored rows", errored_rows[MarkerSlipLink]));
+    // its input run and new arrival were ready, so only the row after the declaration is masked
+    check(masked_rows[MarkerSlipLink] - masked_before == 1, $sformatf(
+          "slip by four: %0d masked rows, expected 1", masked_rows[MarkerSlipLink] - masked_before
+          ));
     expected_auto[MarkerSlipLink]   = expected_auto[MarkerSlipLink] - MarkerSlip;
     expected_auto[CrossingSlipLink] = expected_auto[CrossingSlipLink] - CrossingSlip;
     check_alignment(NewOffset, "after slips");
@@ -594,6 +649,63 @@ module tb_sey_aligner;
     wait_crossings(8);
     check(seu_pulses > 0, "upset: voter mismatch reported");
     check(errored_rows[1] == 0 && stat.link_state[1] == 2'd1, "upset: link 1 undisturbed");
+
+    // a crossing-counter reset shows in the reference bx with the next row
+    @(negedge clk);
+    reference_bx_before = stat.reference_bx;
+    origin_step = crossing + 1 + Orbit / 3;
+    bx_origin = bx_origin + origin_step;
+    wait_crossings(2);
+    check(
+        stat.reference_bx == BxW'(modulo(int'(reference_bx_before) - origin_step)), $sformatf(
+        "crossing-counter reset: reference bx %0d, was %0d", stat.reference_bx, reference_bx_before
+        ));
+    wait_crossings(8);
+    check(mapping_errors == 0, $sformatf(
+          "reference bx follows every row (%0d checks, %0d errors)", mapping_checks, mapping_errors
+          ));
+
+    // an orbit that is no multiple of four: the input run goes on through the marker word
+    @(negedge clk);
+    mapping_on = 1'b0;
+    monitor_on = 1'b0;
+    orbit_length = OddOrbit;
+    cfg.orbit = BxW'(OddOrbit);
+    for (int link = 0; link < NumLinks; link++) begin
+      tb_arrival[link] = modulo(-link_phase[link]);
+    end
+    compute_expected(tb_arrival, all_locked);
+    wait_crossings(4);
+    wait_aligned(3 * OddOrbit);
+    wait_crossings(4);
+    check(stat.state == 2'd2 && stat.done, "odd orbit: realigned");
+    check_alignment(NewOffset, "odd orbit");
+    previous_common = -1;
+    monitor_on = 1'b1;
+    mapping_on = 1'b1;
+    while (modulo(
+        input_index + link_phase[OddRestartLink]
+    ) != OddRestartCrossing) begin
+      @(negedge clk);
+    end
+    readmit_before = int'(stat.counter[OddRestartLink][AlignCntReadmit]);
+    restart_index = input_index;
+    restart_until[OddRestartLink] = restart_index + RestartCrossings;
+    wait_crossings(RestartCrossings + 4);
+    check(stat.masked[OddRestartLink], "odd orbit: restarted link masked");
+    // the clean run starts mid-orbit, so a run broken by the orbit wrap would
+    // need most of another orbit
+    wait_crossings(OddOrbit + 16);
+    check(
+        stat.link_state[OddRestartLink] == 2'd1 &&
+          int'(stat.counter[OddRestartLink][AlignCntReadmit]) == readmit_before + 1,
+        $sformatf("odd orbit: link %0d readmitted one orbit after clean data", OddRestartLink));
+    check_alignment(NewOffset, "odd orbit after restart");
+    check(mapping_errors == 0, $sformatf(
+          "odd orbit: reference bx follows every row (%0d checks, %0d errors)",
+          mapping_checks,
+          mapping_errors
+          ));
 
     check(unmasked_misplaced == 0, "misplaced link masked in every row");
     check(inconsistent_rows == 0, $sformatf(

@@ -10,6 +10,7 @@ module tb_aligner_spec;
   localparam int MaxPipeline = 2;
   localparam int BlockLen = 64;
   localparam longint WatchdogCycles = 3_000_000;
+  localparam int EccLink = 5;
 
   typedef enum int {
     ModeOff,
@@ -20,6 +21,13 @@ module tb_aligner_spec;
     ModeAligned,
     ModeSearch
   } mode_e;
+
+  typedef enum int {
+    CheckNone,
+    CheckStates,
+    CheckCounters,
+    CheckEnd
+  } check_e;
 
   typedef enum int {
     GenNormal,
@@ -79,8 +87,6 @@ module tb_aligner_spec;
       .seu_o        (seu)
   );
 
-  assign stat.counter_clear = '0;
-
   // bookkeeping of the run
 
   string test_name = "none";
@@ -135,6 +141,10 @@ module tb_aligner_spec;
   bit req_resync;
   bit req_rephase;
   bit req_clear;
+  logic [NumLinks-1:0][AlignCountersPerLink-1:0] req_counter_clear;
+  bit req_apply;
+  bit apply_armed;
+  int apply_value;
   bit hold_reset = 1'b1;
 
   // timing state
@@ -172,6 +182,10 @@ module tb_aligner_spec;
   bit h_reset[HistDepth];
   bit h_trig[HistDepth];
   bit h_resync[HistDepth];
+  bit h_clear_all[HistDepth];
+  logic [NumLinks-1:0][AlignCountersPerLink-1:0] h_counter_clear[HistDepth];
+  bit o_ecc_single[HistDepth];
+  bit o_ecc_double[HistDepth];
   aligned_row_t o_row[HistDepth];
   int o_strobes[HistDepth];
   logic [BxW-1:0] o_bx[HistDepth];
@@ -182,7 +196,9 @@ module tb_aligner_spec;
   int p_oos;
   int p_err;
   int p_timeout;
-  int p_ecc;
+  int p_ecc_single;
+  int p_ecc_double;
+  bit ecc_allowed;
   int p_seu;
 
   // realign-all seen in real time
@@ -209,6 +225,25 @@ module tb_aligner_spec;
   int pipe = -1;
   int disc_count;
   int disc_outside;
+  int disc_apply;
+  int cleared_oos;
+  int cleared_err;
+
+  // shadow apply of a new global offset
+  int apply_k = -1;
+  int apply_new;
+
+  // delay-line double error on link EccLink, made at crossing ecc_flip_k
+  int ecc_flip_k = -1;
+  int ecc_seen;
+
+  // readmission no later than one orbit of clean run
+  bit tight_readmit;
+
+  // check requested by a test
+  check_e chk_kind = CheckNone;
+  string chk_what;
+  int chk_state[NumLinks];
 
   // reference model state, one entry per link
   mode_e m_mode[NumLinks];
@@ -309,6 +344,14 @@ module tb_aligner_spec;
     return w;
   endfunction
 
+  // crossing 0 follows the last crossing of the orbit, whatever its LSBs
+  function automatic bit lsb_follows(stub_t s, logic [1:0] previous);
+    logic [1:0] lsb;
+    lsb = s[StubBxLsbHi:StubBxLsbLo];
+    if (lsb == previous + 2'd1) return 1'b1;
+    return s[StubBc0Bit] && lsb == 2'd0 && previous == 2'(c_orbit - 1);
+  endfunction
+
   function automatic bit word_clean(rx_stub_t w);
     return w.present && !w.rx_error && !w.order_error && !w.parity_error && !w.restart && !w.slip;
   endfunction
@@ -405,6 +448,24 @@ module tb_aligner_spec;
     m_other[n] = 0;
   endfunction
 
+  // a word written before the flip and read after it is errored; within a crossing of either
+  // end the intra-crossing RAM timing decides, so both outcomes are accepted there
+  function automatic void ecc_expect(int kc, int delay, aligned_word_t got, inout aligned_word_t e,
+                                     inout bit err);
+    int written;
+    bit possible;
+    bit certain;
+    if (e.status == StatusErrored) return;
+    written  = kc - pipe - delay;
+    possible = written <= ecc_flip_k + 1 && kc >= ecc_flip_k - 1;
+    certain  = written <= ecc_flip_k - 3 && kc >= ecc_flip_k + 2;
+    if (certain || (possible && got.status == StatusErrored)) begin
+      e.status = StatusErrored;
+      err = 1'b1;
+      ecc_seen++;
+    end
+  endfunction
+
   function automatic void step_aligned(int n, int kc, aligned_word_t got);
     aligned_word_t e;
     bit err;
@@ -412,7 +473,10 @@ module tb_aligner_spec;
     bit bc0;
     int a;
     rx_stub_t w;
+    rx_stub_t entering;
     expect_word(n, kc, m_delay[n], e, err, a, w);
+    entering = h_word[n][mod(kc-pipe, HistDepth)];
+    if (n == EccLink && ecc_flip_k >= 0) ecc_expect(kc, m_delay[n], got, e, err);
     bc0 = w.stub[StubBc0Bit];
     if (a % BlockLen == 0) m_span_cnt[n] = 0;
     if (a == 0) begin
@@ -427,7 +491,8 @@ module tb_aligner_spec;
     end else begin
       m_consec[n] = 0;
     end
-    oos = w.restart || w.slip || (m_consec[n] >= threshold(c_consecutive)) ||
+    // a receiver slip or restart acts as its flagged word enters the delay line
+    oos = entering.restart || entering.slip || (m_consec[n] >= threshold(c_consecutive)) ||
         (m_span_cnt[n] >= threshold(c_in_span)) ||
         (a == m_orbit - 1 && m_seen0[n] && m_missing0[n] && m_other[n] == 1);
     if (oos) e.status = StatusErrored;
@@ -511,6 +576,13 @@ module tb_aligner_spec;
            n,
            t - m_resync_k[n]
            ));
+    if (tight_readmit && t > rs + m_orbit - 1 + Slack)
+      fail($sformatf(
+           "k %0d link %0d readmitted %0d crossings after its clean run began, over one orbit",
+           kc,
+           n,
+           t - rs
+           ));
     clean = (rs > h_stim_clean[n][mod(t, HistDepth)]) ? rs : h_stim_clean[n][mod(t, HistDepth)];
     if (m_enable_k[n] > clean) clean = m_enable_k[n];
     ref_delay = (m_delay_old[n] >= 0) ? m_delay_old[n] : auto_delay + m_offset;
@@ -549,6 +621,15 @@ module tb_aligner_spec;
         m_mode[n] = ModeSearch;
       end
     end
+  endfunction
+
+  // every link delayed by the new offset from the discontinuity row on
+  function automatic void switch_offset(int offset);
+    for (int n = 0; n < NumLinks; n++) begin
+      m_delay[n] = m_delay[n] - m_offset + offset;
+      if (m_delay_old[n] >= 0) m_delay_old[n] = m_delay_old[n] - m_offset + offset;
+    end
+    m_offset = offset;
   endfunction
 
   function automatic void check_crossing(int kc);
@@ -603,9 +684,45 @@ module tb_aligner_spec;
         fail($sformatf(
              "k %0d: row bx %0d, driven bx %0d, lag learned %0d", kc, o_bx[s], i_bx[s], bx_lag));
     end
-    if (o_disc[s]) begin
+    if (o_disc[s] && apply_k >= 0 && kc >= apply_k - 1 && kc <= apply_k + Slack) begin
+      disc_apply++;
+      note($sformatf(
+           "offset %0d applied at k %0d, discontinuity row at k %0d", apply_new, apply_k, kc));
+      switch_offset(apply_new);
+      apply_k = -1;
+    end else if (o_disc[s]) begin
       disc_count++;
       if (m_trig_k < 0 || kc < m_trig_k || (al_k >= m_trig_k && kc > al_k + 120)) disc_outside++;
+    end else if (apply_k >= 0 && kc > apply_k + Slack) begin
+      fail($sformatf(
+           "k %0d: no discontinuity row within %0d crossings of the offset apply at %0d",
+           kc,
+           Slack,
+           apply_k
+           ));
+      switch_offset(apply_new);
+      apply_k = -1;
+    end
+    if (h_clear_all[s]) begin
+      for (int n = 0; n < NumLinks; n++) h_counter_clear[s][n] = '1;
+    end
+    for (int n = 0; n < NumLinks; n++) begin
+      if (h_counter_clear[s][n][AlignCntErrored]) begin
+        cleared_err += m_cnt_err[n];
+        m_cnt_err[n] = 0;
+      end
+      if (h_counter_clear[s][n][AlignCntOutOfSync]) begin
+        cleared_oos += m_cnt_oos[n];
+        m_cnt_oos[n] = 0;
+      end
+      if (h_counter_clear[s][n][AlignCntReadmit]) begin
+        m_cnt_readmit[n] = 0;
+        m_cnt_admit[n]   = 0;
+      end
+      if (h_counter_clear[s][n][AlignCntBc0Misplaced]) begin
+        m_cnt_misplaced[n] = 0;
+        m_cnt_missing[n]   = 0;
+      end
     end
     for (int n = 0; n < NumLinks; n++) begin
       got = o_row[s][n];
@@ -761,6 +878,8 @@ module tb_aligner_spec;
         rl_active = 1'b0;
       end
     end
+    if (o_ecc_single[s]) p_ecc_single++;
+    if (o_ecc_double[s]) p_ecc_double++;
     if (pipe < 0 && al_valid && k >= al_k) learn_pipe(k);
     run_checker(k - CheckLag);
   endfunction
@@ -790,6 +909,16 @@ module tb_aligner_spec;
     h_enable[s] = c_enable;
     o_strobes[s] = 0;
     o_disc[s] = 1'b0;
+    o_ecc_single[s] = 1'b0;
+    o_ecc_double[s] = 1'b0;
+    h_clear_all[s] = req_clear && !rst_now;
+    h_counter_clear[s] = rst_now ? '0 : req_counter_clear;
+    if (apply_armed) begin
+      apply_armed = 1'b0;
+      c_offset = apply_value;
+      apply_new = apply_value;
+      apply_k = k;
+    end
     for (int n = 0; n < NumLinks; n++) begin
       o_row[s][n].status = StatusMasked;
       o_row[s][n].stub   = '0;
@@ -803,8 +932,7 @@ module tb_aligner_spec;
       h_locked[s][n] = !rst_now && !g_hold[n] && g_mode[n] != GenDead && !w.restart;
       clean = word_clean(w);
       if (!clean) g_run_len[n] = 0;
-      else if (g_run_len[n] > 0 && w.stub[StubBxLsbHi:StubBxLsbLo] == g_prev_lsb[n] + 2'd1)
-        g_run_len[n]++;
+      else if (g_run_len[n] > 0 && lsb_follows(w.stub, g_prev_lsb[n])) g_run_len[n]++;
       else g_run_len[n] = 1;
       g_prev_lsb[n] = w.stub[StubBxLsbHi:StubBxLsbLo];
       if (clean && w.stub[StubBc0Bit]) g_bc0_last[n] = k;
@@ -840,7 +968,8 @@ module tb_aligner_spec;
       if (out_of_sync) p_oos++;
       if (link_error) p_err++;
       if (align_timeout) p_timeout++;
-      if (ecc_single || ecc_double) p_ecc++;
+      if (ecc_single) o_ecc_single[s] = 1'b1;
+      if (ecc_double) o_ecc_double[s] = 1'b1;
       if (seu) p_seu++;
     end
     if (cycles_left > 1) begin
@@ -851,6 +980,11 @@ module tb_aligner_spec;
       timing.rephase <= 1'b0;
       cfg.realign <= 1'b0;
       cfg.clear_counters <= 1'b0;
+      stat.counter_clear <= '0;
+      // the shadow apply comes in the phase-1 cycle before the new value is active
+      timing.apply_shadow <= req_apply;
+      if (req_apply) apply_armed = 1'b1;
+      req_apply = 1'b0;
     end else begin
       if (k_cur >= 0) end_crossing(k_cur);
       k_cur++;
@@ -868,6 +1002,8 @@ module tb_aligner_spec;
       timing.rephase <= req_rephase;
       cfg.realign <= req_realign;
       cfg.clear_counters <= req_clear;
+      stat.counter_clear <= req_counter_clear;
+      timing.apply_shadow <= 1'b0;
       cfg.link_enable <= c_enable;
       cfg.orbit <= BxW'(c_orbit);
       cfg.global_offset <= GlobalOffsetW'(c_offset);
@@ -876,10 +1012,12 @@ module tb_aligner_spec;
       cfg.align_timeout <= 16'(c_timeout);
       rx.word <= nx_word;
       rx.locked <= nx_locked;
-      req_resync  = 1'b0;
+      req_resync = 1'b0;
       req_rephase = 1'b0;
       req_realign = 1'b0;
-      req_clear   = 1'b0;
+      req_clear = 1'b0;
+      req_counter_clear = '0;
+      serve_check();
       ->ev_xing;
     end
   end
@@ -892,7 +1030,6 @@ module tb_aligner_spec;
     timing.bcr = 1'b0;
     timing.ecr = 1'b0;
     timing.test_pulse = 1'b0;
-    timing.apply_shadow = 1'b0;
     cfg.pattern_enable = '0;
     cfg.depth = LatencyAddrW'(DepthDefault);
     cfg.window = WindowW'(3);
@@ -910,6 +1047,30 @@ module tb_aligner_spec;
 
   // test helpers
 
+  // the checks run from the clocked process, so their code exists once
+  task automatic request_check(check_e kind, string what, int state[NumLinks]);
+    chk_kind  = kind;
+    chk_what  = what;
+    chk_state = state;
+    @(ev_xing);
+  endtask
+
+  task automatic check_counters(string what);
+    int unused[NumLinks];
+    all_states(unused, 0);
+    request_check(CheckCounters, what, unused);
+  endtask
+
+  function automatic void serve_check();
+    case (chk_kind)
+      CheckStates: check_states(chk_what, chk_state);
+      CheckCounters: compare_counters(chk_what);
+      CheckEnd: end_checks();
+      default: ;
+    endcase
+    chk_kind = CheckNone;
+  endfunction
+
   task automatic xings(int count);
     repeat (count) @(ev_xing);
   endtask
@@ -918,7 +1079,15 @@ module tb_aligner_spec;
     p_oos = 0;
     p_err = 0;
     p_timeout = 0;
-    p_ecc = 0;
+    p_ecc_single = 0;
+    p_ecc_double = 0;
+    ecc_allowed = 1'b0;
+    ecc_flip_k = -1;
+    ecc_seen = 0;
+    disc_apply = 0;
+    cleared_oos = 0;
+    cleared_err = 0;
+    apply_k = -1;
     p_seu = 0;
     disc_count = 0;
     disc_outside = 0;
@@ -956,6 +1125,9 @@ module tb_aligner_spec;
     c_consecutive = 8;
     c_in_span = 16;
     c_timeout = 2000;
+    tight_readmit = 1'b0;
+    req_apply = 1'b0;
+    apply_armed = 1'b0;
     $display("test %s", name);
   endtask
 
@@ -1045,6 +1217,32 @@ module tb_aligner_spec;
     g_lc[n] = mod(g_lc[n] - shift, c_orbit);
   endtask
 
+  // one upset in every word of link EccLink's delay line, between two core edges
+  task automatic flip_delay_line(int bit_a, int bit_b);
+    @(negedge clk);
+    for (int addr = 0; addr < DelayDepth; addr++) begin
+      dut.g_link[EccLink].u_lane.u_ram.gen_tile[0].gen_macro.u_macro.flip_bit(addr, bit_a);
+      if (bit_b >= 0)
+        dut.g_link[EccLink].u_lane.u_ram.gen_tile[0].gen_macro.u_macro.flip_bit(addr, bit_b);
+    end
+  endtask
+
+  task automatic clear_counters(logic [NumLinks-1:0][AlignCountersPerLink-1:0] mask);
+    req_counter_clear = mask;
+    @(ev_xing);
+  endtask
+
+  task automatic apply_offset(int offset);
+    req_apply   = 1'b1;
+    apply_value = offset;
+    @(ev_xing);
+  endtask
+
+  // wait until the row leaving the delay line is at aligned crossing value
+  task automatic wait_aligned_crossing(int value);
+    while (mod(k_cur - pipe - m_ref - m_offset, m_orbit) != value) @(ev_xing);
+  endtask
+
   task automatic pulse_resync();
     req_resync = 1'b1;
     @(ev_xing);
@@ -1065,8 +1263,12 @@ module tb_aligner_spec;
 
   // compare status outputs with the model
   task automatic expect_states(string what, int state[NumLinks]);
-    int ref_link;
     xings(CheckLag + 2);
+    request_check(CheckStates, what, state);
+  endtask
+
+  function automatic void check_states(string what, int state[NumLinks]);
+    int ref_link;
     if (stat.state != 2'd2 || !stat.done)
       fail($sformatf("%s: state %0d done %0d", what, stat.state, stat.done));
     if (stat.timeout != rl_timeout)
@@ -1090,12 +1292,14 @@ module tb_aligner_spec;
         if (int'(stat.delay[n]) != m_delay[n])
           fail($sformatf(
                "%s: link %0d total delay %0d, expected %0d", what, n, stat.delay[n], m_delay[n]));
-        if (mod(int'(stat.reference) - int'(stat.arrival[n]), m_orbit) != m_delay[n] - m_offset)
+        if (mod(
+                int'(stat.reference_arrival) - int'(stat.arrival[n]), m_orbit
+            ) != m_delay[n] - m_offset)
           fail($sformatf(
                "%s: link %0d reference %0d less arrival %0d is not its automatic delay %0d",
                what,
                n,
-               stat.reference,
+               stat.reference_arrival,
                stat.arrival[n],
                m_delay[n] - m_offset
                ));
@@ -1118,13 +1322,13 @@ module tb_aligner_spec;
                ));
       end
       if (state[n] == StOutOfRange && mod(
-              int'(stat.reference) - int'(stat.arrival[n]), m_orbit
+              int'(stat.reference_arrival) - int'(stat.arrival[n]), m_orbit
           ) <= AutoDelayMax)
         fail($sformatf(
              "%s: link %0d out of range but reference %0d less arrival %0d is in range",
              what,
              n,
-             stat.reference,
+             stat.reference_arrival,
              stat.arrival[n]
              ));
     end
@@ -1135,38 +1339,24 @@ module tb_aligner_spec;
            stat.reference_bx,
            ref_bx_seen
            ));
-  endtask
+  endfunction
 
-  task automatic end_test();
-    int oos_total;
-    int err_total;
-    bit diverged;
-    xings(CheckLag + 4);
-    if (pipe < 0) begin
-      fail("the constant pipeline part was never learned; rows left unchecked");
-      m_next = k_cur;
-    end
-    oos_total = 0;
-    err_total = 0;
-    diverged  = 1'b0;
+  function automatic void compare_counters(string what);
     for (int n = 0; n < NumLinks; n++) begin
-      oos_total += m_cnt_oos[n];
-      err_total += m_cnt_err[n];
       // a link whose output already disagreed has no model count to compare
-      if (m_diverged[n]) begin
-        diverged = 1'b1;
-        continue;
-      end
+      if (m_diverged[n]) continue;
       if (int'(stat.counter[n][AlignCntErrored]) != m_cnt_err[n])
         fail($sformatf(
-             "link %0d errored-word counter %0d, model %0d",
+             "%s: link %0d errored-word counter %0d, model %0d",
+             what,
              n,
              stat.counter[n][AlignCntErrored],
              m_cnt_err[n]
              ));
       if (int'(stat.counter[n][AlignCntOutOfSync]) != m_cnt_oos[n])
         fail($sformatf(
-             "link %0d out-of-sync counter %0d, model %0d",
+             "%s: link %0d out-of-sync counter %0d, model %0d",
+             what,
              n,
              stat.counter[n][AlignCntOutOfSync],
              m_cnt_oos[n]
@@ -1174,7 +1364,8 @@ module tb_aligner_spec;
       if (int'(stat.counter[n][AlignCntReadmit]) != m_cnt_readmit[n] &&
           int'(stat.counter[n][AlignCntReadmit]) != m_cnt_readmit[n] + m_cnt_admit[n])
         fail($sformatf(
-             "link %0d readmission counter %0d, model %0d readmissions and %0d admissions",
+             "%s: link %0d readmission counter %0d, model %0d readmissions and %0d admissions",
+             what,
              n,
              stat.counter[n][AlignCntReadmit],
              m_cnt_readmit[n],
@@ -1183,30 +1374,21 @@ module tb_aligner_spec;
       if (int'(stat.counter[n][AlignCntBc0Misplaced]) != m_cnt_misplaced[n] &&
           int'(stat.counter[n][AlignCntBc0Misplaced]) != m_cnt_misplaced[n] + m_cnt_missing[n])
         fail($sformatf(
-             "link %0d misplaced-BC0 counter %0d, model %0d misplaced and %0d missing",
+             "%s: link %0d misplaced-BC0 counter %0d, model %0d misplaced and %0d missing",
+             what,
              n,
              stat.counter[n][AlignCntBc0Misplaced],
              m_cnt_misplaced[n],
              m_cnt_missing[n]
              ));
     end
-    if (!diverged) begin
-      if ((oos_total > 0) != (p_oos > 0))
-        fail($sformatf(
-             "out_of_sync_o pulsed %0d cycles, model has %0d declarations", p_oos, oos_total));
-      if ((err_total > 0) != (p_err > 0))
-        fail($sformatf(
-             "link_error_o pulsed %0d cycles, model has %0d errored words", p_err, err_total));
-    end
-    if (disc_count < al_tests)
-      fail($sformatf("%0d discontinuity pulses for %0d realign-alls", disc_count, al_tests));
-    if (p_ecc != 0 || p_seu != 0)
-      fail($sformatf("ecc alarm %0d cycles, seu alarm %0d cycles", p_ecc, p_seu));
-    if (disc_outside != 0)
-      fail($sformatf("%0d discontinuity pulses outside a realign-all", disc_outside));
-    for (int n = 0; n < NumLinks; n++)
-      if (g_rq_count[n] != 0)
-        note($sformatf("link %0d: %0d FIFO restart requests", n, g_rq_count[n]));
+  endfunction
+
+  task automatic end_test();
+    int unused[NumLinks];
+    xings(CheckLag + 4);
+    all_states(unused, 0);
+    request_check(CheckEnd, "", unused);
     hold_reset = 1'b1;
     xings(2);
     if (test_fail == 0) begin
@@ -1217,6 +1399,47 @@ module tb_aligner_spec;
       $display("FAIL %s (%0d failures)", test_name, test_fail);
     end
   endtask
+
+  function automatic void end_checks();
+    int oos_total;
+    int err_total;
+    bit diverged;
+    if (pipe < 0) begin
+      fail("the constant pipeline part was never learned; rows left unchecked");
+      m_next = k_cur;
+    end
+    oos_total = cleared_oos;
+    err_total = cleared_err;
+    diverged  = 1'b0;
+    for (int n = 0; n < NumLinks; n++) begin
+      oos_total += m_cnt_oos[n];
+      err_total += m_cnt_err[n];
+      if (m_diverged[n]) diverged = 1'b1;
+    end
+    compare_counters("at the end");
+    if (!diverged) begin
+      if ((oos_total > 0) != (p_oos > 0))
+        fail($sformatf(
+             "out_of_sync_o pulsed %0d cycles, model has %0d declarations", p_oos, oos_total));
+      if ((err_total > 0) != (p_err > 0))
+        fail($sformatf(
+             "link_error_o pulsed %0d cycles, model has %0d errored words", p_err, err_total));
+    end
+    if (disc_count < al_tests)
+      fail($sformatf("%0d discontinuity pulses for %0d realign-alls", disc_count, al_tests));
+    if (!ecc_allowed && (p_ecc_single != 0 || p_ecc_double != 0))
+      fail(
+          $sformatf(
+          "ecc alarms in %0d and %0d crossings with no delay-line upset", p_ecc_single, p_ecc_double
+          ));
+    if (p_seu != 0) fail($sformatf("seu alarm %0d cycles", p_seu));
+    if (apply_k >= 0) fail("offset apply never reached the checked rows");
+    if (disc_outside != 0)
+      fail($sformatf("%0d discontinuity pulses outside a realign-all", disc_outside));
+    for (int n = 0; n < NumLinks; n++)
+    if (g_rq_count[n] != 0)
+      note($sformatf("link %0d: %0d FIFO restart requests", n, g_rq_count[n]));
+  endfunction
 
   function automatic void all_states(output int state[NumLinks], input int value);
     for (int n = 0; n < NumLinks; n++) state[n] = value;
@@ -1326,21 +1549,24 @@ module tb_aligner_spec;
     if (int'(stat.arrival[0]) != 3560 || int'(stat.arrival[1]) != 3)
       fail($sformatf(
            "arrivals placed at 3560 and 3 read %0d and %0d", stat.arrival[0], stat.arrival[1]));
-    if (int'(stat.reference) != 32) fail($sformatf("reference %0d, expected 32", stat.reference));
+    if (int'(stat.reference_arrival) != 32)
+      fail($sformatf("reference %0d, expected 32", stat.reference_arrival));
     // realign-all started where a good link is seen first
     wait_counter(3500);
     pulse_realign();
     xings(20);
     wait_aligned(~(16'(1) << bad), 3 * c_orbit, "realign-all, good link seen first");
     expect_states("after realign-all, good link first", state);
-    if (int'(stat.reference) != 32) fail($sformatf("reference %0d, expected 32", stat.reference));
+    if (int'(stat.reference_arrival) != 32)
+      fail($sformatf("reference %0d, expected 32", stat.reference_arrival));
     // and once more with the far link seen first
     wait_counter(505);
     pulse_realign();
     xings(20);
     wait_aligned(~(16'(1) << bad), 3 * c_orbit, "realign-all, far link seen first");
     expect_states("after realign-all, far link first", state);
-    if (int'(stat.reference) != 32) fail($sformatf("reference %0d, expected 32", stat.reference));
+    if (int'(stat.reference_arrival) != 32)
+      fail($sformatf("reference %0d, expected 32", stat.reference_arrival));
     // word errors at 1e-3 on four links
     g_rate[0]  = 1000;
     g_rate[1]  = 1000;
@@ -1551,7 +1777,7 @@ module tb_aligner_spec;
     start_epoch(arrival);
     wait_aligned('1, 4 * c_orbit, "alignment");
     link = latest_link();
-    reference = int'(stat.reference);
+    reference = int'(stat.reference_arrival);
     note($sformatf("latest link %0d, reference %0d", link, reference));
     all_states(state, StAligned);
     foreach (steps[i]) begin
@@ -1571,9 +1797,12 @@ module tb_aligner_spec;
         xings(20);
         expect_states($sformatf("after relock %0d", steps[i]), state);
       end
-      if (int'(stat.reference) != reference)
+      if (int'(stat.reference_arrival) != reference)
         fail($sformatf(
-             "reference moved from %0d to %0d after relock %0d", reference, stat.reference, steps[i]
+             "reference moved from %0d to %0d after relock %0d",
+             reference,
+             stat.reference_arrival,
+             steps[i]
              ));
     end
     end_test();
@@ -1676,7 +1905,7 @@ module tb_aligner_spec;
     note($sformatf(
          "link 5 arrival %0d reference %0d delay %0d, input BC0 distance to link 0 is %0d",
          stat.arrival[5],
-         stat.reference,
+         stat.reference_arrival,
          stat.delay[5],
          mod(
              g_bc0_last[5] - g_bc0_last[0], c_orbit
@@ -1703,7 +1932,7 @@ module tb_aligner_spec;
     wait_aligned('1, 4 * c_orbit, "alignment");
     all_states(state, StAligned);
     expect_states("first alignment", state);
-    reference = int'(stat.reference);
+    reference = int'(stat.reference_arrival);
     for (int n = 0; n < NumLinks; n++) delays[n] = m_delay[n];
     pulse_realign();
     xings(10);
@@ -1712,8 +1941,8 @@ module tb_aligner_spec;
     expect_states("after realign command", state);
     for (int n = 0; n < NumLinks; n++)
       if (m_delay[n] != delays[n]) fail($sformatf("link %0d delay moved", n));
-    if (int'(stat.reference) != reference)
-      fail($sformatf("reference moved to %0d", stat.reference));
+    if (int'(stat.reference_arrival) != reference)
+      fail($sformatf("reference moved to %0d", stat.reference_arrival));
     for (int n = 0; n < NumLinks; n++) g_rq_count[n] = 0;
     req_rephase = 1'b1;
     xings(10);
@@ -1740,7 +1969,7 @@ module tb_aligner_spec;
     arrival[13] = 71;
     start_epoch(arrival);
     wait_aligned('1, 4 * c_orbit, "alignment");
-    reference = int'(stat.reference);
+    reference = int'(stat.reference_arrival);
     all_states(state, StAligned);
     expect_states("first alignment", state);
     if (m_delay[2] != 63 + 4 || m_delay[13] != 2 + 4)
@@ -1775,8 +2004,8 @@ module tb_aligner_spec;
     state[13] = StAligned;
     xings(c_orbit);
     expect_states("back in range", state);
-    if (int'(stat.reference) != reference)
-      fail($sformatf("reference moved from %0d to %0d", reference, stat.reference));
+    if (int'(stat.reference_arrival) != reference)
+      fail($sformatf("reference moved from %0d to %0d", reference, stat.reference_arrival));
     end_test();
   endtask
 
@@ -1916,8 +2145,205 @@ module tb_aligner_spec;
     end_test();
   endtask
 
+  // single and double upsets in the delay-line RAM of one link
+  task automatic t_delay_ecc();
+    int arrival[NumLinks];
+    int state[NumLinks];
+    int depth;
+    int single_count;
+    begin_test("delay_line_ecc", 17);
+    c_offset = 7;
+    c_consecutive = 255;
+    c_in_span = 255;
+    spread(arrival, 41, 50);
+    arrival[EccLink] = 40;
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "alignment");
+    xings(c_orbit);
+    ecc_allowed = 1'b1;
+    depth = m_delay[EccLink];
+    note($sformatf("link %0d total delay %0d", EccLink, depth));
+    // a data bit: corrected, output unchanged
+    flip_delay_line(5, -1);
+    xings(depth + 20);
+    single_count = p_ecc_single;
+    note($sformatf("single error: %0d crossings with a correction", single_count));
+    if (single_count < depth - 2 || single_count > depth + 2)
+      fail($sformatf(
+           "%0d crossings with a correction, %0d words were in the delay line", single_count, depth
+           ));
+    if (p_ecc_double != 0)
+      fail($sformatf("%0d double-error crossings after a single upset", p_ecc_double));
+    // two check bits: every word in flight delivered errored with its stub as received
+    xings(DelayDepth);
+    @(ev_xing);
+    ecc_flip_k = k_cur;
+    flip_delay_line(EccWordW - EccCheckW + 1, EccWordW - EccCheckW + 4);
+    xings(depth + 20 + CheckLag);
+    note($sformatf(
+         "double error: %0d errored words, %0d double-error crossings", ecc_seen, p_ecc_double));
+    if (ecc_seen < depth - 2 || ecc_seen > depth + 2)
+      fail($sformatf(
+           "%0d words errored by the double upset, %0d were in the delay line", ecc_seen, depth));
+    if (p_ecc_double != ecc_seen)
+      fail($sformatf("%0d double-error crossings for %0d errored words", p_ecc_double, ecc_seen));
+    if (p_ecc_single != single_count)
+      fail($sformatf("%0d corrections counted during the double upset", p_ecc_single - single_count
+           ));
+    xings(c_orbit);
+    all_states(state, StAligned);
+    expect_states("after delay-line upsets", state);
+    end_test();
+  endtask
+
+  task automatic t_counter_clear();
+    int arrival[NumLinks];
+    int state[NumLinks];
+    int settle;
+    logic [NumLinks-1:0][AlignCountersPerLink-1:0] mask;
+    begin_test("counter_clear", 18);
+    spread(arrival, 30, 60);
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "alignment");
+    settle = AutoDelayMax + CheckLag + 8;
+    inject(2, 10, 5'b00000, stub_t'(1) << StubBxLsbLo);
+    inject(2, 77, 5'b00000, stub_t'(1) << StubBc0Bit);
+    inject(9, 20, 5'b00001, '0);
+    inject(9, 30, 5'b00100, '0);
+    inject(2, 120, 5'b01000, '0);
+    wait_readmit(2, 0, 4 * c_orbit, "restart");
+    xings(settle);
+    check_counters("before any clear");
+    note($sformatf(
+         "link 2 counters %0d %0d %0d %0d, link 9 errored %0d",
+         stat.counter[2][0],
+         stat.counter[2][1],
+         stat.counter[2][2],
+         stat.counter[2][3],
+         stat.counter[9][0]
+         ));
+    if (stat.counter[2][AlignCntErrored] == 0 || stat.counter[2][AlignCntOutOfSync] == 0 ||
+        stat.counter[2][AlignCntReadmit] == 0 || stat.counter[2][AlignCntBc0Misplaced] == 0)
+      fail("stimulus left a counter of link 2 at zero");
+    // one counter of one link
+    mask = '0;
+    mask[2][AlignCntErrored] = 1'b1;
+    clear_counters(mask);
+    xings(settle);
+    check_counters("errored-word counter of link 2 cleared");
+    if (stat.counter[2][AlignCntErrored] != 0 || stat.counter[2][AlignCntOutOfSync] == 0)
+      fail("clear of one counter did not act on that counter alone");
+    // the other three of link 2 and one of link 9 in one pulse
+    mask = '0;
+    mask[2][AlignCntOutOfSync] = 1'b1;
+    mask[2][AlignCntReadmit] = 1'b1;
+    mask[2][AlignCntBc0Misplaced] = 1'b1;
+    mask[9][AlignCntErrored] = 1'b1;
+    clear_counters(mask);
+    xings(settle);
+    check_counters("three counters of link 2 and one of link 9 cleared");
+    // a cleared counter counts again from zero
+    inject(2, 50, 5'b00000, stub_t'(1) << StubBxLsbHi);
+    xings(settle);
+    check_counters("after a new error on link 2");
+    if (stat.counter[2][AlignCntErrored] != 1)
+      fail($sformatf(
+           "link 2 errored-word counter %0d after one new error", stat.counter[2][AlignCntErrored]
+           ));
+    // every counter at once
+    req_clear = 1'b1;
+    @(ev_xing);
+    xings(settle);
+    check_counters("after clearing every counter");
+    foreach (stat.counter[n, c])
+      if (stat.counter[n][c] != 0)
+        fail($sformatf("link %0d counter %0d reads %0d after clearing all", n, c, stat.counter[n][c]
+             ));
+    inject(9, 60, 5'b00001, '0);
+    xings(c_orbit);
+    all_states(state, StAligned);
+    expect_states("after clears", state);
+    end_test();
+  endtask
+
+  // a new global offset applied mid-run, up and then down
+  task automatic t_offset_apply();
+    int arrival[NumLinks];
+    int state[NumLinks];
+    int automatic_delay[NumLinks];
+    int offsets[2] = '{20, 0};
+    begin_test("global_offset_apply", 19);
+    c_offset = 3;
+    spread(arrival, 60, 60);
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "alignment");
+    xings(c_orbit);
+    all_states(state, StAligned);
+    expect_states("before the apply", state);
+    for (int n = 0; n < NumLinks; n++) automatic_delay[n] = m_delay[n] - m_offset;
+    foreach (offsets[i]) begin
+      wait_aligned_crossing(100 + 20 * i);
+      apply_offset(offsets[i]);
+      xings(c_orbit);
+      expect_states($sformatf("after applying offset %0d", offsets[i]), state);
+      if (disc_apply != i + 1)
+        fail($sformatf("%0d discontinuity rows after %0d applies", disc_apply, i + 1));
+      for (int n = 0; n < NumLinks; n++)
+      if (int'(stat.delay[n]) != automatic_delay[n] + offsets[i])
+        fail($sformatf(
+             "link %0d total delay %0d, expected %0d",
+             n,
+             stat.delay[n],
+             automatic_delay[n] + offsets[i]
+             ));
+    end
+    end_test();
+  endtask
+
+  // orbit of 201: clean runs cross the orbit end from LSBs 00 to 00
+  task automatic t_orbit_201();
+    int arrival[NumLinks];
+    int state[NumLinks];
+    int reference;
+    int links[3] = '{2, 7, 11};
+    begin_test("orbit_201_slip_readmission", 20);
+    c_orbit  = 201;
+    c_offset = 6;
+    spread(arrival, 20, 60);
+    arrival[11] = 50;
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "alignment");
+    xings(c_orbit);
+    reference = int'(stat.reference_arrival);
+    all_states(state, StAligned);
+    expect_states("before the slips", state);
+    tight_readmit = 1'b1;
+    // receiver slip: flagged word, restart, stream one crossing later
+    wait_lc(2, 150);
+    g_os_flags[2] = 5'b10000;
+    @(ev_xing);
+    relock(2, 1, RestartXings);
+    // transmitter slip by one crossing later
+    wait_lc(7, 120);
+    tx_slip(7, 1);
+    // FIFO restart, stream two crossings earlier
+    wait_lc(11, 60);
+    relock(11, -2, 6);
+    foreach (links[i]) wait_readmit(links[i], 0, 3 * c_orbit, $sformatf("link %0d", links[i]));
+    xings(c_orbit);
+    expect_states("after readmission", state);
+    foreach (links[i])
+      if (m_cnt_oos[links[i]] != 1)
+        fail($sformatf(
+             "link %0d: model counts %0d out-of-sync declarations", links[i], m_cnt_oos[links[i]]));
+    if (int'(stat.reference_arrival) != reference)
+      fail($sformatf("reference moved from %0d to %0d", reference, stat.reference_arrival));
+    end_test();
+  endtask
+
   initial begin
     string only;
+    static int random_seeds[5] = '{101, 202, 303, 404, 505};
     $display("aligner testbench from the interface specification");
     if (!$value$plusargs("only=%s", only)) only = "";
     void'($value$plusargs("trace_link=%d", trace_link));
@@ -1940,12 +2366,12 @@ module tb_aligner_spec;
     if (only == "" || only == "edges") t_range_edges();
     if (only == "" || only == "tie") t_span_tie();
     if (only == "" || only == "long") t_long_orbit();
+    if (only == "" || only == "ecc") t_delay_ecc();
+    if (only == "" || only == "clear") t_counter_clear();
+    if (only == "" || only == "offset") t_offset_apply();
+    if (only == "" || only == "orbit201") t_orbit_201();
     if (only == "" || only == "random") begin
-      t_random(101);
-      t_random(202);
-      t_random(303);
-      t_random(404);
-      t_random(505);
+      foreach (random_seeds[i]) t_random(random_seeds[i]);
     end
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "aligner specification tests failed");

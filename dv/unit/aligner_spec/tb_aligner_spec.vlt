@@ -4,10 +4,6 @@
 // members that only other units read or write stay unused here
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*"
 
-// the status interface names its member after the alignment reference; the
-// name is only a C++ common word, not a keyword, and the model compiles
-lint_off -rule SYMRSVDWORD -file "*rtl/if/sey_align_stat_if.sv"
-
 // the testbench process drives the crossing with blocking updates of its own
 // model state and nonblocking updates of the design inputs
 lint_off -rule BLKSEQ -file "*dv/unit/aligner_spec/tb_aligner_spec.sv"
