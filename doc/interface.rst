@@ -639,7 +639,8 @@ aligned links.
 The word that makes a link out of sync is delivered errored. From the next crossing the link is masked.
 A receiver slip or restart acts when its flagged word enters the delay line, so the word leaving the delay
 line in that crossing is delivered errored, the link is masked from the next crossing, and the flagged word
-and the words behind it are never delivered.
+and the words behind it are never delivered. With a total delay of 0 the word leaving is the flagged word
+itself, delivered errored.
 Isolated errors, such as corrupted words at 1e-3, reach neither count. A transmitter slip by a multiple
 of four crossings keeps the crossing LSBs matching, so it is seen only at the next BC0 marker and the
 words before it are not flagged.
@@ -859,7 +860,8 @@ ignored.
      - RO
      - 0
      - 11:0 reference ``R`` in the arrival counter, 27:16 crossing counter ``bx`` of the core crossing
-       whose row holds aligned crossing 0
+       whose row holds aligned crossing 0, valid while ``ALIGN_STATUS`` shows done, following a
+       crossing-counter reset or offset change from the next row and held during a realign-all
    * - 0x13
      - LINK_MASKED
      - RO
