@@ -1,0 +1,1 @@
+rtl/monitor/sey_monitor.sv

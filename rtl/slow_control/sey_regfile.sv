@@ -1,0 +1,600 @@
+module sey_regfile
+  import sey_pkg::*;
+(
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_ni,
+    input  logic              [   RegAddrW-1:0]                        addr_i,
+    output logic                                                       mapped_o,
+    input  logic                                                       write_i,
+    input  logic              [       RegW-1:0]                        wdata_i,
+    output logic              [       RegW-1:0]                        rdata_o,
+           sey_timing_if.unit                                          timing,
+           sey_cfg_if.ctrl                                             cfg,
+           sey_status_if.ctrl                                          status,
+    input  logic              [            1:0]                        align_state_i,
+    input  logic                                                       align_timeout_i,
+    input  logic                                                       align_done_i,
+    input  logic              [        BxW-1:0]                        align_reference_i,
+    input  logic              [        BxW-1:0]                        align_reference_bx_i,
+    input  logic              [   NumLinks-1:0]                        link_masked_i,
+    input  logic              [   NumLinks-1:0]                        link_out_of_range_i,
+    input  logic              [   NumLinks-1:0][           DelayW-1:0] link_delay_i,
+    input  logic              [   NumLinks-1:0][                  1:0] link_state_i,
+    input  logic              [   NumLinks-1:0][              BxW-1:0] link_arrival_i,
+    input  logic              [   NumLinks-1:0][RxCountersPerLink-1:0] latched_i,
+    output logic              [   NumLinks-1:0][RxCountersPerLink-1:0] latched_clear_o,
+    input  logic              [     AlarmW-1:0]                        alarm_i,
+    output logic              [     AlarmW-1:0]                        alarm_clear_o,
+    output logic              [     AlarmW-1:0]                        irq_mask_o,
+    input  logic              [   CounterW-1:0]                        seu_count_i,
+    output logic              [CounterSelW-1:0]                        counter_select_o,
+    output logic                                                       counter_clear_all_o,
+    output logic                                                       counter_clear_one_o,
+    output logic              [CounterSelW-1:0]                        counter_clear_index_o,
+    input  logic              [   CounterW-1:0]                        counter_data_i,
+    output logic                                                       pattern_addr_write_o,
+    output logic                                                       pattern_data_write_o,
+    output logic              [       RegW-1:0]                        pattern_wdata_o,
+    input  logic              [       RegW-1:0]                        pattern_addr_i,
+    input  logic              [       RegW-1:0]                        pattern_data_i,
+    output logic                                                       seu_o
+);
+
+  // field widths
+  localparam int EnableW = NumLinks;
+  localparam int DepthW = LatencyAddrW;
+  localparam int OrbitW = BxW;
+  localparam int ErrCountW = 8;
+  localparam int SyncControlW = 2 * ErrCountW;
+  localparam int OrderSlipW = 4;
+  localparam int TruncW = StubCountW;
+  localparam int ThrottleW = 7;
+  localparam int PatternLastW = 8;
+  localparam int PatternControlW = PatternLastW + 2;
+  localparam int TimeoutW = 16;
+  localparam int CommandW = CmdBitClearLatched + 1;
+  localparam int ShadowStatusW = 2;
+  localparam int ShadowApplied = 0;
+  localparam int ShadowPending = 1;
+  localparam int NumVoters = 22;
+  localparam int LatchedW = NumLinks * RxCountersPerLink;
+  localparam int LatchedIndexW = $clog2(LatchedW);
+
+  // reset values
+  localparam logic [EnableW-1:0] LinkEnableReset = '1;
+  localparam logic [DepthW-1:0] DepthReset = DepthW'(DepthDefault);
+  localparam logic [WindowW-1:0] WindowReset = WindowW'(3);
+  localparam logic [OrbitW-1:0] OrbitReset = OrbitW'(OrbitDefault);
+  localparam logic [SyncControlW-1:0] SyncControlReset = 16'h1008;
+  localparam logic [OrderSlipW-1:0] OrderSlipReset = 4'd4;
+  localparam logic [TruncW-1:0] TruncReset = TruncW'(TruncMax);
+  localparam logic [ThrottleW-1:0] ThrottleHighReset = 7'h30;
+  localparam logic [ThrottleW-1:0] ThrottleLowReset = 7'h20;
+  localparam logic [TimeoutW-1:0] AlignTimeoutReset = 16'h4000;
+  localparam logic [AlarmW-1:0] IrqMaskReset = '1;
+
+  typedef struct packed {
+    logic                valid;
+    logic [RegAddrW-1:0] addr;
+  } pending_t;
+
+  typedef struct packed {
+    logic [CommandW-1:0]          command;
+    logic                         clear_one;
+    logic [CounterSelW-1:0]       clear_index;
+    logic                         latched_clear;
+    logic [LinkIdxW-1:0]          latched_link;
+    logic [RxCountersPerLink-1:0] latched_bits;
+    logic [AlarmW-1:0]            alarm_clear;
+  } pulse_t;
+
+  logic [NumVoters-1:0] mismatch;
+
+  pending_t pending_q;
+  pending_t pending_d;
+  logic [RegW-1:0] pending_data_q;
+  logic write_valid;
+  logic [RegAddrW-1:0] write_addr;
+  logic [RegW-1:0] write_data;
+  logic apply;
+  logic shadow_write;
+
+  pulse_t pulse_q;
+  pulse_t pulse_d;
+  logic [LatchedIndexW-1:0] latched_offset;
+  logic [LatchedW-1:0] latched_one;
+
+  logic [EnableW-1:0] link_enable_q;
+  logic [EnableW-1:0] pattern_enable_q;
+  logic [DepthW-1:0] depth_shadow_q;
+  logic [DepthW-1:0] depth_active_q;
+  logic [WindowW-1:0] window_shadow_q;
+  logic [WindowW-1:0] window_active_q;
+  logic [OrbitW-1:0] orbit_shadow_q;
+  logic [OrbitW-1:0] orbit_active_q;
+  logic [GlobalOffsetW-1:0] offset_shadow_q;
+  logic [GlobalOffsetW-1:0] offset_active_q;
+  logic [SyncControlW-1:0] sync_control_q;
+  logic [OrderSlipW-1:0] order_slip_q;
+  logic [TruncW-1:0] trunc_limit_q;
+  logic [ThrottleW-1:0] throttle_high_q;
+  logic [ThrottleW-1:0] throttle_low_q;
+  logic [PatternControlW-1:0] pattern_control_q;
+  logic [TimeoutW-1:0] align_timeout_q;
+  logic [AlarmW-1:0] irq_mask_q;
+  logic [CounterSelW-1:0] counter_select_q;
+  logic [ShadowStatusW-1:0] shadow_status_q;
+  logic [ShadowStatusW-1:0] shadow_status_d;
+
+  logic [RegW-1:0] read_value;
+  logic [RegW-1:0] rdata_q;
+  logic mapped_q;
+  logic [LinkIdxW-1:0] link_sel;
+
+  function automatic logic is_link_page(logic [RegAddrW-1:0] addr, logic [RegAddrW-1:0] base);
+    return addr inside {[base : base + RegAddrW'(NumLinks - 1)]};
+  endfunction
+
+  function automatic logic reg_mapped(logic [RegAddrW-1:0] addr);
+    return (addr inside {[RegId : RegAlignTimeout]}) ||
+        (addr inside {[RegShadowStatus : RegSeuCount]}) ||
+        (addr inside {[RegPatternAddr : RegCounterClear]}) ||
+        is_link_page(addr, RegLinkStatusBase) || is_link_page(addr, RegLinkLatchedBase);
+  endfunction
+
+  // write staging: a write lands at the end of the last cycle (phase 1) of the
+  // crossing in which its last bit was sampled, so it acts from the next crossing
+  assign write_valid = write_i | pending_q.valid;
+  assign write_addr = write_i ? addr_i : pending_q.addr;
+  assign write_data = write_i ? wdata_i : pending_data_q;
+  assign apply = write_valid & timing.phase;
+  assign pending_d = '{valid: write_valid & !apply, addr: write_addr};
+
+  sey_tmr_reg #(
+      .Width($bits(pending_t))
+  ) u_pending (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (pending_d),
+      .q_o       (pending_q),
+      .mismatch_o(mismatch[0])
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pending_data_q <= '0;
+    end else if (write_i) begin
+      pending_data_q <= wdata_i;
+    end
+  end
+
+  function automatic logic hit(logic [RegAddrW-1:0] reg_addr);
+    return apply && (write_addr == reg_addr);
+  endfunction
+
+  // plain configuration
+  sey_tmr_reg #(
+      .Width     (EnableW),
+      .ResetValue(LinkEnableReset)
+  ) u_link_enable (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegLinkEnable)),
+      .d_i       (write_data[EnableW-1:0]),
+      .q_o       (link_enable_q),
+      .mismatch_o(mismatch[1])
+  );
+
+  sey_tmr_reg #(
+      .Width(EnableW)
+  ) u_pattern_enable (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegPatternEnable)),
+      .d_i       (write_data[EnableW-1:0]),
+      .q_o       (pattern_enable_q),
+      .mismatch_o(mismatch[2])
+  );
+
+  sey_tmr_reg #(
+      .Width     (SyncControlW),
+      .ResetValue(SyncControlReset)
+  ) u_sync_control (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegSyncControl)),
+      .d_i       (write_data[SyncControlW-1:0]),
+      .q_o       (sync_control_q),
+      .mismatch_o(mismatch[3])
+  );
+
+  sey_tmr_reg #(
+      .Width     (OrderSlipW),
+      .ResetValue(OrderSlipReset)
+  ) u_order_slip (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegRxControl)),
+      .d_i       (write_data[OrderSlipW-1:0]),
+      .q_o       (order_slip_q),
+      .mismatch_o(mismatch[4])
+  );
+
+  sey_tmr_reg #(
+      .Width     (TruncW),
+      .ResetValue(TruncReset)
+  ) u_trunc_limit (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegTruncLimit)),
+      .d_i       (write_data[TruncW-1:0]),
+      .q_o       (trunc_limit_q),
+      .mismatch_o(mismatch[5])
+  );
+
+  sey_tmr_reg #(
+      .Width     (ThrottleW),
+      .ResetValue(ThrottleHighReset)
+  ) u_throttle_high (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegThrottle)),
+      .d_i       (write_data[ThrottleW-1:0]),
+      .q_o       (throttle_high_q),
+      .mismatch_o(mismatch[6])
+  );
+
+  sey_tmr_reg #(
+      .Width     (ThrottleW),
+      .ResetValue(ThrottleLowReset)
+  ) u_throttle_low (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegThrottle)),
+      .d_i       (write_data[8+:ThrottleW]),
+      .q_o       (throttle_low_q),
+      .mismatch_o(mismatch[7])
+  );
+
+  sey_tmr_reg #(
+      .Width(PatternControlW)
+  ) u_pattern_control (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegPatternControl)),
+      .d_i       (write_data[PatternControlW-1:0]),
+      .q_o       (pattern_control_q),
+      .mismatch_o(mismatch[8])
+  );
+
+  sey_tmr_reg #(
+      .Width     (TimeoutW),
+      .ResetValue(AlignTimeoutReset)
+  ) u_align_timeout (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegAlignTimeout)),
+      .d_i       (write_data[TimeoutW-1:0]),
+      .q_o       (align_timeout_q),
+      .mismatch_o(mismatch[9])
+  );
+
+  sey_tmr_reg #(
+      .Width     (AlarmW),
+      .ResetValue(IrqMaskReset)
+  ) u_irq_mask (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegIrqMask)),
+      .d_i       (write_data[AlarmW-1:0]),
+      .q_o       (irq_mask_q),
+      .mismatch_o(mismatch[10])
+  );
+
+  sey_tmr_reg #(
+      .Width(CounterSelW)
+  ) u_counter_select (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegCounterSelect)),
+      .d_i       (write_data[CounterSelW-1:0]),
+      .q_o       (counter_select_q),
+      .mismatch_o(mismatch[11])
+  );
+
+  // shadowed timing configuration
+  sey_tmr_reg #(
+      .Width     (DepthW),
+      .ResetValue(DepthReset)
+  ) u_depth_shadow (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegLatencyDepth)),
+      .d_i       (write_data[DepthW-1:0]),
+      .q_o       (depth_shadow_q),
+      .mismatch_o(mismatch[12])
+  );
+
+  sey_tmr_reg #(
+      .Width     (DepthW),
+      .ResetValue(DepthReset)
+  ) u_depth_active (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (timing.apply_shadow),
+      .d_i       (depth_shadow_q),
+      .q_o       (depth_active_q),
+      .mismatch_o(mismatch[13])
+  );
+
+  sey_tmr_reg #(
+      .Width     (WindowW),
+      .ResetValue(WindowReset)
+  ) u_window_shadow (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegWindowSize)),
+      .d_i       (write_data[WindowW-1:0]),
+      .q_o       (window_shadow_q),
+      .mismatch_o(mismatch[14])
+  );
+
+  sey_tmr_reg #(
+      .Width     (WindowW),
+      .ResetValue(WindowReset)
+  ) u_window_active (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (timing.apply_shadow),
+      .d_i       (window_shadow_q),
+      .q_o       (window_active_q),
+      .mismatch_o(mismatch[15])
+  );
+
+  sey_tmr_reg #(
+      .Width     (OrbitW),
+      .ResetValue(OrbitReset)
+  ) u_orbit_shadow (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegOrbitLength)),
+      .d_i       (write_data[OrbitW-1:0]),
+      .q_o       (orbit_shadow_q),
+      .mismatch_o(mismatch[16])
+  );
+
+  sey_tmr_reg #(
+      .Width     (OrbitW),
+      .ResetValue(OrbitReset)
+  ) u_orbit_active (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (timing.apply_shadow),
+      .d_i       (orbit_shadow_q),
+      .q_o       (orbit_active_q),
+      .mismatch_o(mismatch[17])
+  );
+
+  sey_tmr_reg #(
+      .Width(GlobalOffsetW)
+  ) u_offset_shadow (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegGlobalOffset)),
+      .d_i       (write_data[GlobalOffsetW-1:0]),
+      .q_o       (offset_shadow_q),
+      .mismatch_o(mismatch[18])
+  );
+
+  sey_tmr_reg #(
+      .Width(GlobalOffsetW)
+  ) u_offset_active (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (timing.apply_shadow),
+      .d_i       (offset_shadow_q),
+      .q_o       (offset_active_q),
+      .mismatch_o(mismatch[19])
+  );
+
+  // a shadow write in the apply_shadow cycle stays pending: the active copy
+  // takes the value from before the write
+  assign shadow_write = apply && (write_addr inside {[RegLatencyDepth : RegGlobalOffset]});
+
+  always_comb begin
+    shadow_status_d = shadow_status_q;
+    if (shadow_write) begin
+      shadow_status_d[ShadowApplied] = 1'b0;
+      shadow_status_d[ShadowPending] = 1'b1;
+    end else if (timing.apply_shadow) begin
+      shadow_status_d[ShadowApplied] = 1'b1;
+      shadow_status_d[ShadowPending] = 1'b0;
+    end
+  end
+
+  sey_tmr_reg #(
+      .Width(ShadowStatusW)
+  ) u_shadow_status (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (shadow_status_d),
+      .q_o       (shadow_status_q),
+      .mismatch_o(mismatch[20])
+  );
+
+  // command and write-one-to-clear pulses, one cycle at the start of a crossing
+  always_comb begin
+    pulse_d = '0;
+    if (apply) begin
+      if (write_addr == RegCommand) begin
+        pulse_d.command = write_data[CommandW-1:0];
+      end
+      if (write_addr == RegCounterClear) begin
+        pulse_d.clear_one   = 1'b1;
+        pulse_d.clear_index = write_data[CounterSelW-1:0];
+      end
+      if (write_addr == RegAlarm) begin
+        pulse_d.alarm_clear = write_data[AlarmW-1:0];
+      end
+      if (is_link_page(write_addr, RegLinkLatchedBase)) begin
+        pulse_d.latched_clear = 1'b1;
+        pulse_d.latched_link  = write_addr[LinkIdxW-1:0];
+        pulse_d.latched_bits  = write_data[RxCountersPerLink-1:0];
+      end
+    end
+  end
+
+  sey_tmr_reg #(
+      .Width($bits(pulse_t))
+  ) u_pulse (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (pulse_d),
+      .q_o       (pulse_q),
+      .mismatch_o(mismatch[21])
+  );
+
+  // one link's write-one-to-clear bits, or every bit on the command
+  assign latched_offset = LatchedIndexW'(pulse_q.latched_link) * LatchedIndexW'(RxCountersPerLink);
+  assign latched_one = pulse_q.latched_clear ?
+      (LatchedW'(pulse_q.latched_bits) << latched_offset) : '0;
+  assign latched_clear_o = pulse_q.command[CmdBitClearLatched] ? '1 : latched_one;
+
+  assign alarm_clear_o = pulse_q.alarm_clear;
+  assign irq_mask_o = irq_mask_q;
+  assign counter_select_o = counter_select_q;
+  assign counter_clear_all_o = pulse_q.command[CmdBitClearCounters];
+  assign counter_clear_one_o = pulse_q.clear_one;
+  assign counter_clear_index_o = pulse_q.clear_index;
+
+  // pattern access registers live beside the access port
+  assign pattern_addr_write_o = hit(RegPatternAddr);
+  assign pattern_data_write_o = hit(RegPatternData);
+  assign pattern_wdata_o = write_data;
+
+  // configuration to the units, with the out-of-range values mapped
+  always_comb begin
+    cfg.link_enable = link_enable_q;
+    cfg.pattern_enable = pattern_enable_q;
+
+    cfg.depth = (depth_active_q < DepthW'(DepthMin)) ? DepthW'(DepthMin) : depth_active_q;
+
+    if (window_active_q == '0) begin
+      cfg.window = WindowW'(1);
+    end else if (window_active_q > WindowW'(WindowMax)) begin
+      cfg.window = WindowW'(WindowMax);
+    end else begin
+      cfg.window = window_active_q;
+    end
+
+    cfg.orbit = (orbit_active_q < OrbitW'(OrbitMin)) ? OrbitW'(OrbitMin) : orbit_active_q;
+    cfg.global_offset = offset_active_q;
+
+    cfg.err_consecutive = sync_control_q[ErrCountW-1:0];
+    if (sync_control_q[ErrCountW-1:0] == '0) begin
+      cfg.err_consecutive = ErrCountW'(1);
+    end
+    cfg.err_in_span = sync_control_q[ErrCountW+:ErrCountW];
+    if (sync_control_q[ErrCountW+:ErrCountW] == '0) begin
+      cfg.err_in_span = ErrCountW'(1);
+    end
+
+    cfg.order_slip = (order_slip_q == '0) ? OrderSlipW'(1) : order_slip_q;
+
+    if (trunc_limit_q == '0) begin
+      cfg.trunc_limit = TruncW'(1);
+    end else if (trunc_limit_q > TruncW'(TruncMax)) begin
+      cfg.trunc_limit = TruncW'(TruncMax);
+    end else begin
+      cfg.trunc_limit = trunc_limit_q;
+    end
+
+    cfg.throttle_high = throttle_high_q;
+    cfg.throttle_low = throttle_low_q;
+    cfg.pattern_last = pattern_control_q[PatternLastW-1:0];
+    cfg.pattern_loop = pattern_control_q[PatternLastW];
+    cfg.pattern_on_test_pulse = pattern_control_q[PatternLastW+1];
+    cfg.align_timeout = align_timeout_q;
+
+    cfg.realign = pulse_q.command[CmdBitRealign];
+    cfg.pattern_start = pulse_q.command[CmdBitPatternStart];
+    cfg.pattern_stop = pulse_q.command[CmdBitPatternStop];
+    cfg.clear_latched = pulse_q.command[CmdBitClearLatched];
+    cfg.clear_counters = pulse_q.command[CmdBitClearCounters];
+  end
+
+  // read multiplexer, registered; the target samples it long after the pointer settles
+  assign link_sel = addr_i[LinkIdxW-1:0];
+
+  always_comb begin
+    read_value = '0;
+    unique case (addr_i)
+      RegId: read_value = ChipId;
+      RegLinkEnable: read_value[EnableW-1:0] = link_enable_q;
+      RegPatternEnable: read_value[EnableW-1:0] = pattern_enable_q;
+      RegLatencyDepth: read_value[DepthW-1:0] = depth_shadow_q;
+      RegWindowSize: read_value[WindowW-1:0] = window_shadow_q;
+      RegOrbitLength: read_value[OrbitW-1:0] = orbit_shadow_q;
+      RegGlobalOffset: read_value[GlobalOffsetW-1:0] = offset_shadow_q;
+      RegSyncControl: read_value[SyncControlW-1:0] = sync_control_q;
+      RegRxControl: read_value[OrderSlipW-1:0] = order_slip_q;
+      RegTruncLimit: read_value[TruncW-1:0] = trunc_limit_q;
+      RegThrottle: begin
+        read_value[ThrottleW-1:0] = throttle_high_q;
+        read_value[8+:ThrottleW]  = throttle_low_q;
+      end
+      RegPatternControl: read_value[PatternControlW-1:0] = pattern_control_q;
+      RegAlignTimeout: read_value[TimeoutW-1:0] = align_timeout_q;
+      RegShadowStatus: read_value[ShadowStatusW-1:0] = shadow_status_q;
+      RegAlignStatus: read_value[3:0] = {align_done_i, align_timeout_i, align_state_i};
+      RegAlignReference: begin
+        read_value[BxW-1:0] = align_reference_i;
+        read_value[16+:BxW] = align_reference_bx_i;
+      end
+      RegLinkMasked: read_value[NumLinks-1:0] = link_masked_i;
+      RegLinkOutOfRange: read_value[NumLinks-1:0] = link_out_of_range_i;
+      RegCrossing: read_value[BxW-1:0] = status.bx;
+      RegEventCounter: read_value[EvtW-1:0] = status.evt;
+      RegReadoutStatus: begin
+        read_value[6:0] = status.in_use;
+        read_value[8]   = status.throttle;
+        read_value[9]   = status.quiet;
+        read_value[10]  = status.pattern_playing;
+      end
+      RegAlarm: read_value[AlarmW-1:0] = alarm_i;
+      RegIrqMask: read_value[AlarmW-1:0] = irq_mask_q;
+      RegSeuCount: read_value[CounterW-1:0] = seu_count_i;
+      RegPatternAddr: read_value = pattern_addr_i;
+      RegPatternData: read_value = pattern_data_i;
+      RegCounterSelect: read_value[CounterSelW-1:0] = counter_select_q;
+      RegCounterData: read_value[CounterW-1:0] = counter_data_i;
+      default: begin
+        if (is_link_page(addr_i, RegLinkStatusBase)) begin
+          read_value[DelayW-1:0] = link_delay_i[link_sel];
+          read_value[9:8] = link_state_i[link_sel];
+          read_value[12+:BxW] = link_arrival_i[link_sel];
+        end else if (is_link_page(addr_i, RegLinkLatchedBase)) begin
+          read_value[RxCountersPerLink-1:0] = latched_i[link_sel];
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rdata_q  <= '0;
+      mapped_q <= 1'b0;
+    end else begin
+      rdata_q  <= read_value;
+      mapped_q <= reg_mapped(addr_i);
+    end
+  end
+
+  assign rdata_o  = rdata_q;
+  assign mapped_o = mapped_q;
+  assign seu_o    = |mismatch;
+
+endmodule

@@ -1,0 +1,139 @@
+module sey_slow_control
+  import sey_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            i2c_scl_i,
+    input  logic                            i2c_sda_i,
+    output logic                            i2c_sda_oe_o,
+    input  logic                      [2:0] i2c_addr_i,
+           sey_timing_if.unit               timing,
+           sey_cfg_if.ctrl                  cfg,
+           sey_rx_mon_if.ctrl               rx_mon,
+           sey_align_stat_if.ctrl           align_stat,
+           sey_pattern_access_if.ctrl       pattern_access,
+           sey_mon_if.ctrl                  mon,
+           sey_status_if.ctrl               status,
+    output logic                            seu_o
+);
+
+  logic [RegAddrW-1:0] reg_addr;
+  logic reg_mapped;
+  logic reg_write;
+  logic [RegW-1:0] reg_wdata;
+  logic reg_read;
+  logic [RegW-1:0] reg_rdata;
+
+  logic [CounterSelW-1:0] counter_select;
+  logic counter_clear_all;
+  logic counter_clear_one;
+  logic [CounterSelW-1:0] counter_clear_index;
+  logic [CounterW-1:0] counter_data;
+
+  logic pattern_addr_write;
+  logic pattern_data_write;
+  logic [RegW-1:0] pattern_wdata;
+  logic [RegW-1:0] pattern_addr_reg;
+  logic [RegW-1:0] pattern_data_reg;
+
+  logic target_seu;
+  logic regfile_seu;
+  logic pattern_seu;
+  logic seu_q;
+
+  sey_i2c_target u_target (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .scl_i       (i2c_scl_i),
+      .sda_i       (i2c_sda_i),
+      .sda_oe_o    (i2c_sda_oe_o),
+      .dev_addr_i  (i2c_addr_i),
+      .reg_addr_o  (reg_addr),
+      .reg_mapped_i(reg_mapped),
+      .write_o     (reg_write),
+      .wdata_o     (reg_wdata),
+      .read_o      (reg_read),
+      .rdata_i     (reg_rdata),
+      .seu_o       (target_seu)
+  );
+
+  sey_regfile u_regfile (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .addr_i               (reg_addr),
+      .mapped_o             (reg_mapped),
+      .write_i              (reg_write),
+      .wdata_i              (reg_wdata),
+      .rdata_o              (reg_rdata),
+      .timing               (timing),
+      .cfg                  (cfg),
+      .status               (status),
+      .align_state_i        (align_stat.state),
+      .align_timeout_i      (align_stat.timeout),
+      .align_done_i         (align_stat.done),
+      .align_reference_i    (align_stat.reference_arrival),
+      .align_reference_bx_i (align_stat.reference_bx),
+      .link_masked_i        (align_stat.masked),
+      .link_out_of_range_i  (align_stat.out_of_range),
+      .link_delay_i         (align_stat.delay),
+      .link_state_i         (align_stat.link_state),
+      .link_arrival_i       (align_stat.arrival),
+      .latched_i            (rx_mon.latched),
+      .latched_clear_o      (rx_mon.latched_clear),
+      .alarm_i              (mon.alarm),
+      .alarm_clear_o        (mon.alarm_clear),
+      .irq_mask_o           (mon.irq_mask),
+      .seu_count_i          (mon.counter[MonSeu]),
+      .counter_select_o     (counter_select),
+      .counter_clear_all_o  (counter_clear_all),
+      .counter_clear_one_o  (counter_clear_one),
+      .counter_clear_index_o(counter_clear_index),
+      .counter_data_i       (counter_data),
+      .pattern_addr_write_o (pattern_addr_write),
+      .pattern_data_write_o (pattern_data_write),
+      .pattern_wdata_o      (pattern_wdata),
+      .pattern_addr_i       (pattern_addr_reg),
+      .pattern_data_i       (pattern_data_reg),
+      .seu_o                (regfile_seu)
+  );
+
+  sey_counter_port u_counter_port (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .select_i       (counter_select),
+      .clear_all_i    (counter_clear_all),
+      .clear_one_i    (counter_clear_one),
+      .clear_index_i  (counter_clear_index),
+      .rx_counter_i   (rx_mon.counter),
+      .rx_clear_o     (rx_mon.counter_clear),
+      .align_counter_i(align_stat.counter),
+      .align_clear_o  (align_stat.counter_clear),
+      .mon_counter_i  (mon.counter),
+      .mon_clear_o    (mon.counter_clear),
+      .data_o         (counter_data)
+  );
+
+  sey_pattern_port u_pattern_port (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .addr_write_i(pattern_addr_write),
+      .data_write_i(pattern_data_write),
+      .data_read_i (reg_read && reg_addr == RegPatternData),
+      .wdata_i     (pattern_wdata),
+      .addr_reg_o  (pattern_addr_reg),
+      .data_reg_o  (pattern_data_reg),
+      .access      (pattern_access),
+      .seu_o       (pattern_seu)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      seu_q <= 1'b0;
+    end else begin
+      seu_q <= target_seu | regfile_seu | pattern_seu;
+    end
+  end
+
+  assign seu_o = seu_q;
+
+endmodule
