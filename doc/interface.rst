@@ -758,7 +758,10 @@ register. A read is ``S, device+W, register address, Sr, device+R, data bytes...
 is captured when its first byte is sent, so the four bytes belong together, and after the fourth byte the
 address moves on. A register address that is not in the map is not acknowledged, and a read of it is not
 started. A wrong device address is not acknowledged. A stop in the middle of a register discards the
-bytes of that register already received.
+bytes of that register already received. When auto-increment reaches an unmapped address, written data
+bytes are not acknowledged and read bytes are 0xFF. ``COUNTER_SELECT`` values from 191 up read 0.
+A write to a shadowed register in the cycle in which the shadow values are applied stays pending.
+``irq_o`` follows ``ALARM`` one cycle later.
 
 Registers
 ~~~~~~~~~
@@ -906,7 +909,8 @@ ignored.
      - PATTERN_ADDR
      - RW
      - 0
-     - 7:0 word address, 11:8 link, 31 auto-increment after each data access
+     - 7:0 word address, 11:8 link, 30 (read only) the last word read back had a double error, 31
+       auto-increment after each data access, carrying from word 255 into the next link
    * - 0x21
      - PATTERN_DATA
      - RW
@@ -1024,6 +1028,8 @@ clear in the same cycle as an increment wins. ``COMMAND`` bit 3 clears every cou
      - BC0 mismatches
    * - 29
      - alignment timeouts
+   * - 30
+     - crossings with any link receiver word not clean
 
 Alarms
 ~~~~~~
@@ -1042,7 +1048,7 @@ Alarms
    * - 3
      - link out of sync
    * - 4
-     - link error word
+     - link error word (monitor event 20 or 30)
    * - 5
      - fast command single error
    * - 6

@@ -333,6 +333,7 @@ package sey_pkg;
   localparam int MonRephase = 27;
   localparam int MonBc0Mismatch = 28;
   localparam int MonAlignTimeout = 29;
-  localparam int NumMonEvents = 30;
+  localparam int MonRxError = 30;
+  localparam int NumMonEvents = 31;
 
 endpackage

@@ -286,6 +286,7 @@ module sey_roc_top
     mon.event_pulse[MonRephase] = timing.rephase;
     mon.event_pulse[MonBc0Mismatch] = bc0_mismatch;
     mon.event_pulse[MonAlignTimeout] = align_timeout;
+    mon.event_pulse[MonRxError] = |rx_mon.error_event;
   end
 
 endmodule
