@@ -1,0 +1,33 @@
+bind sey_event_buffer sey_event_buffer_chk #(
+    .Links   (Links),
+    .Credits (Credits),
+    .Runs    (Runs),
+    .RingRows(RingRows)
+) u_event_buffer_chk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .row_we_i       (ring.row_we),
+    .row_addr_i     (ring.row_addr),
+    .row_i          (ring.row),
+    .desc_we_i      (ring.desc_we),
+    .desc_write_i   (ring.desc),
+    .credit_take_i  (ring.credit_take),
+    .run_take_i     (ring.run_take),
+    .credits_free_i (ring.credits_free),
+    .runs_free_i    (ring.runs_free),
+    .in_use_i       (ring.in_use),
+    .desc_valid_i   (ebuf.desc_valid),
+    .desc_ready_i   (ebuf.desc_ready),
+    .desc_i         (ebuf.desc),
+    .desc_error_i   (ebuf.desc_error),
+    .item_valid_i   (ebuf.item_valid),
+    .item_ready_i   (ebuf.item_ready),
+    .item_is_xing_i (ebuf.item_is_xing),
+    .item_last_i    (ebuf.item_last),
+    .item_data_i    (ebuf.item_data),
+    .item_errored_i (ebuf.item_errored),
+    .item_link_i    (ebuf.item_link),
+    .throttle_i     (throttle_o),
+    .throttle_high_i(cfg.throttle_high),
+    .throttle_low_i (cfg.throttle_low)
+);

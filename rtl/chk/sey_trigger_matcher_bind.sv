@@ -1,0 +1,23 @@
+bind sey_trigger_matcher sey_trigger_matcher_chk u_trigger_matcher_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .xing_i        (timing.xing),
+    .l1a_i         (timing.l1a),
+    .quiet_i       (timing.quiet),
+    .row_strobe_i  (row.strobe),
+    .row_seen_i    (row_seen_q),
+    .row_hit_i     (row_hit),
+    .accept_i      (step && command_q.l1a),
+    .join_i        (step && join_run),
+    .close_i       (step && |closing),
+    .run_write_i   (run_write),
+    .accept_evt_i  (command_evt_q),
+    .row_we_i      (ring.row_we),
+    .row_addr_i    (ring.row_addr),
+    .desc_we_i     (ring.desc_we),
+    .desc_i        (ring.desc),
+    .credit_take_i (ring.credit_take),
+    .run_take_i    (ring.run_take),
+    .credits_free_i(ring.credits_free),
+    .runs_free_i   (ring.runs_free)
+);
