@@ -698,6 +698,13 @@ crossing in which it ends and the crossing in which a window opened by its first
 closed (``T + K + N - 1``). No window closes in that crossing, so descriptors are written once, in accept
 order, at most one per crossing.
 
+More exactly, an open run ends in the first crossing that has a free credit while at least two run entries
+are free, counting the entries owed to ended runs that are not yet written. While a run is open every accept
+joins it, even if a credit has become free, so descriptors stay in accept order. A credit or run entry
+returned in a crossing can be used by the accept and the run decision of that crossing. An open or waiting
+run counts as pending for the shadow configuration. If both copies of a descriptor fail, the credit or run
+entry it held is still returned, because the kind of every entry is also kept in triplicated flops.
+
 If a reset arrives while no run entry is free, the run cannot end and continues through the reset. This
 needs at least two resets while the output is stalled with every credit taken. Its fragments are all
 flagged lost, and the event counters of those accepted after the reset continue the run's count instead of
