@@ -724,7 +724,7 @@ Stale rows
 ~~~~~~~~~~
 
 The latency buffer counts the rows written since the last core reset or aligned-stream discontinuity
-(the end of a realign-all, or the application of shadow configuration). A row read before ``D`` rows
+(the end of a realign-all, or the application of a new global offset or orbit length). A row read before ``D`` rows
 have been written since then is stale: every link word of it is delivered errored with a zero stub, and a
 window containing it sets the stale flag. The count includes the row being written in the crossing, the
 first row after a discontinuity counts as row 1, and a core reset sets the count to 0. A stale row raises no
@@ -961,8 +961,9 @@ sampled, except for the shadowed registers.
 ``LATENCY_DEPTH``, ``WINDOW_SIZE``, ``ORBIT_LENGTH`` and ``GLOBAL_OFFSET`` are written into shadow
 copies. A Resync arms them. They take effect in the crossing after the first crossing, from the Resync's
 crossing on, in which no window is open or pending, counting a window opened by an accept in that
-crossing. ``SHADOW_STATUS`` bit 0 is then set, and the aligned stream has a discontinuity. No window
-ever straddles a change.
+crossing. ``SHADOW_STATUS`` bit 0 is then set. The aligned stream has a discontinuity at that point only
+when the applied global offset or orbit length differs from the value before, so a Resync with no new
+shadow values marks no row stale. No window ever straddles a change.
 
 Pattern access
 ~~~~~~~~~~~~~~
