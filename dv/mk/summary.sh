@@ -43,10 +43,8 @@ done
 if [[ $# -eq 0 ]]; then
   echo "  no test is registered in dv/mk/*.mk"
 fi
-if [[ $failed -ne $blocking ]]; then
-  echo "$((failed - blocking)) of the failed tests are known issues"
-fi
-echo "$passed passed, $failed failed"
+echo "known issues: $((failed - blocking)) listed tests failed, counted apart from the line below"
+echo "$passed passed, $blocking failed"
 exec >&3 3>&-
 cat "$results/summary.txt"
 

@@ -31,7 +31,7 @@ $(1):
 	@status=0; \
 	timeout 600 $$(TRIGGER_PATH_BUILD)/$(1)/obj/sim $$(TRIGGER_PATH_PLUSARGS) \
 	  > $$(TRIGGER_PATH_BUILD)/$(1)/run.log 2>&1 || status=$$$$?; \
-	grep -E 'FAIL|%Error|%Fatal' $$(TRIGGER_PATH_BUILD)/$(1)/run.log | head -n 20; \
+	{ grep -E 'FAIL|%Error|%Fatal' $$(TRIGGER_PATH_BUILD)/$(1)/run.log | head -n 20 || true; }; \
 	summary=$$$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$(TRIGGER_PATH_BUILD)/$(1)/run.log | tail -n 1); \
 	if [ -z "$$$$summary" ]; then summary="0 passed, 1 failed"; fi; \
 	echo "$(1): $$$$summary"; \
