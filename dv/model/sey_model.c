@@ -1,0 +1,1616 @@
+#include "sey_model.h"
+
+#include <limits.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <zlib.h>
+
+#include "sey_roc_regs.h"
+
+#define CROSSING_PS 25000
+#define HIST 8192
+#define ROWS 4096
+#define ACCEPTS 16384
+#define MAX_ORBIT 4096
+#define NEVER INT64_MAX
+
+
+typedef struct {
+  int present;
+  int64_t seq;
+  int k;
+  uint32_t stub;
+  uint8_t st0, st1;
+  int64_t t_pin;
+} inst_t;
+
+typedef struct {
+  inst_t hist[HIST];
+  int64_t by_k[MAX_ORBIT][2];
+  /* clean run at the input */
+  int run_active;
+  int run_lsb;
+  int64_t run_start_t;
+  int64_t last_push_t;
+  /* alignment state */
+  int state;
+  int64_t delta;
+  int consec;
+  int span;
+  int bc0_missing0;
+  int bc0_others;
+  int bc0_orbit_valid;
+  int64_t search_from_t;
+  int64_t restart_clean_t;
+  int64_t restart_t0;
+  int64_t drain_delta;
+  int may_early;
+  int64_t band_hi; /* rows up to here may still be masked by an enable change */
+  int disable_at_band_end;
+  int delay;      /* total delay from LINK_STATUS, -1 unknown */
+  double fifo_lat; /* crossings from the pin to the delay-line input */
+  int have_fifo_lat;
+  /* latency in crossings from the second word's pin edge to the frame, less the delay */
+  double lat_min, lat_max;
+  long lat_count;
+  int64_t first_seen_after_search;
+} link_t;
+
+typedef struct {
+  int64_t w;
+  int valid;
+  int a;
+  int64_t t;
+  uint8_t status[SM_LINKS];
+  uint32_t stub[SM_LINKS];
+  uint8_t ok[SM_LINKS];
+  uint8_t res[SM_LINKS]; /* 0 open, 1 shown exact, 2 shown not exact */
+  int64_t t_pin[SM_LINKS];
+  int delay[SM_LINKS];
+  int frame_seen;
+} row_t;
+
+typedef struct {
+  int64_t T;
+  int64_t t;
+  uint32_t evt;
+  int bx;
+  int N;
+  int D;
+  int trunc;
+  int lost_allowed;
+  int64_t rows[8];
+  int row_stale[8];
+  int nrows;
+  int closed;
+} accept_t;
+
+typedef struct {
+  int addr;
+  uint32_t value;
+  int64_t w_lo, w_hi;
+  int applied_lo;
+} regw_t;
+
+static struct {
+  int verbose;
+  int passed, failed;
+  long stat[SM_STAT_COUNT];
+  /* configuration */
+  uint32_t enable;
+  int depth, window, orbit, offset, trunc;
+  int err_consecutive, err_in_span;
+  int thr_high, thr_low;
+  int sh_depth, sh_window, sh_orbit, sh_offset;
+  int shadow_written;
+  int armed;
+  int64_t apply_at;
+  int64_t last_apply;
+  /* timing */
+  int in_reset;
+  int64_t serve_from;
+  int64_t w_last;
+  int bx, bx_known;
+  uint32_t evt;
+  int align_known;
+  int64_t a_w0;
+  int a_k0;
+  /* stale boundary */
+  int64_t e_lo, e_hi;
+  /* links and rows */
+  link_t links[SM_LINKS];
+  row_t rows[ROWS];
+  /* readout */
+  accept_t acc[ACCEPTS];
+  int64_t acc_head, acc_tail, acc_open;
+  int64_t accepts_since_reset;
+  int64_t completed_since_reset;
+  int64_t t_done[ACCEPTS];
+  int64_t done_counted;
+  uint32_t frag[SM_MAX_FRAGMENT + 8];
+  int frag_len;
+  int frag_overrun;
+  int thr_episode;
+  int thr_run;
+  /* register writes waiting for their crossing */
+  regw_t writes[64];
+  int nwrites;
+  int64_t last_frame_w;
+  int frame_timing_errors;
+  int64_t relax_from, relax_to;
+  /* investigation aid: take the reference crossing from the first frame instead of the register */
+  int debug_link;
+  int learn;
+  int learn_pending;
+  uint32_t learn_ref;
+  uint32_t learn_status[SM_LINKS];
+  uint32_t learn_masked;
+  int64_t learn_lo, learn_hi;
+} m;
+
+static link_t *L(int n) { return &m.links[n]; }
+static row_t *row_at(int64_t w) { return &m.rows[((w % ROWS) + ROWS) % ROWS]; }
+
+void sm_set_verbose(int level) { m.verbose = level; }
+
+/* failures are printed up to a limit for each kind: frames, fragments, others */
+static int fail_kind;
+static int fail_printed[3];
+
+void sm_fail(const char *what) {
+  m.failed++;
+  int k = fail_kind;
+  fail_printed[k]++;
+  if (m.verbose >= 0 && fail_printed[k] <= 25) printf("[model] FAIL: %s\n", what);
+  if (m.verbose >= 0 && fail_printed[k] == 25)
+    printf("[model] further %s failures are counted only\n", k == 0 ? "frame" : k == 1 ? "fragment" : "other");
+}
+
+void sm_pass(void) { m.passed++; }
+int sm_passed(void) { return m.passed; }
+int sm_failed(void) { return m.failed; }
+long sm_stat(int which) { return (which >= 0 && which < SM_STAT_COUNT) ? m.stat[which] : 0; }
+
+static int failf(const char *fmt, ...) __attribute__((format(printf, 1, 2)));
+#include <stdarg.h>
+static int failf(const char *fmt, ...) {
+  char buf[512];
+  va_list ap;
+  va_start(ap, fmt);
+  vsnprintf(buf, sizeof buf, fmt, ap);
+  va_end(ap);
+  sm_fail(buf);
+  return 1;
+}
+
+/* fast command code */
+
+uint8_t sm_fcmd_encode(int l1a, int code) {
+  int d0 = code & 1, d1 = (code >> 1) & 1, d2 = (code >> 2) & 1, d3 = l1a & 1;
+  int b[8];
+  b[0] = d0 ^ d1 ^ d3;
+  b[1] = d0 ^ d2 ^ d3;
+  b[2] = d0;
+  b[3] = d1 ^ d2 ^ d3;
+  b[4] = d1;
+  b[5] = d2;
+  b[6] = d3;
+  b[7] = b[0] ^ b[1] ^ b[2] ^ b[3] ^ b[4] ^ b[5] ^ b[6];
+  uint8_t v = 0;
+  for (int i = 0; i < 8; i++) v |= (uint8_t)(b[i] << i);
+  return v;
+}
+
+sm_fcmd_t sm_fcmd_decode(uint8_t byte) {
+  int b[8];
+  for (int i = 0; i < 8; i++) b[i] = (byte >> i) & 1;
+  int s1 = b[0] ^ b[2] ^ b[4] ^ b[6];
+  int s2 = b[1] ^ b[2] ^ b[5] ^ b[6];
+  int s3 = b[3] ^ b[4] ^ b[5] ^ b[6];
+  int syn = (s3 << 2) | (s2 << 1) | s1;
+  int par = 0;
+  for (int i = 0; i < 8; i++) par ^= b[i];
+  sm_fcmd_t r = {1, 0, 0, 0};
+  if (syn != 0 && par == 0) {
+    r.valid = 0;
+    return r;
+  }
+  if (syn != 0) {
+    b[syn - 1] ^= 1;
+    r.corrected = 1;
+  } else if (par) {
+    r.corrected = 1;
+  }
+  r.code = b[2] | (b[4] << 1) | (b[5] << 2);
+  r.l1a = b[6];
+  return r;
+}
+
+uint32_t sm_crc32_words(const uint32_t *words, int count) {
+  unsigned char buf[4 * (SM_MAX_FRAGMENT + 8)];
+  if (count > SM_MAX_FRAGMENT + 8) count = SM_MAX_FRAGMENT + 8;
+  for (int i = 0; i < count; i++) {
+    buf[4 * i + 0] = (unsigned char)(words[i] & 0xFF);
+    buf[4 * i + 1] = (unsigned char)((words[i] >> 8) & 0xFF);
+    buf[4 * i + 2] = (unsigned char)((words[i] >> 16) & 0xFF);
+    buf[4 * i + 3] = (unsigned char)((words[i] >> 24) & 0xFF);
+  }
+  return (uint32_t)crc32(0L, buf, (uInt)(4 * count));
+}
+
+/* configuration */
+
+static int clamp_depth(uint32_t v) {
+  int d = (int)(v & 0x3FF);
+  return d < 8 ? 8 : d;
+}
+static int clamp_window(uint32_t v) {
+  int n = (int)(v & 0xF);
+  if (n == 0) return 1;
+  return n > 8 ? 8 : n;
+}
+static int clamp_orbit(uint32_t v) {
+  int o = (int)(v & 0xFFF);
+  return o < 128 ? 128 : o;
+}
+static int clamp_trunc(uint32_t v) {
+  int t = (int)(v & 0xFF);
+  if (t == 0) return 1;
+  return t > 128 ? 128 : t;
+}
+
+static void config_reset(void) {
+  m.enable = SEY_LINK_ENABLE_RESET;
+  m.depth = clamp_depth(SEY_LATENCY_DEPTH_RESET);
+  m.window = clamp_window(SEY_WINDOW_SIZE_RESET);
+  m.orbit = clamp_orbit(SEY_ORBIT_LENGTH_RESET);
+  m.offset = SEY_GLOBAL_OFFSET_RESET;
+  m.trunc = clamp_trunc(SEY_TRUNC_LIMIT_RESET);
+  m.err_consecutive = SEY_SYNC_CONTROL_RESET & SEY_SYNC_ERR_CONSECUTIVE_MASK;
+  m.err_in_span = (SEY_SYNC_CONTROL_RESET & SEY_SYNC_ERR_IN_SPAN_MASK) >> SEY_SYNC_ERR_IN_SPAN_SHIFT;
+  m.thr_high = SEY_THROTTLE_RESET & SEY_THROTTLE_HIGH_MASK;
+  m.thr_low = (SEY_THROTTLE_RESET & SEY_THROTTLE_LOW_MASK) >> SEY_THROTTLE_LOW_SHIFT;
+  m.sh_depth = m.depth;
+  m.sh_window = m.window;
+  m.sh_orbit = m.orbit;
+  m.sh_offset = m.offset;
+  m.shadow_written = 0;
+  m.armed = 0;
+  m.apply_at = NEVER;
+}
+
+static void link_clear_state(link_t *l) {
+  l->state = SM_LS_UNKNOWN;
+  l->delta = 0;
+  l->consec = 0;
+  l->span = 0;
+  l->bc0_missing0 = 0;
+  l->bc0_others = 0;
+  l->bc0_orbit_valid = 0;
+  l->search_from_t = 0;
+  l->restart_clean_t = 0;
+  l->may_early = 0;
+  l->band_hi = -1;
+  l->disable_at_band_end = 0;
+  l->drain_delta = -1;
+  l->delay = -1;
+  l->first_seen_after_search = -1;
+}
+
+void sm_init(void) {
+  int v = m.verbose;
+  /* line buffering keeps the log of a run that is stopped by its time limit */
+  setvbuf(stdout, NULL, _IOLBF, 0);
+  memset(&m, 0, sizeof m);
+  m.verbose = v;
+  config_reset();
+  for (int n = 0; n < SM_LINKS; n++) {
+    link_t *l = L(n);
+    for (int k = 0; k < MAX_ORBIT; k++) l->by_k[k][0] = l->by_k[k][1] = -1;
+    link_clear_state(l);
+    l->lat_min = 1e9;
+    l->lat_max = -1e9;
+  }
+  m.e_lo = 0;
+  m.e_hi = NEVER;
+  m.in_reset = 1;
+  m.serve_from = NEVER;
+  m.w_last = -1;
+  m.last_frame_w = -1;
+  m.last_apply = -1;
+  m.debug_link = getenv("SM_DEBUG_LINK") ? atoi(getenv("SM_DEBUG_LINK")) : -1;
+}
+
+void sm_core_reset(int64_t w, int64_t t_ps) {
+  (void)t_ps;
+  m.in_reset = 1;
+  m.serve_from = NEVER;
+  config_reset();
+  m.evt = 0;
+  m.bx_known = 0;
+  m.align_known = 0;
+  for (int n = 0; n < SM_LINKS; n++) link_clear_state(L(n));
+  /* fragments not completely received are gone with the core state */
+  m.acc_head = m.acc_tail;
+  m.acc_open = m.acc_tail;
+  m.accepts_since_reset = 0;
+  m.completed_since_reset = 0;
+  m.done_counted = 0;
+  m.frag_len = 0;
+  m.frag_overrun = 0;
+  m.nwrites = 0;
+  m.e_lo = w;
+  m.e_hi = NEVER;
+  m.learn_pending = 0;
+  m.thr_run = 0;
+  m.thr_episode = 0;
+  m.last_frame_w = -1;
+}
+
+void sm_core_release(int64_t w) {
+  m.in_reset = 0;
+  m.serve_from = w;
+  if (w > m.e_lo) m.e_lo = w;
+}
+
+/* link stimulus */
+
+void sm_link_push(int link, int64_t seq, int k, uint32_t stub, int st0, int st1, int64_t t_pin_ps) {
+  if (link < 0 || link >= SM_LINKS || seq < 0) return;
+  link_t *l = L(link);
+  inst_t *e = &l->hist[seq % HIST];
+  e->present = 1;
+  e->seq = seq;
+  e->k = k;
+  e->stub = stub;
+  e->st0 = (uint8_t)st0;
+  e->st1 = (uint8_t)st1;
+  e->t_pin = t_pin_ps;
+  if (k >= 0 && k < MAX_ORBIT) {
+    l->by_k[k][1] = l->by_k[k][0];
+    l->by_k[k][0] = seq;
+  }
+  int lsb = (int)((stub >> 28) & 3);
+  int normal = st0 == SM_RX_NORMAL && st1 == SM_RX_NORMAL;
+  if (!normal) {
+    l->run_active = 0;
+  } else if (l->run_active && lsb == ((l->run_lsb + 1) & 3)) {
+    l->run_lsb = lsb;
+  } else {
+    l->run_active = 1;
+    l->run_lsb = lsb;
+    l->run_start_t = t_pin_ps;
+  }
+  l->last_push_t = t_pin_ps;
+}
+
+void sm_link_restart(int link, int64_t t_clean_ps) {
+  link_t *l = L(link);
+  if (l->state == SM_LS_DISABLED || l->state == SM_LS_UNKNOWN) return;
+  /* entries already in the receiver FIFO may still come out as they were sent */
+  l->drain_delta = l->state == SM_LS_ALIGNED ? l->delta : -1;
+  l->restart_t0 = m.w_last >= 0 ? row_at(m.w_last)->t : 0;
+  l->state = SM_LS_RESTART;
+  l->restart_clean_t = t_clean_ps;
+  /* the receive side counts its clean run afresh */
+  if (l->run_active && l->run_start_t < t_clean_ps) l->run_start_t = t_clean_ps;
+  l->search_from_t = t_clean_ps;
+  l->may_early = 0;
+  l->delay = -1;
+  l->first_seen_after_search = -1;
+}
+
+void sm_link_unknown(int link) {
+  for (int n = 0; n < SM_LINKS; n++)
+    if (link < 0 || link == n) {
+      L(n)->state = SM_LS_UNKNOWN;
+      L(n)->delay = -1;
+    }
+}
+
+/* instance lookup */
+
+static inst_t *inst_by_seq(int n, int64_t seq) {
+  if (seq < 0) return NULL;
+  inst_t *e = &L(n)->hist[seq % HIST];
+  return (e->present && e->seq == seq) ? e : NULL;
+}
+
+/* latest instance with in-orbit index k whose second word was sampled a cycle before t */
+static inst_t *inst_by_k(int n, int k, int64_t t) {
+  if (k < 0 || k >= MAX_ORBIT) return NULL;
+  for (int j = 0; j < 2; j++) {
+    inst_t *e = inst_by_seq(n, L(n)->by_k[k][j]);
+    if (e && e->t_pin < t - CROSSING_PS / 2 && t - e->t_pin < (int64_t)m.orbit * CROSSING_PS) return e;
+  }
+  return NULL;
+}
+
+static int aligned_crossing(int64_t w) {
+  if (!m.align_known) return -1;
+  int64_t a = ((int64_t)m.a_k0 + (w - m.a_w0)) % m.orbit;
+  if (a < 0) a += m.orbit;
+  return (int)a;
+}
+
+int sm_aligned_crossing(int64_t w) { return aligned_crossing(w); }
+
+/* status of one received stub checked against aligned crossing a */
+static int check_word(const inst_t *e, int a) {
+  uint32_t s = e->stub;
+  if (e->st0 != SM_RX_NORMAL || e->st1 != SM_RX_NORMAL) return SM_ST_ERRORED;
+  if (((s >> 31) & 1) != 1 || ((s >> 15) & 1) != 0) return SM_ST_ERRORED;
+  if ((int)((s >> 28) & 3) != (a & 3)) return SM_ST_ERRORED;
+  if ((int)((s >> 30) & 1) != (a == 0)) return SM_ST_ERRORED;
+  return ((s >> 27) & 1) ? SM_ST_VALID : SM_ST_EMPTY;
+}
+
+static double median_fifo_lat(void) {
+  double v[SM_LINKS];
+  int c = 0;
+  for (int n = 0; n < SM_LINKS; n++)
+    if (L(n)->have_fifo_lat) v[c++] = L(n)->fifo_lat;
+  if (!c) return 2.0;
+  for (int i = 0; i < c; i++)
+    for (int j = i + 1; j < c; j++)
+      if (v[j] < v[i]) {
+        double t = v[i];
+        v[i] = v[j];
+        v[j] = t;
+      }
+  return v[c / 2];
+}
+
+/* row computation */
+
+static void predict_by_k(row_t *r, int n, int64_t *delta_out) {
+  inst_t *e = (r->a >= 0) ? inst_by_k(n, r->a, r->t) : NULL;
+  if (!e) {
+    r->ok[n] = SM_OK_ALL;
+    r->status[n] = SM_ST_MASKED;
+    r->stub[n] = 0;
+    if (delta_out) *delta_out = -1;
+    return;
+  }
+  r->status[n] = (uint8_t)check_word(e, r->a);
+  r->stub[n] = e->stub;
+  r->t_pin[n] = e->t_pin;
+  if (delta_out) *delta_out = r->w - e->seq;
+}
+
+static void declare_out_of_sync(link_t *l, row_t *r) {
+  l->state = SM_LS_SEARCH;
+  l->search_from_t = r->t;
+  l->may_early = 0;
+  l->first_seen_after_search = -1;
+  m.stat[SM_STAT_OUT_OF_SYNC]++;
+  if (m.verbose) printf("[model] link %d out of sync at row %lld\n", (int)(l - m.links), (long long)r->w);
+}
+
+static void row_aligned(row_t *r, int n) {
+  link_t *l = L(n);
+  inst_t *e = inst_by_seq(n, r->w - l->delta);
+  if (!e) {
+    /* the sender had nothing at that time: the receiver must have restarted */
+    r->ok[n] = SM_OK_MASKED | SM_OK_ERR_ANY;
+    r->status[n] = SM_ST_MASKED;
+    r->stub[n] = 0;
+    l->state = SM_LS_RESTART;
+    l->search_from_t = r->t;
+    l->restart_clean_t = r->t;
+    return;
+  }
+  int st = check_word(e, r->a);
+  r->status[n] = (uint8_t)st;
+  r->stub[n] = e->stub;
+  r->t_pin[n] = e->t_pin;
+  r->ok[n] = SM_OK_EXACT;
+  r->delay[n] = l->delay;
+
+  /* out-of-sync rules */
+  int errored = st == SM_ST_ERRORED;
+  if (errored) m.stat[SM_STAT_ERRORED_WORDS]++;
+  if (r->a % 64 == 0) l->span = 0;
+  if (r->a == 0) {
+    l->bc0_missing0 = ((e->stub >> 30) & 1) == 0;
+    l->bc0_others = 0;
+    l->bc0_orbit_valid = 1;
+  } else if ((e->stub >> 30) & 1) {
+    l->bc0_others++;
+  }
+  int oos = 0;
+  if (errored) {
+    l->consec++;
+    l->span++;
+    if (l->consec >= m.err_consecutive) oos = 1;
+    if (l->span >= m.err_in_span) oos = 1;
+  } else {
+    l->consec = 0;
+  }
+  if (r->a == m.orbit - 1 && l->bc0_orbit_valid) {
+    if (l->bc0_missing0 && l->bc0_others == 1) {
+      /* the orbit-end word is the one that declares it; it may be delivered errored */
+      r->ok[n] = SM_OK_EXACT | SM_OK_ERR_RCVD;
+      oos = 1;
+    }
+  }
+  if (oos) declare_out_of_sync(l, r);
+}
+
+static void row_search(row_t *r, int n) {
+  link_t *l = L(n);
+  int64_t delta = -1;
+  if (l->state == SM_LS_RESTART && l->drain_delta >= 0) {
+    inst_t *e = inst_by_seq(n, r->w - l->drain_delta);
+    if (e && e->t_pin < l->restart_t0) {
+      r->status[n] = (uint8_t)check_word(e, r->a);
+      r->stub[n] = e->stub;
+      r->t_pin[n] = e->t_pin;
+      r->ok[n] = SM_OK_EXACT | SM_OK_MASKED | SM_OK_ERR_ANY;
+      return;
+    }
+  }
+  predict_by_k(r, n, &delta);
+  uint8_t down = (l->state == SM_LS_RESTART) ? (SM_OK_MASKED | SM_OK_ERR_ANY) : SM_OK_MASKED;
+  if (delta < 0) {
+    r->ok[n] = down;
+    r->status[n] = SM_ST_MASKED;
+    r->stub[n] = 0;
+    return;
+  }
+
+  /* a new delay outside 0 to 65 keeps the link masked */
+  double lat = l->have_fifo_lat ? l->fifo_lat : median_fifo_lat();
+  double autod = (double)delta - lat - m.offset;
+  int in_range = autod >= 1.0 && autod <= 64.0;
+  int out_range = autod < -1.5 || autod > 66.5;
+
+  int64_t clean_t;
+  if (l->state == SM_LS_RESTART)
+    clean_t = l->restart_clean_t;
+  else
+    clean_t = l->search_from_t;
+  int64_t run_t = l->run_active ? l->run_start_t : NEVER;
+  if (run_t == NEVER) {
+    r->ok[n] = down;
+    return;
+  }
+  int64_t start = run_t > clean_t ? run_t : clean_t;
+  int64_t earliest = run_t + (int64_t)(m.orbit - 1) * CROSSING_PS;
+  if (earliest < clean_t || l->may_early) earliest = clean_t;
+  int64_t latest = start + (int64_t)(2 * m.orbit + 6) * CROSSING_PS;
+
+  if (m.debug_link == n && (r->w % 256) == 0)
+    printf("[model] debug link %d row %lld state %d delta %lld autod %.2f t %lld earliest %lld latest %lld run %lld\n", n,
+           (long long)r->w, l->state, (long long)delta, autod, (long long)r->t, (long long)earliest, (long long)latest,
+           (long long)run_t);
+  if (out_range || r->t < earliest) {
+    r->ok[n] = down;
+  } else if (r->t < latest || !in_range) {
+    r->ok[n] = (uint8_t)(down | SM_OK_EXACT);
+  } else {
+    /* must be readmitted by now */
+    l->state = SM_LS_ALIGNED;
+    l->delta = delta;
+    l->consec = l->span = 0;
+    l->bc0_orbit_valid = 0;
+    m.stat[SM_STAT_READMIT]++;
+    r->ok[n] = SM_OK_EXACT;
+  }
+}
+
+static void compute_row(int64_t w, int64_t t) {
+  row_t *r = row_at(w);
+  memset(r, 0, sizeof *r);
+  r->w = w;
+  r->t = t;
+  r->valid = 1;
+  r->a = aligned_crossing(w);
+  for (int n = 0; n < SM_LINKS; n++) {
+    link_t *l = L(n);
+    r->delay[n] = -1;
+    r->t_pin[n] = -1;
+    if (r->a < 0) l->state = l->state == SM_LS_DISABLED ? SM_LS_DISABLED : SM_LS_UNKNOWN;
+    switch (l->state) {
+      case SM_LS_ALIGNED:
+        row_aligned(r, n);
+        break;
+      case SM_LS_SEARCH:
+      case SM_LS_OUT_OF_RANGE:
+      case SM_LS_RESTART:
+        row_search(r, n);
+        break;
+      case SM_LS_DISABLED:
+        r->ok[n] = SM_OK_MASKED;
+        r->status[n] = SM_ST_MASKED;
+        if (w <= l->band_hi) {
+          int64_t d = -1;
+          predict_by_k(r, n, &d);
+          r->ok[n] = (uint8_t)(d >= 0 ? (SM_OK_MASKED | SM_OK_EXACT) : SM_OK_ALL);
+        }
+        break;
+      default:
+        r->ok[n] = SM_OK_ALL;
+        r->status[n] = SM_ST_MASKED;
+        if (r->a >= 0) predict_by_k(r, n, NULL);
+        r->ok[n] = SM_OK_ALL;
+        break;
+    }
+    /* rows inside the uncertainty of an enable change */
+    if (l->state != SM_LS_DISABLED && w <= l->band_hi) r->ok[n] |= SM_OK_MASKED;
+    if (r->ok[n] == SM_OK_EXACT && r->status[n] == SM_ST_MASKED) r->stub[n] = 0;
+  }
+}
+
+/* register writes */
+
+void sm_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
+  if (m.nwrites >= 64) {
+    sm_fail("model register write queue full");
+    return;
+  }
+  regw_t *x = &m.writes[m.nwrites++];
+  x->addr = addr;
+  x->value = value;
+  x->w_lo = w_lo;
+  x->w_hi = w_hi < w_lo ? w_lo : w_hi;
+  x->applied_lo = 0;
+}
+
+static void apply_enable(uint32_t value, int64_t w_lo, int64_t w_hi, int at_hi, int64_t t) {
+  for (int n = 0; n < SM_LINKS; n++) {
+    link_t *l = L(n);
+    int was = (m.enable >> n) & 1, now = (value >> n) & 1;
+    if (was == now) continue;
+    if (!at_hi) {
+      l->band_hi = w_hi;
+      if (!now) l->disable_at_band_end = 1;
+      if (now && l->state == SM_LS_DISABLED) {
+        /* the search may admit it at once, the run having been counted while disabled */
+        l->state = SM_LS_SEARCH;
+        l->search_from_t = t;
+        l->may_early = 1;
+        l->first_seen_after_search = -1;
+      }
+    }
+  }
+  (void)w_lo;
+  if (at_hi) {
+    for (int n = 0; n < SM_LINKS; n++) {
+      link_t *l = L(n);
+      if (!((value >> n) & 1) && l->disable_at_band_end) {
+        l->state = SM_LS_DISABLED;
+        l->disable_at_band_end = 0;
+      }
+    }
+    m.enable = value & 0xFFFF;
+  }
+}
+
+static void apply_writes(int64_t w, int64_t t) {
+  for (int i = 0; i < m.nwrites; i++) {
+    regw_t *x = &m.writes[i];
+    if (!x->applied_lo && w >= x->w_lo) {
+      x->applied_lo = 1;
+      if (x->addr == SEY_REG_LINK_ENABLE) apply_enable(x->value, x->w_lo, x->w_hi, 0, t);
+    }
+    if (w < x->w_hi) continue;
+    switch (x->addr) {
+      case SEY_REG_LINK_ENABLE:
+        apply_enable(x->value, x->w_lo, x->w_hi, 1, t);
+        break;
+      case SEY_REG_LATENCY_DEPTH:
+        m.sh_depth = clamp_depth(x->value);
+        m.shadow_written = 1;
+        break;
+      case SEY_REG_WINDOW_SIZE:
+        m.sh_window = clamp_window(x->value);
+        m.shadow_written = 1;
+        break;
+      case SEY_REG_ORBIT_LENGTH:
+        m.sh_orbit = clamp_orbit(x->value);
+        m.shadow_written = 1;
+        break;
+      case SEY_REG_GLOBAL_OFFSET:
+        m.sh_offset = (int)(x->value & 0x1F);
+        m.shadow_written = 1;
+        break;
+      case SEY_REG_SYNC_CONTROL:
+        m.err_consecutive = (int)(x->value & 0xFF) ? (int)(x->value & 0xFF) : 1;
+        m.err_in_span = (int)((x->value >> 8) & 0xFF) ? (int)((x->value >> 8) & 0xFF) : 1;
+        break;
+      case SEY_REG_TRUNC_LIMIT:
+        m.trunc = clamp_trunc(x->value);
+        break;
+      case SEY_REG_THROTTLE:
+        m.thr_high = (int)(x->value & 0x7F);
+        m.thr_low = (int)((x->value >> 8) & 0x7F);
+        break;
+      default:
+        break;
+    }
+    m.writes[i] = m.writes[--m.nwrites];
+    i--;
+  }
+}
+
+/* shadow configuration */
+
+static int window_open_or_pending(int64_t q) {
+  for (int64_t i = m.acc_tail - 1; i >= m.acc_head && i >= m.acc_tail - 64; i--) {
+    accept_t *a = &m.acc[i % ACCEPTS];
+    if (a->T + SM_K + a->N - 1 >= q && a->T <= q) return 1;
+    if (a->T + SM_K + 8 < q) break;
+  }
+  return 0;
+}
+
+static void apply_shadow(int64_t w) {
+  int old_offset = m.offset;
+  int old_orbit = m.orbit;
+  m.depth = m.sh_depth;
+  m.window = m.sh_window;
+  m.orbit = m.sh_orbit;
+  m.offset = m.sh_offset;
+  m.armed = 0;
+  m.apply_at = NEVER;
+  m.shadow_written = 0;
+  m.last_apply = w;
+  m.e_lo = m.e_hi = w;
+  if (m.orbit != old_orbit) {
+    /* a new orbit needs a realign-all before the rows can be predicted */
+    m.align_known = 0;
+    for (int n = 0; n < SM_LINKS; n++)
+      if (L(n)->state != SM_LS_DISABLED) L(n)->state = SM_LS_UNKNOWN;
+  } else if (m.offset != old_offset && m.align_known) {
+    int delta = m.offset - old_offset;
+    int a = aligned_crossing(w);
+    m.a_w0 = w;
+    m.a_k0 = (int)(((a - delta) % m.orbit + m.orbit) % m.orbit);
+    for (int n = 0; n < SM_LINKS; n++) {
+      link_t *l = L(n);
+      if (l->state == SM_LS_ALIGNED) l->delta += delta;
+      if (l->delay >= 0) l->delay += delta;
+    }
+  }
+  if (m.verbose) printf("[model] shadow applied at crossing %lld\n", (long long)w);
+}
+
+int sm_last_shadow_apply(int64_t *w) {
+  if (w) *w = m.last_apply;
+  return m.last_apply >= 0;
+}
+
+int64_t sm_expected_shadow_apply(void) { return m.apply_at; }
+
+/* readout */
+
+static int row_stale(int64_t rw);
+
+static int64_t completed_before(int64_t t) {
+  while (m.done_counted < m.completed_since_reset && m.t_done[m.done_counted % ACCEPTS] <= t) m.done_counted++;
+  return m.done_counted;
+}
+
+static void do_accept(int64_t T, int64_t t) {
+  if (m.acc_tail - m.acc_head >= ACCEPTS - 1) {
+    sm_fail("model accept queue overflow");
+    return;
+  }
+  int64_t outstanding = m.accepts_since_reset - completed_before(t - 4 * CROSSING_PS);
+  accept_t *a = &m.acc[m.acc_tail % ACCEPTS];
+  memset(a, 0, sizeof *a);
+  a->T = T;
+  a->t = t;
+  a->evt = m.evt & 0xFFFFFF;
+  a->bx = m.bx_known ? m.bx : -1;
+  a->N = m.window;
+  a->D = m.depth;
+  a->trunc = m.trunc;
+  a->lost_allowed = outstanding >= SM_CREDITS;
+  m.acc_tail++;
+  m.accepts_since_reset++;
+  m.evt = (m.evt + 1) & 0xFFFFFF;
+  m.stat[SM_STAT_ACCEPTS]++;
+}
+
+static void do_reads(int64_t w) {
+  int64_t rd = w - m.depth;
+  for (int64_t i = m.acc_open; i < m.acc_tail; i++) {
+    accept_t *a = &m.acc[i % ACCEPTS];
+    if (a->closed) {
+      if (i == m.acc_open) m.acc_open++;
+      continue;
+    }
+    if (w < a->T + SM_K) break;
+    a->row_stale[a->nrows] = row_stale(rd);
+    a->rows[a->nrows++] = rd;
+    if (a->nrows >= a->N) {
+      a->closed = 1;
+      if (i == m.acc_open) m.acc_open++;
+    }
+  }
+}
+
+void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
+  if (m.w_last >= 0 && w != m.w_last + 1) failf("model crossing %lld follows %lld", (long long)w, (long long)m.w_last);
+  m.w_last = w;
+  m.stat[SM_STAT_CROSSINGS]++;
+
+  apply_writes(w, t_ps);
+  if (m.apply_at == w) apply_shadow(w);
+
+  /* crossing counter, aligned counter and commands */
+  if (m.bx_known) m.bx = (m.bx + 1) % m.orbit;
+  int serve = !m.in_reset && w >= m.serve_from && strobe;
+  if (serve) {
+    sm_fcmd_t c = sm_fcmd_decode((uint8_t)byte);
+    if (c.valid) {
+      switch (c.code) {
+        case 2:
+          m.bx = 0;
+          m.bx_known = 1;
+          break;
+        case 3:
+          m.evt = 0;
+          break;
+        case 4:
+          m.evt = 0;
+          m.armed = 1;
+          break;
+        default:
+          break;
+      }
+      if (c.l1a) do_accept(w, t_ps);
+    }
+  }
+
+  if (!m.in_reset) compute_row(w, t_ps);
+  else {
+    row_t *r = row_at(w);
+    memset(r, 0, sizeof *r);
+    r->w = w;
+    r->t = t_ps;
+  }
+  do_reads(w);
+
+  /* shadow configuration waits for a crossing with no window open or pending */
+  if (m.armed && m.apply_at == NEVER && !window_open_or_pending(w)) m.apply_at = w + 1;
+}
+
+/* hand-over of alignment */
+
+void sm_set_learn_reference(int on) { m.learn = on; }
+
+int sm_align(int64_t w, uint32_t align_reference, const uint32_t *link_status, uint32_t link_masked,
+             int64_t disc_lo, int64_t disc_hi) {
+  int fails = 0;
+  if (m.learn && !m.learn_pending) {
+    m.learn_pending = 1;
+    m.learn_ref = align_reference;
+    memcpy(m.learn_status, link_status, sizeof m.learn_status);
+    m.learn_masked = link_masked;
+    m.learn_lo = disc_lo;
+    m.learn_hi = disc_hi;
+    return 0;
+  }
+  int R = (int)(align_reference & 0xFFF);
+  int ref_bx = (int)((align_reference >> 16) & 0xFFF);
+  int orbit = m.orbit;
+  int p[SM_LINKS], state[SM_LINKS], delay[SM_LINKS];
+  for (int n = 0; n < SM_LINKS; n++) {
+    delay[n] = (int)(link_status[n] & 0x7F);
+    state[n] = (int)((link_status[n] >> 8) & 3);
+    p[n] = (int)((link_status[n] >> 12) & 0xFFF);
+  }
+
+  /* reference from the spans of the locked links */
+  int best = -1, best_cnt = 0, best_m = 0;
+  for (int i = 0; i < SM_LINKS; i++) {
+    if (state[i] != 1 && state[i] != 2) continue;
+    int cnt = 0, mx = 0;
+    for (int j = 0; j < SM_LINKS; j++) {
+      if (state[j] != 1 && state[j] != 2) continue;
+      int d = ((p[j] - p[i]) % orbit + orbit) % orbit;
+      if (d < 64) {
+        cnt++;
+        if (d > mx) mx = d;
+      }
+    }
+    if (cnt > best_cnt) {
+      best = i;
+      best_cnt = cnt;
+      best_m = mx;
+    }
+  }
+  if (best >= 0) {
+    int r_exp = (p[best] + best_m + 2) % orbit;
+    if (r_exp != R) fails += failf("ALIGN_REFERENCE R %d, spans of the arrivals give %d", R, r_exp);
+    for (int j = 0; j < SM_LINKS; j++) {
+      if (state[j] != 1 && state[j] != 2) continue;
+      int d = ((p[j] - p[best]) % orbit + orbit) % orbit;
+      int in_span = d < 64;
+      if (in_span != (state[j] == 1))
+        fails += failf("link %d state %d, but it is %s the span", j, state[j], in_span ? "inside" : "outside");
+    }
+  }
+  for (int n = 0; n < SM_LINKS; n++) {
+    int en = (m.enable >> n) & 1;
+    if (!en && state[n] != 3) fails += failf("link %d disabled, LINK_STATUS state %d", n, state[n]);
+    if (en && state[n] == 3) fails += failf("link %d enabled, LINK_STATUS state disabled", n);
+    int masked = (link_masked >> n) & 1;
+    if ((state[n] == 1) == masked) fails += failf("link %d state %d, LINK_MASKED bit %d", n, state[n], masked);
+    if (state[n] == 1) {
+      int autod = ((R - p[n]) % orbit + orbit) % orbit;
+      if (autod < 2 || autod > 65) fails += failf("link %d automatic delay %d outside 2 to 65", n, autod);
+      if (delay[n] != autod + m.offset)
+        fails += failf("link %d total delay %d, expected %d + offset %d", n, delay[n], autod, m.offset);
+    }
+  }
+  if (!m.bx_known) fails += failf("hand-over with the crossing counter unknown (no crossing-counter reset)");
+
+  /* the model takes the reference and each link's status */
+  if (m.bx_known) {
+    m.align_known = 1;
+    m.a_w0 = m.w_last;
+    m.a_k0 = ((m.bx - ref_bx) % orbit + orbit) % orbit;
+  }
+  m.e_lo = disc_lo;
+  m.e_hi = disc_hi;
+  row_t probe;
+  memset(&probe, 0, sizeof probe);
+  probe.w = w;
+  probe.a = aligned_crossing(w);
+  probe.t = row_at(w - 1)->t + CROSSING_PS;
+  for (int n = 0; n < SM_LINKS; n++) {
+    link_t *l = L(n);
+    link_clear_state(l);
+    switch (state[n]) {
+      case 1: {
+        int64_t d = -1;
+        predict_by_k(&probe, n, &d);
+        if (d < 0) {
+          fails += failf("link %d aligned but no stub matches its aligned crossing", n);
+          l->state = SM_LS_UNKNOWN;
+          break;
+        }
+        l->state = SM_LS_ALIGNED;
+        l->delta = d;
+        l->delay = delay[n];
+        l->fifo_lat = (double)d - delay[n];
+        l->have_fifo_lat = 1;
+        if (l->fifo_lat < 0 || l->fifo_lat > 4)
+          fails += failf("link %d: %g crossings from pin to delay-line input", n, l->fifo_lat);
+        break;
+      }
+      case 3:
+        l->state = SM_LS_DISABLED;
+        break;
+      case 2:
+        l->state = SM_LS_OUT_OF_RANGE;
+        l->search_from_t = probe.t;
+        break;
+      default:
+        l->state = SM_LS_SEARCH;
+        l->search_from_t = probe.t;
+        break;
+    }
+  }
+  if (!fails) sm_pass();
+  return fails;
+}
+
+/* trigger frames */
+
+typedef struct {
+  int valid, link;
+  uint32_t stub;
+  int q;
+} slot_t;
+
+static uint64_t get_bits(const uint32_t *v, int lo, int width) {
+  uint64_t r = 0;
+  for (int i = 0; i < width; i++) {
+    int b = lo + i;
+    r |= (uint64_t)((v[b / 32] >> (b % 32)) & 1) << i;
+  }
+  return r;
+}
+
+static int slot_before(int qa, int la, int qb, int lb) { return qa > qb || (qa == qb && la < lb); }
+
+static int top4(const int *cand, const uint32_t *stub, int *out) {
+  int n = 0;
+  int used[SM_LINKS] = {0};
+  for (int s = 0; s < SM_SLOTS; s++) {
+    int best = -1;
+    for (int l = 0; l < SM_LINKS; l++) {
+      if (!cand[l] || used[l]) continue;
+      int q = (int)((stub[l] >> 23) & 0xF);
+      if (best < 0 || slot_before(q, l, (int)((stub[best] >> 23) & 0xF), best)) best = l;
+    }
+    if (best < 0) break;
+    used[best] = 1;
+    out[n++] = best;
+  }
+  return n;
+}
+
+static uint8_t eff_ok(const row_t *r, int n) {
+  uint8_t ok = r->ok[n];
+  if (r->res[n] == 1) ok = SM_OK_EXACT;
+  if (r->res[n] == 2 && (ok & ~SM_OK_EXACT)) ok &= (uint8_t)~SM_OK_EXACT;
+  return ok;
+}
+
+void sm_frame_relax(int64_t w_from, int64_t w_to) {
+  m.relax_from = w_from;
+  m.relax_to = w_to;
+}
+
+void sm_latency_reset(void) {
+  for (int n = 0; n < SM_LINKS; n++) {
+    L(n)->lat_min = 1e9;
+    L(n)->lat_max = -1e9;
+    L(n)->lat_count = 0;
+  }
+}
+
+int64_t sm_link_first_seen(int link) { return L(link)->first_seen_after_search; }
+
+/* where a stub that the model did not expect was sent */
+static void explain_stub(const row_t *r, int n, uint32_t stub) {
+  link_t *l = L(n);
+  for (int64_t j = 0; j < HIST; j++) {
+    inst_t *e = &l->hist[j];
+    if (e->present && e->stub == stub) {
+      printf("[model]   link %d stub %08x was sent as seq %lld k %d, pin %lld ps; row %lld at %lld ps, aligned %d, "
+             "model seq %lld\n",
+             n, stub, (long long)e->seq, e->k, (long long)e->t_pin, (long long)r->w, (long long)r->t, r->a,
+             (long long)(r->w - l->delta));
+      return;
+    }
+  }
+  printf("[model]   link %d stub %08x was never sent\n", n, stub);
+}
+
+static int sm_frame_body(int64_t t_edge_ps, const uint32_t *frame);
+
+int sm_frame(int64_t t_edge_ps, const uint32_t *frame) {
+  fail_kind = 0;
+  int f = sm_frame_body(t_edge_ps, frame);
+  fail_kind = 2;
+  return f;
+}
+
+static void learn_from_frame(int64_t t_edge_ps, const uint32_t *frame) {
+  (void)t_edge_ps;
+  uint64_t v = get_bits(frame, 0, 37);
+  if (!((v >> 36) & 1)) return;
+  int link = (int)((v >> 32) & 0xF);
+  uint32_t stub = (uint32_t)v;
+  int64_t w = m.w_last - 1;
+  for (int64_t j = 0; j < HIST; j++) {
+    inst_t *e = &L(link)->hist[j];
+    if (!e->present || e->stub != stub) continue;
+    /* bx of row w, counted back from the current crossing */
+    int bx_w = ((m.bx - 1) % m.orbit + m.orbit) % m.orbit;
+    int ref_bx = ((bx_w - e->k) % m.orbit + m.orbit) % m.orbit;
+    printf("[model] reference crossing taken from row %lld: link %d sent crossing %d, bx %d, so bx field %d "
+           "(register says %u)\n",
+           (long long)w, link, e->k, bx_w, ref_bx, (m.learn_ref >> 16) & 0xFFF);
+    uint32_t ref = (m.learn_ref & 0xFFFu) | ((uint32_t)ref_bx << 16);
+    m.learn = 0;
+    m.learn_pending = 0;
+    sm_align(m.w_last + 1, ref, m.learn_status, m.learn_masked, m.learn_lo, m.learn_hi);
+    m.learn = 1;
+    return;
+  }
+}
+
+static int sm_frame_body(int64_t t_edge_ps, const uint32_t *frame) {
+  int fails = 0;
+  if (m.learn_pending) learn_from_frame(t_edge_ps, frame);
+  int relaxed = m.w_last >= m.relax_from && m.w_last <= m.relax_to;
+  /* find the row whose frame is due at this edge: the phase-1 cycle of the next crossing */
+  int64_t w = -1;
+  for (int64_t c = m.w_last; c >= m.w_last - 8 && c >= 1; c--) {
+    row_t *nx = row_at(c);
+    if (nx->w == c && nx->t <= t_edge_ps) {
+      w = c - 1;
+      if (nx->t != t_edge_ps && relaxed) return 0;
+      if (nx->t != t_edge_ps) {
+        m.frame_timing_errors++;
+        if (m.frame_timing_errors <= 3)
+          fails += failf("frame of row %lld presented %lld ps after the strobe edge of crossing %lld", (long long)w,
+                         (long long)(t_edge_ps - nx->t), (long long)c);
+        else
+          m.failed++;
+      }
+      break;
+    }
+  }
+  if (w < 0) return fails;
+  if (m.last_frame_w >= 0 && w != m.last_frame_w + 1 && w > m.last_frame_w && !relaxed)
+    fails += failf("frames for rows %lld to %lld missing", (long long)m.last_frame_w + 1, (long long)w - 1);
+  if (w == m.last_frame_w && !relaxed) fails += failf("two frames for row %lld", (long long)w);
+  m.last_frame_w = w;
+  row_t *r = row_at(w);
+  m.stat[SM_STAT_FRAMES]++;
+
+  slot_t s[SM_SLOTS];
+  int nvalid = 0, seen_zero = 0;
+  int in_frame[SM_LINKS] = {0};
+  for (int i = 0; i < SM_SLOTS; i++) {
+    uint64_t v = get_bits(frame, 37 * i, 37);
+    s[i].valid = (int)((v >> 36) & 1);
+    s[i].link = (int)((v >> 32) & 0xF);
+    s[i].stub = (uint32_t)(v & 0xFFFFFFFFu);
+    s[i].q = (int)((s[i].stub >> 23) & 0xF);
+    if (!s[i].valid) {
+      if (v != 0) fails += failf("row %lld slot %d not valid but not zero", (long long)w, i);
+      seen_zero = 1;
+      continue;
+    }
+    if (seen_zero) fails += failf("row %lld slot %d valid after an empty slot", (long long)w, i);
+    if (!((s[i].stub >> 27) & 1)) fails += failf("row %lld slot %d carries a stub with valid 0", (long long)w, i);
+    if (in_frame[s[i].link]) fails += failf("row %lld link %d in two slots", (long long)w, s[i].link);
+    in_frame[s[i].link] = 1;
+    if (nvalid > 0 && !slot_before(s[nvalid - 1].q, s[nvalid - 1].link, s[i].q, s[i].link))
+      fails += failf("row %lld slots %d and %d out of order", (long long)w, nvalid - 1, i);
+    nvalid++;
+  }
+  if (!r->valid || r->w != w) return fails ? fails : (sm_pass(), 0);
+
+  int cand[SM_LINKS] = {0};
+  uint32_t qstub[SM_LINKS];
+  int exact_all = 1;
+  for (int n = 0; n < SM_LINKS; n++) {
+    uint8_t ok = eff_ok(r, n);
+    qstub[n] = r->stub[n];
+    if (ok != SM_OK_EXACT) exact_all = 0;
+    if (ok == SM_OK_EXACT && r->status[n] == SM_ST_VALID) cand[n] = 1;
+  }
+  for (int i = 0; i < nvalid; i++) {
+    int l = s[i].link;
+    uint8_t ok = eff_ok(r, l);
+    if (ok & SM_OK_VALID_ANY) {
+      qstub[l] = s[i].stub;
+    } else if ((ok & SM_OK_EXACT) && r->status[l] == SM_ST_VALID) {
+      if (s[i].stub != r->stub[l]) {
+        fails += failf("row %lld link %d stub %08x, model %08x", (long long)w, l, s[i].stub, r->stub[l]);
+        if (fail_printed[0] < 12) explain_stub(r, l, s[i].stub);
+      }
+    } else {
+      fails += failf("row %lld link %d in slot %d but not valid in the model (status %d, outcomes %d)", (long long)w,
+                     l, i, r->status[l], ok);
+    }
+    cand[l] = 1;
+  }
+  int order[SM_SLOTS];
+  int cnt = top4(cand, qstub, order);
+  int same = cnt == nvalid;
+  for (int i = 0; same && i < cnt; i++) same = order[i] == s[i].link;
+  if (!same) {
+    char buf[160];
+    int p = snprintf(buf, sizeof buf, "row %lld frame links", (long long)w);
+    for (int i = 0; i < nvalid; i++) p += snprintf(buf + p, sizeof buf - p, " %d", s[i].link);
+    p += snprintf(buf + p, sizeof buf - p, ", model");
+    for (int i = 0; i < cnt; i++) p += snprintf(buf + p, sizeof buf - p, " %d", order[i]);
+    fails += failf("%s", buf);
+  }
+
+  /* links that may or may not be admitted are settled by the frame where it can tell */
+  for (int n = 0; n < SM_LINKS; n++) {
+    uint8_t ok = eff_ok(r, n);
+    if (ok == SM_OK_EXACT || !(ok & SM_OK_EXACT) || (ok & SM_OK_VALID_ANY) || r->status[n] != SM_ST_VALID) continue;
+    if (in_frame[n]) {
+      r->res[n] = 1;
+      m.stat[SM_STAT_RESOLVED]++;
+      link_t *l = L(n);
+      if ((l->state == SM_LS_SEARCH || l->state == SM_LS_RESTART || l->state == SM_LS_OUT_OF_RANGE) &&
+          l->first_seen_after_search < 0) {
+        int64_t d = -1;
+        row_t probe = *r;
+        predict_by_k(&probe, n, &d);
+        l->first_seen_after_search = w;
+        /* the link is admitted: rows from here on are exact */
+        if (d >= 0) {
+          l->state = SM_LS_ALIGNED;
+          l->delta = d;
+          l->consec = l->span = 0;
+          l->bc0_orbit_valid = 0;
+          m.stat[SM_STAT_READMIT]++;
+          if (m.verbose) printf("[model] link %d seen admitted at row %lld\n", n, (long long)w);
+          for (int64_t c = w + 1; c <= m.w_last; c++) {
+            row_t *x = row_at(c);
+            if (x->w == c && (x->ok[n] & SM_OK_EXACT)) x->res[n] = 1;
+          }
+        }
+      }
+    } else {
+      int c2[SM_LINKS];
+      memcpy(c2, cand, sizeof c2);
+      c2[n] = 1;
+      int o2[SM_SLOTS];
+      int k2 = top4(c2, qstub, o2);
+      for (int i = 0; i < k2; i++)
+        if (o2[i] == n) {
+          r->res[n] = 2;
+          m.stat[SM_STAT_RESOLVED]++;
+        }
+    }
+  }
+
+  /* latency of every shown stub */
+  for (int i = 0; i < nvalid; i++) {
+    int l = s[i].link;
+    if (eff_ok(r, l) != SM_OK_EXACT || r->t_pin[l] < 0 || r->delay[l] < 0) continue;
+    double lat = (double)(t_edge_ps - r->t_pin[l]) / CROSSING_PS - r->delay[l];
+    link_t *lk = L(l);
+    if (lat < lk->lat_min) lk->lat_min = lat;
+    if (lat > lk->lat_max) lk->lat_max = lat;
+    lk->lat_count++;
+  }
+  if (exact_all) m.stat[SM_STAT_FRAMES_EXACT]++;
+  if (!fails) sm_pass();
+  return fails;
+}
+
+void sm_latency(int link, double *lat_min, double *lat_max, long *count) {
+  link_t *l = L(link);
+  *lat_min = l->lat_min;
+  *lat_max = l->lat_max;
+  *count = l->lat_count;
+}
+
+/* fragments */
+
+static int row_stale(int64_t rw) {
+  if (rw < m.e_lo) return 1;
+  if (rw < m.e_hi) return 2;
+  return 0;
+}
+
+static int build_exact(const accept_t *a, uint32_t *out, int *exact) {
+  *exact = 1;
+  uint32_t err = 0, mask = 0;
+  int count = 0, emitted = 0, truncated = 0, stale = 0;
+  uint32_t body[SM_MAX_FRAGMENT];
+  int nb = 0;
+  for (int i = 0; i < a->nrows; i++) {
+    int64_t rw = a->rows[i];
+    row_t *r = row_at(rw);
+    int st = a->row_stale[i];
+    if (st == 2) *exact = 0;
+    if (st == 1) stale = 1;
+    uint32_t vp = 0, ep = 0;
+    uint32_t words[SM_LINKS];
+    int nw = 0;
+    for (int n = 0; n < SM_LINKS; n++) {
+      int status;
+      uint32_t stub;
+      if (st == 1) {
+        status = SM_ST_ERRORED;
+        stub = 0;
+      } else {
+        uint8_t ok = (r->w == rw && r->valid) ? eff_ok(r, n) : SM_OK_ALL;
+        if (ok == SM_OK_MASKED) {
+          status = SM_ST_MASKED;
+          stub = 0;
+        } else if (ok != SM_OK_EXACT) {
+          *exact = 0;
+          status = SM_ST_MASKED;
+          stub = 0;
+        } else {
+          status = r->status[n];
+          stub = r->stub[n];
+        }
+      }
+      if (status == SM_ST_MASKED) mask |= 1u << n;
+      if (status == SM_ST_ERRORED) err |= 1u << n;
+      if (status == SM_ST_VALID || status == SM_ST_ERRORED) {
+        count++;
+        if (emitted < a->trunc) {
+          emitted++;
+          if (status == SM_ST_VALID)
+            vp |= 1u << n;
+          else
+            ep |= 1u << n;
+          words[nw++] = stub;
+        } else {
+          truncated = 1;
+          vp |= 1u << n;
+          ep |= 1u << n;
+        }
+      }
+    }
+    body[nb++] = (vp << 16) | ep;
+    for (int j = 0; j < nw; j++) body[nb++] = words[j];
+  }
+  uint32_t flags = (uint32_t)(truncated ? 1 : 0) | (uint32_t)(stale ? 0x10 : 0);
+  int len = 0;
+  out[len++] = (0xAu << 28) | ((uint32_t)a->N << 24) | a->evt;
+  out[len++] = (err << 16) | (uint32_t)(a->bx & 0xFFF);
+  out[len++] = (mask << 16) | (flags << 8) | (uint32_t)(count & 0xFF);
+  for (int j = 0; j < nb; j++) out[len++] = body[j];
+  out[len] = (0xEu << 28) | (flags << 20) | (uint32_t)(len + 2);
+  len++;
+  out[len] = sm_crc32_words(out, len);
+  len++;
+  return len;
+}
+
+static int build_lost(const accept_t *a, uint32_t *out) {
+  out[0] = (0xAu << 28) | ((uint32_t)a->N << 24) | a->evt;
+  out[1] = 0xFFF;
+  out[2] = 0x02u << 8;
+  out[3] = (0xEu << 28) | (0x02u << 20) | 5u;
+  out[4] = sm_crc32_words(out, 4);
+  return 5;
+}
+
+/* a fragment checked against the outcomes the model allows for each link word */
+static int check_loose(const accept_t *a, const uint32_t *f, int n) {
+  int fails = 0;
+  int idx = 3;
+  int emitted = 0, present = 0, any_drop = 0, any_stale = 0;
+  uint32_t err_cert = 0, err_poss = 0, mask_cert = 0, mask_poss = 0;
+  for (int i = 0; i < a->nrows; i++) {
+    int64_t rw = a->rows[i];
+    row_t *r = row_at(rw);
+    if (idx >= n - 2) return failf("evt %u: fragment ends inside row %d", a->evt, i);
+    uint32_t cw = f[idx++];
+    uint32_t vp = cw >> 16, ep = cw & 0xFFFF;
+    int st = a->row_stale[i];
+    /* stub words of this row */
+    uint32_t stubs[SM_LINKS];
+    int pairs[SM_LINKS];
+    for (int l = 0; l < SM_LINKS; l++) {
+      pairs[l] = (int)(((vp >> l) & 1) << 1 | ((ep >> l) & 1));
+      stubs[l] = 0;
+      if (pairs[l] == 2 || pairs[l] == 1) {
+        if (idx >= n - 2) return failf("evt %u: fragment ends inside the stubs of row %d", a->evt, i);
+        stubs[l] = f[idx++];
+      }
+    }
+    if (st == 2) {
+      int looks = 1;
+      for (int l = 0; l < SM_LINKS; l++)
+        if (!(pairs[l] == 1 || pairs[l] == 3) || stubs[l] != 0) looks = 0;
+      st = looks ? 1 : 0;
+    }
+    if (st == 1) any_stale = 1;
+    for (int l = 0; l < SM_LINKS; l++) {
+      int pr = pairs[l];
+      if (pr) {
+        present++;
+        if (pr == 3) {
+          any_drop = 1;
+          if (emitted < a->trunc)
+            fails += failf("evt %u row %d link %d dropped before the limit (%d of %d)", a->evt, i, l, emitted, a->trunc);
+        } else {
+          if (emitted >= a->trunc) fails += failf("evt %u row %d link %d: stub word past the limit", a->evt, i, l);
+          emitted++;
+        }
+      }
+      if (st == 1) {
+        if (pr == 1 || pr == 3) {
+          err_cert |= 1u << l;
+          err_poss |= 1u << l;
+          if (pr == 1 && stubs[l] != 0) fails += failf("evt %u row %d link %d stale but stub %08x", a->evt, i, l, stubs[l]);
+        } else {
+          fails += failf("evt %u row %d stale, link %d not errored (pair %d)", a->evt, i, l, pr);
+        }
+        continue;
+      }
+      uint8_t ok = (r->w == rw && r->valid) ? eff_ok(r, l) : SM_OK_ALL;
+      int ex = ok & SM_OK_EXACT;
+      int pst = r->status[l];
+      uint32_t pstub = r->stub[l];
+      int can_valid = (ex && pst == SM_ST_VALID) || (ok & SM_OK_VALID_ANY);
+      int can_err = (ex && pst == SM_ST_ERRORED) || (ok & (SM_OK_ERR_RCVD | SM_OK_ERR_ANY));
+      int can_mask = (ex && pst == SM_ST_MASKED) || (ok & SM_OK_MASKED);
+      int can_empty = (ex && pst == SM_ST_EMPTY) || (ok & SM_OK_VALID_ANY);
+      switch (pr) {
+        case 0:
+          if (!can_mask && !can_empty)
+            fails += failf("evt %u row %d link %d absent, model status %d outcomes %d", a->evt, i, l, pst, ok);
+          if (can_mask) mask_poss |= 1u << l;
+          if (can_mask && !can_empty) mask_cert |= 1u << l;
+          break;
+        case 2: {
+          int good = (ok & SM_OK_VALID_ANY) ? ((stubs[l] >> 27) & 1) : (ex && pst == SM_ST_VALID && stubs[l] == pstub);
+          if (!good)
+            fails += failf("evt %u row %d link %d valid %08x, model status %d stub %08x outcomes %d", a->evt, i, l,
+                           stubs[l], pst, pstub, ok);
+          break;
+        }
+        case 1: {
+          int good = (ok & (SM_OK_ERR_ANY | SM_OK_VALID_ANY)) ||
+                     (((ex && pst == SM_ST_ERRORED) || (ok & SM_OK_ERR_RCVD)) && stubs[l] == pstub);
+          if (!good)
+            fails += failf("evt %u row %d link %d errored %08x, model status %d stub %08x outcomes %d", a->evt, i, l,
+                           stubs[l], pst, pstub, ok);
+          err_cert |= 1u << l;
+          err_poss |= 1u << l;
+          break;
+        }
+        default:
+          if (!can_valid && !can_err) fails += failf("evt %u row %d link %d dropped but absent in the model", a->evt, i, l);
+          if (can_err) err_poss |= 1u << l;
+          if (can_err && !can_valid) err_cert |= 1u << l;
+          break;
+      }
+    }
+  }
+  if (idx != n - 2) fails += failf("evt %u: %d words between the last row and the trailer", a->evt, n - 2 - idx);
+  uint32_t err = f[1] >> 16, mask = f[2] >> 16;
+  int count = (int)(f[2] & 0xFF);
+  uint32_t flags = (f[2] >> 8) & 0xFF;
+  if ((err & err_cert) != err_cert || (err & ~err_poss))
+    fails += failf("evt %u error summary %04x, must hold %04x and lie within %04x", a->evt, err, err_cert, err_poss);
+  if ((mask & mask_cert) != mask_cert || (mask & ~mask_poss))
+    fails += failf("evt %u link mask %04x, must hold %04x and lie within %04x", a->evt, mask, mask_cert, mask_poss);
+  if (count != present) fails += failf("evt %u stub count %d, crossing words show %d", a->evt, count, present);
+  uint32_t fexp = (uint32_t)(any_drop ? 1 : 0) | (uint32_t)(any_stale ? 0x10 : 0);
+  if (flags != fexp) fails += failf("evt %u flags %02x, expected %02x", a->evt, flags, fexp);
+  if (any_drop && emitted != a->trunc) fails += failf("evt %u truncated after %d words, limit %d", a->evt, emitted, a->trunc);
+  return fails;
+}
+
+static void dump_words(const char *tag, const uint32_t *f, int n) {
+  if (m.verbose < 0) return;
+  printf("[model] %s (%d words):", tag, n);
+  for (int i = 0; i < n && i < 48; i++) printf(" %08x", f[i]);
+  printf("%s\n", n > 48 ? " ..." : "");
+}
+
+static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
+  int fails = 0;
+  m.stat[SM_STAT_FRAGMENTS]++;
+  if (m.acc_head >= m.acc_tail) return failf("fragment with no accept outstanding (evt %u)", f[0] & 0xFFFFFF);
+  accept_t *a = &m.acc[m.acc_head % ACCEPTS];
+  m.acc_head++;
+  m.t_done[m.completed_since_reset % ACCEPTS] = t_ps;
+  m.completed_since_reset++;
+
+  /* form */
+  if (n < 5) return failf("evt %u: fragment of %d words", a->evt, n);
+  if ((f[0] >> 28) != 0xA) fails += failf("evt %u: header tag %x", a->evt, f[0] >> 28);
+  if ((f[n - 2] >> 28) != 0xE) fails += failf("evt %u: trailer tag %x", a->evt, f[n - 2] >> 28);
+  if ((int)(f[n - 2] & 0xFFF) != n) fails += failf("evt %u: word count %u, %d words sent", a->evt, f[n - 2] & 0xFFF, n);
+  uint32_t crc = sm_crc32_words(f, n - 1);
+  if (crc != f[n - 1]) fails += failf("evt %u: CRC %08x, zlib gives %08x", a->evt, f[n - 1], crc);
+  if (((f[2] >> 8) & 0xFF) != ((f[n - 2] >> 20) & 0xFF))
+    fails += failf("evt %u: header flags %02x, trailer flags %02x", a->evt, (f[2] >> 8) & 0xFF, (f[n - 2] >> 20) & 0xFF);
+  if (f[1] & 0xF000) fails += failf("evt %u: header 1 bits 15:12 set", a->evt);
+  if (f[n - 2] & 0xFF000) fails += failf("evt %u: trailer bits 19:12 set", a->evt);
+  if ((f[0] & 0xFFFFFF) != a->evt) fails += failf("fragment evt %u, expected %u", f[0] & 0xFFFFFF, a->evt);
+  if ((int)((f[0] >> 24) & 0xF) != a->N) fails += failf("evt %u: N %u, expected %d", a->evt, (f[0] >> 24) & 0xF, a->N);
+  if (!a->closed) fails += failf("evt %u: fragment complete before its window closed", a->evt);
+  uint32_t flags = (f[2] >> 8) & 0xFF;
+  if (flags & 0xEC) fails += failf("evt %u: flags %02x (descriptor, mismatch or reserved)", a->evt, flags);
+
+  if (flags & 0x02) {
+    m.stat[SM_STAT_LOST]++;
+    uint32_t exp[8];
+    build_lost(a, exp);
+    if (!a->lost_allowed) fails += failf("evt %u lost although fewer than %d fragments were outstanding", a->evt, SM_CREDITS);
+    if (n != 5 || memcmp(exp, f, sizeof(uint32_t) * 5) != 0) {
+      fails += failf("evt %u lost-event fragment differs", a->evt);
+      dump_words("lost observed", f, n);
+      dump_words("lost expected", exp, 5);
+    }
+  } else {
+    if (a->bx < 0) {
+      /* crossing counter unknown */
+    } else if ((int)(f[1] & 0xFFF) != a->bx) {
+      fails += failf("evt %u: crossing counter %u, expected %d", a->evt, f[1] & 0xFFF, a->bx);
+    }
+    uint32_t exp[SM_MAX_FRAGMENT + 8];
+    int exact = 0;
+    int ne = build_exact(a, exp, &exact);
+    if (a->bx < 0) exact = 0;
+    if (flags & 0x01) m.stat[SM_STAT_TRUNCATED]++;
+    int cnt = (int)(f[2] & 0xFF);
+    if (cnt == a->trunc - 1) m.stat[SM_STAT_TRUNC_BELOW]++;
+    if (cnt == a->trunc) m.stat[SM_STAT_TRUNC_AT]++;
+    if (cnt == a->trunc + 1) m.stat[SM_STAT_TRUNC_ABOVE]++;
+    if (flags & 0x10) m.stat[SM_STAT_STALE]++;
+    if (exact) {
+      m.stat[SM_STAT_FRAGMENTS_EXACT]++;
+      if (ne != n || memcmp(exp, f, sizeof(uint32_t) * (size_t)n) != 0) {
+        fails += failf("evt %u (accept crossing %lld): fragment differs from the model", a->evt, (long long)a->T);
+        if (fail_printed[1] < 12) {
+          dump_words("observed", f, n);
+          dump_words("expected", exp, ne);
+        }
+      }
+    } else {
+      int lf = check_loose(a, f, n);
+      if (lf && fail_printed[1] < 12) dump_words("observed", f, n);
+      fails += lf;
+    }
+  }
+  if (!fails) sm_pass();
+  return fails;
+}
+
+int sm_axis_word(uint32_t data, int last, int64_t t_ps) {
+  m.stat[SM_STAT_WORDS_OUT]++;
+  if (m.frag_len < SM_MAX_FRAGMENT + 8)
+    m.frag[m.frag_len++] = data;
+  else
+    m.frag_overrun = 1;
+  if (!last) return 0;
+  int fails = 0;
+  if (m.frag_overrun) {
+    fails += failf("fragment longer than %d words", SM_MAX_FRAGMENT);
+    if (m.acc_head < m.acc_tail) m.acc_head++;
+  } else {
+    fail_kind = 1;
+    fails += check_fragment(m.frag, m.frag_len, t_ps);
+    fail_kind = 2;
+  }
+  m.frag_len = 0;
+  m.frag_overrun = 0;
+  return fails;
+}
+
+void sm_axis_abort(void) {
+  m.frag_len = 0;
+  m.frag_overrun = 0;
+}
+
+int sm_throttle(int64_t w, int throttle) {
+  (void)w;
+  if (throttle) m.stat[SM_STAT_THROTTLE_CROSSINGS]++;
+  int64_t out = m.accepts_since_reset - m.completed_since_reset;
+  if (throttle && out < m.thr_low) {
+    m.thr_run++;
+    if (m.thr_run == 8) return failf("throttle high with %lld fragments outstanding, low mark %d", (long long)out, m.thr_low);
+  } else {
+    m.thr_run = 0;
+  }
+  return 0;
+}
+
+/* queries */
+
+int sm_pending(void) { return (int)(m.acc_tail - m.acc_head); }
+int sm_outstanding(void) { return (int)(m.accepts_since_reset - m.completed_since_reset); }
+int sm_link_state(int link) { return L(link)->state; }
+int sm_link_delta(int link) { return (int)L(link)->delta; }
+int sm_event_counter(void) { return (int)m.evt; }
+int sm_bx(void) { return m.bx_known ? m.bx : -1; }
+
+int sm_active(int which) {
+  switch (which) {
+    case SM_ACT_DEPTH:
+      return m.depth;
+    case SM_ACT_WINDOW:
+      return m.window;
+    case SM_ACT_ORBIT:
+      return m.orbit;
+    case SM_ACT_OFFSET:
+      return m.offset;
+    case SM_ACT_TRUNC:
+      return m.trunc;
+    case SM_ACT_ENABLE:
+      return (int)m.enable;
+    default:
+      return -1;
+  }
+}
+
+void sm_report(void) {
+  printf("[model] crossings %ld, accepts %ld, fragments %ld (%ld exact, %ld lost, %ld truncated, %ld stale)\n",
+         m.stat[SM_STAT_CROSSINGS], m.stat[SM_STAT_ACCEPTS], m.stat[SM_STAT_FRAGMENTS], m.stat[SM_STAT_FRAGMENTS_EXACT],
+         m.stat[SM_STAT_LOST], m.stat[SM_STAT_TRUNCATED], m.stat[SM_STAT_STALE]);
+  printf("[model] frames %ld (%ld fully predicted, %ld link words settled by the frame), errored words %ld, "
+         "out of sync %ld, readmissions %ld\n",
+         m.stat[SM_STAT_FRAMES], m.stat[SM_STAT_FRAMES_EXACT], m.stat[SM_STAT_RESOLVED], m.stat[SM_STAT_ERRORED_WORDS],
+         m.stat[SM_STAT_OUT_OF_SYNC], m.stat[SM_STAT_READMIT]);
+}

@@ -1,0 +1,131 @@
+#ifndef SEY_MODEL_H
+#define SEY_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define SM_LINKS 16
+#define SM_SLOTS 4
+#define SM_FRAME_WORDS 5
+#define SM_K 2
+#define SM_CREDITS 60
+#define SM_MAX_FRAGMENT 256
+
+/* link word status in an aligned row */
+enum { SM_ST_EMPTY = 0, SM_ST_VALID = 1, SM_ST_ERRORED = 2, SM_ST_MASKED = 3 };
+
+/* receiver word status decoded from SD, RX_DV and RX_ER */
+enum { SM_RX_NORMAL = 0, SM_RX_LOS = 1, SM_RX_IDLE = 2, SM_RX_CEXT = 3, SM_RX_ERRPROP = 4 };
+
+/* outcomes one link word may take in one row, as a bit set */
+enum {
+  SM_OK_EXACT = 1,
+  SM_OK_MASKED = 2,
+  SM_OK_ERR_RCVD = 4,
+  SM_OK_ERR_ANY = 8,
+  SM_OK_VALID_ANY = 16
+};
+#define SM_OK_ALL 31
+
+/* per-link model state */
+enum {
+  SM_LS_UNKNOWN = 0, /* not handed over yet */
+  SM_LS_ALIGNED,     /* admitted, checked on every row */
+  SM_LS_SEARCH,      /* masked after out of sync, waiting for a clean orbit */
+  SM_LS_RESTART,     /* flush or slip: errored or masked until readmitted */
+  SM_LS_DISABLED,    /* LINK_ENABLE bit clear */
+  SM_LS_OUT_OF_RANGE /* outside the span, or new delay outside 0 to 65 */
+};
+
+/* fast command decode */
+typedef struct {
+  int valid;     /* 0 for a dropped double error */
+  int corrected; /* single error corrected */
+  int l1a;
+  int code;
+} sm_fcmd_t;
+
+sm_fcmd_t sm_fcmd_decode(uint8_t byte);
+uint8_t sm_fcmd_encode(int l1a, int code);
+uint32_t sm_crc32_words(const uint32_t *words, int count);
+
+/* life cycle */
+void sm_init(void);
+void sm_set_verbose(int level);
+void sm_core_reset(int64_t w, int64_t t_ps);
+void sm_core_release(int64_t w);
+
+/* stimulus */
+void sm_link_push(int link, int64_t seq, int k, uint32_t stub, int st0, int st1, int64_t t_pin_ps);
+void sm_link_restart(int link, int64_t t_clean_ps);
+void sm_link_unknown(int link);
+void sm_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi);
+void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte);
+
+/* hand-over of the alignment read through I2C; returns the number of failed checks */
+int sm_align(int64_t w, uint32_t align_reference, const uint32_t *link_status, uint32_t link_masked,
+             int64_t disc_lo, int64_t disc_hi);
+
+/* observed outputs; each returns the number of failed checks */
+int sm_frame(int64_t t_edge_ps, const uint32_t *frame);
+void sm_frame_relax(int64_t w_from, int64_t w_to);
+void sm_set_learn_reference(int on);
+void sm_latency_reset(void);
+int64_t sm_link_first_seen(int link);
+int sm_axis_word(uint32_t data, int last, int64_t t_ps);
+void sm_axis_abort(void);
+int sm_throttle(int64_t w, int throttle);
+
+/* queries */
+int sm_pending(void);
+int sm_outstanding(void);
+int64_t sm_expected_shadow_apply(void);
+int sm_link_state(int link);
+int sm_link_delta(int link);
+int sm_event_counter(void);
+int sm_bx(void);
+int sm_aligned_crossing(int64_t w);
+int sm_active(int which);
+int sm_last_shadow_apply(int64_t *w);
+
+/* results */
+int sm_passed(void);
+int sm_failed(void);
+void sm_fail(const char *what);
+void sm_pass(void);
+void sm_report(void);
+void sm_latency(int link, double *lat_min, double *lat_max, long *count);
+long sm_stat(int which);
+
+enum {
+  SM_STAT_FRAMES = 0,
+  SM_STAT_FRAMES_EXACT,
+  SM_STAT_FRAGMENTS,
+  SM_STAT_FRAGMENTS_EXACT,
+  SM_STAT_LOST,
+  SM_STAT_TRUNCATED,
+  SM_STAT_STALE,
+  SM_STAT_ACCEPTS,
+  SM_STAT_ERRORED_WORDS,
+  SM_STAT_THROTTLE_CROSSINGS,
+  SM_STAT_CROSSINGS,
+  SM_STAT_OUT_OF_SYNC,
+  SM_STAT_READMIT,
+  SM_STAT_WORDS_OUT,
+  SM_STAT_RESOLVED,
+  SM_STAT_TRUNC_BELOW,
+  SM_STAT_TRUNC_AT,
+  SM_STAT_TRUNC_ABOVE,
+  SM_STAT_COUNT
+};
+
+enum { SM_ACT_DEPTH = 0, SM_ACT_WINDOW, SM_ACT_ORBIT, SM_ACT_OFFSET, SM_ACT_TRUNC, SM_ACT_ENABLE };
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

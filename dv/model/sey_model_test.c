@@ -1,0 +1,340 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "sey_model.h"
+#include "sey_roc_regs.h"
+
+#define ORBIT 3564
+#define FIFO 2
+#define CROSSING_PS 25000
+
+static int passed, failed;
+
+static void expect(int cond, const char *what) {
+  if (cond) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL: %s\n", what);
+  }
+}
+
+/* bitwise CRC-32, independent of zlib */
+static uint32_t crc_bitwise(const uint32_t *w, int n) {
+  uint32_t c = 0xFFFFFFFFu;
+  for (int i = 0; i < n; i++)
+    for (int b = 0; b < 4; b++) {
+      c ^= (w[i] >> (8 * b)) & 0xFF;
+      for (int k = 0; k < 8; k++) c = (c >> 1) ^ (0xEDB88320u & (0u - (c & 1)));
+    }
+  return ~c;
+}
+
+static uint32_t rng = 12345;
+static uint32_t rnd(void) {
+  rng ^= rng << 13;
+  rng ^= rng >> 17;
+  rng ^= rng << 5;
+  return rng;
+}
+
+static void test_fcmd(void) {
+  int bad = 0;
+  for (int d = 0; d < 16; d++) {
+    uint8_t b = sm_fcmd_encode(d >> 3, d & 7);
+    sm_fcmd_t r = sm_fcmd_decode(b);
+    if (!r.valid || r.corrected || r.l1a != (d >> 3) || r.code != (d & 7)) bad++;
+    int par = 0;
+    for (int i = 0; i < 8; i++) par ^= (b >> i) & 1;
+    if (par) bad++;
+    for (int i = 0; i < 8; i++) {
+      r = sm_fcmd_decode((uint8_t)(b ^ (1u << i)));
+      if (!r.valid || !r.corrected || r.l1a != (d >> 3) || r.code != (d & 7)) bad++;
+      for (int j = i + 1; j < 8; j++) {
+        r = sm_fcmd_decode((uint8_t)(b ^ (1u << i) ^ (1u << j)));
+        if (r.valid) bad++;
+      }
+    }
+  }
+  expect(bad == 0, "fast command code: every single error corrected, every double error dropped");
+  /* bit positions from the specification: d0 in bit 2, d1 in 4, d2 in 5, d3 in 6 */
+  expect(sm_fcmd_encode(1, 0) == (uint8_t)((1 << 6) | (1 << 0) | (1 << 1) | (1 << 3)),
+         "l1a alone sets d3 and parity bits p1 p2 p3, p0 clear");
+}
+
+static void test_crc(void) {
+  uint32_t w[64];
+  int bad = 0;
+  for (int t = 0; t < 200; t++) {
+    int n = 1 + (int)(rnd() % 64);
+    for (int i = 0; i < n; i++) w[i] = rnd();
+    if (sm_crc32_words(w, n) != crc_bitwise(w, n)) bad++;
+  }
+  expect(bad == 0, "zlib CRC-32 equals the bitwise IEEE 802.3 CRC over little-endian words");
+}
+
+/* a small system: 16 links, each with its own phase and BC0 offset */
+
+static int off[SM_LINKS];
+static uint32_t stubs[SM_LINKS][8192];
+static int st_override[SM_LINKS][8192];
+static int64_t w_now;
+static int64_t bcr_w;
+
+static int64_t t_of(int64_t w) { return w * CROSSING_PS + 1000; }
+
+static uint32_t make_stub(int k, int valid, int q, uint32_t payload) {
+  return (1u << 31) | ((uint32_t)(k == 0) << 30) | ((uint32_t)(k & 3) << 28) | ((uint32_t)valid << 27) |
+         ((uint32_t)q << 23) | (((payload >> 15) & 0x7F) << 16) | (payload & 0x7FFF);
+}
+
+static void push_links(int64_t w) {
+  for (int n = 0; n < SM_LINKS; n++) {
+    int64_t seq = w;
+    int k = (int)(((seq - off[n]) % ORBIT + ORBIT) % ORBIT);
+    uint32_t s = stubs[n][seq % 8192];
+    if (!s) {
+      s = make_stub(k, (int)(rnd() & 1), (int)(rnd() & 15), rnd() & 0x3FFFFF);
+      stubs[n][seq % 8192] = s;
+    }
+    int st = st_override[n][seq % 8192];
+    sm_link_push(n, seq, k, s, st, st, t_of(w) - 4000 - 300 * n);
+  }
+}
+
+static void step(int l1a, int code) {
+  push_links(w_now);
+  sm_crossing(w_now, t_of(w_now), 1, sm_fcmd_encode(l1a, code));
+  w_now++;
+}
+
+/* the stub that row w holds for link n, and its status */
+static int truth_status(int n, int64_t w, uint32_t *stub) {
+  int p = (off[n] + FIFO) % ORBIT;
+  int R = 0;
+  for (int j = 0; j < SM_LINKS; j++) {
+    int pj = (off[j] + FIFO) % ORBIT;
+    if (pj > R) R = pj;
+  }
+  R += 2;
+  int delay = R - p;
+  int64_t seq = w - delay - FIFO;
+  *stub = stubs[n][seq % 8192];
+  int st = st_override[n][seq % 8192];
+  if (st) return SM_ST_ERRORED;
+  return ((*stub >> 27) & 1) ? SM_ST_VALID : SM_ST_EMPTY;
+}
+
+static void handover(void) {
+  uint32_t ls[SM_LINKS];
+  int R = 0;
+  for (int j = 0; j < SM_LINKS; j++) {
+    int pj = (off[j] + FIFO) % ORBIT;
+    if (pj > R) R = pj;
+  }
+  R += 2;
+  for (int n = 0; n < SM_LINKS; n++) {
+    int p = (off[n] + FIFO) % ORBIT;
+    ls[n] = (uint32_t)(R - p) | (1u << 8) | ((uint32_t)p << 12);
+  }
+  /* arrival counter runs with the core crossing; bx was cleared at bcr_w */
+  int ref_bx = (int)(((R - bcr_w) % ORBIT + ORBIT) % ORBIT);
+  int f = sm_align(w_now, (uint32_t)R | ((uint32_t)ref_bx << 16), ls, 0, 0, 0);
+  expect(f == 0, "hand-over of a consistent alignment passes its checks");
+}
+
+static int frame_for_row(int64_t w, uint32_t *fr) {
+  memset(fr, 0, 5 * sizeof(uint32_t));
+  int used[SM_LINKS] = {0};
+  int nslots = 0;
+  for (int s = 0; s < 4; s++) {
+    int best = -1, bq = -1;
+    for (int n = 0; n < SM_LINKS; n++) {
+      uint32_t st;
+      if (used[n] || truth_status(n, w, &st) != SM_ST_VALID) continue;
+      int q = (int)((st >> 23) & 15);
+      if (q > bq) {
+        bq = q;
+        best = n;
+      }
+    }
+    if (best < 0) break;
+    used[best] = 1;
+    uint32_t st;
+    truth_status(best, w, &st);
+    uint64_t slot = (1ull << 36) | ((uint64_t)best << 32) | st;
+    for (int b = 0; b < 37; b++)
+      if ((slot >> b) & 1) fr[(37 * s + b) / 32] |= 1u << ((37 * s + b) % 32);
+    nslots++;
+  }
+  return nslots;
+}
+
+static int build_fragment(uint32_t evt, int bx, int64_t first_row, int N, int trunc, uint32_t *f) {
+  uint32_t err = 0, mask = 0;
+  int count = 0, emitted = 0, trunced = 0, n = 3;
+  for (int i = 0; i < N; i++) {
+    uint32_t vp = 0, ep = 0, words[16];
+    int nw = 0;
+    for (int l = 0; l < SM_LINKS; l++) {
+      uint32_t st;
+      int s = truth_status(l, first_row + i, &st);
+      if (s == SM_ST_EMPTY) continue;
+      count++;
+      if (s == SM_ST_ERRORED) err |= 1u << l;
+      if (emitted >= trunc) {
+        trunced = 1;
+        vp |= 1u << l;
+        ep |= 1u << l;
+        continue;
+      }
+      emitted++;
+      if (s == SM_ST_VALID) vp |= 1u << l;
+      else ep |= 1u << l;
+      words[nw++] = st;
+    }
+    f[n++] = (vp << 16) | ep;
+    for (int j = 0; j < nw; j++) f[n++] = words[j];
+  }
+  uint32_t flags = trunced ? 1 : 0;
+  f[0] = 0xA0000000u | ((uint32_t)N << 24) | evt;
+  f[1] = (err << 16) | (uint32_t)bx;
+  f[2] = (mask << 16) | (flags << 8) | (uint32_t)count;
+  f[n] = 0xE0000000u | (flags << 20) | (uint32_t)(n + 2);
+  n++;
+  f[n] = crc_bitwise(f, n);
+  return n + 1;
+}
+
+static int feed(const uint32_t *f, int n) {
+  int fails = 0;
+  for (int i = 0; i < n; i++) fails += sm_axis_word(f[i], i == n - 1, t_of(w_now));
+  return fails;
+}
+
+static void test_system(void) {
+  sm_init();
+  for (int n = 0; n < SM_LINKS; n++) off[n] = 100 + (int)(rnd() % 50);
+  w_now = 0;
+  sm_core_reset(0, 0);
+  for (int i = 0; i < 10; i++) step(0, 0);
+  sm_core_release(w_now);
+  bcr_w = w_now;
+  step(0, 2);
+  for (int i = 0; i < 600; i++) step(0, 0);
+  handover();
+
+  /* frame of row w is due at the strobe edge of crossing w + 1 */
+  int before = sm_failed();
+  for (int i = 0; i < 50; i++) {
+    step(0, 0);
+    uint32_t fr[5];
+    frame_for_row(w_now - 2, fr);
+    sm_frame(t_of(w_now - 1), fr);
+  }
+  expect(sm_failed() == before, "frames equal the selection of the rows");
+  before = sm_failed();
+  sm_set_verbose(-1);
+  {
+    step(0, 0);
+    uint32_t fr[5];
+    int ns = frame_for_row(w_now - 2, fr);
+    if (ns > 1) {
+      /* swap two slots: must fail */
+      fr[0] ^= 1u << 5;
+      sm_frame(t_of(w_now - 1), fr);
+      expect(sm_failed() > before, "a corrupted frame is reported");
+    }
+  }
+
+  /* one accept, fragment built independently */
+  int64_t T = w_now;
+  int bx = (int)((T - bcr_w) % ORBIT);
+  step(1, 0);
+  for (int i = 0; i < SM_K + 3 + 1; i++) step(0, 0);
+  uint32_t f[300];
+  int n = build_fragment(0, bx, T + SM_K - 128, 3, 128, f);
+  before = sm_failed();
+  int r = feed(f, n);
+  expect(r == 0 && sm_failed() == before, "an independently built fragment matches");
+
+  /* every single-bit corruption of a fragment is reported */
+  int missed = 0;
+  for (int trial = 0; trial < 64; trial++) {
+    T = w_now;
+    bx = (int)((T - bcr_w) % ORBIT);
+    step(1, 0);
+    for (int i = 0; i < SM_K + 3 + 1; i++) step(0, 0);
+    n = build_fragment((uint32_t)(trial + 1), bx, T + SM_K - 128, 3, 128, f);
+    int wi = (int)(rnd() % (uint32_t)n), bi = (int)(rnd() % 32);
+    f[wi] ^= 1u << bi;
+    before = sm_failed();
+    feed(f, n);
+    if (sm_failed() == before) missed++;
+  }
+  expect(missed == 0, "every corrupted fragment is reported");
+  sm_set_verbose(0);
+
+  /* truncation at, below and above the limit */
+  for (int lim = 1; lim <= 3; lim++) {
+    int64_t T0 = w_now;
+    int cnt = 0;
+    for (int i = 0; i < 3; i++)
+      for (int l = 0; l < SM_LINKS; l++) {
+        uint32_t st;
+        if (truth_status(l, T0 + SM_K - 128 + i, &st) != SM_ST_EMPTY) cnt++;
+      }
+    int limit = cnt - 2 + lim;
+    sm_reg_write(SEY_REG_TRUNC_LIMIT, (uint32_t)limit, w_now, w_now);
+    step(0, 0);
+    T0 = w_now;
+    bx = (int)((T0 - bcr_w) % ORBIT);
+    step(1, 0);
+    for (int i = 0; i < SM_K + 3 + 1; i++) step(0, 0);
+    int lim2 = limit;
+    n = build_fragment((uint32_t)(65 + lim - 1), bx, T0 + SM_K - 128, 3, lim2, f);
+    before = sm_failed();
+    feed(f, n);
+    expect(sm_failed() == before, "a truncated fragment at, below or above the limit matches");
+  }
+  sm_reg_write(SEY_REG_TRUNC_LIMIT, 128, w_now, w_now);
+  step(0, 0);
+
+  /* event-counter reset in the crossing of an accept: the accept carries 0 */
+  T = w_now;
+  bx = (int)((T - bcr_w) % ORBIT);
+  step(1, 3);
+  for (int i = 0; i < SM_K + 3 + 1; i++) step(0, 0);
+  n = build_fragment(0, bx, T + SM_K - 128, 3, 128, f);
+  before = sm_failed();
+  feed(f, n);
+  expect(sm_failed() == before, "an accept with an event-counter reset carries event 0");
+
+  /* consecutive errors take a link out of sync and mask it */
+  int64_t wl = w_now;
+  for (int i = 0; i < 8; i++) st_override[5][(wl + i) % 8192] = SM_RX_LOS;
+  for (int i = 0; i < 200; i++) step(0, 0);
+  expect(sm_link_state(5) == SM_LS_SEARCH, "eight errored crossings mask the link");
+
+  /* a Resync arms the shadow registers; they apply after the last open window */
+  sm_reg_write(SEY_REG_LATENCY_DEPTH, 200, w_now, w_now);
+  step(0, 0);
+  T = w_now;
+  step(1, 0);
+  step(0, 4);
+  for (int i = 0; i < 10; i++) step(0, 0);
+  int64_t ap = -1;
+  sm_last_shadow_apply(&ap);
+  expect(ap == T + SM_K + 3 + 1, "shadow applied in the crossing after the last window closes");
+  expect(sm_active(SM_ACT_DEPTH) == 200, "new depth active");
+}
+
+int main(void) {
+  test_fcmd();
+  test_crc();
+  test_system();
+  sm_report();
+  printf("%d passed, %d failed\n", passed, failed + 0);
+  return failed ? 1 : 0;
+}

@@ -1,0 +1,174 @@
+module tb_i2c_master
+  import tb_top_pkg::*;
+(
+    output logic scl_o,
+    output logic sda_low_o,
+    input  logic sda_i,
+    input  logic [6:0] device_i
+);
+
+  // fast-mode-plus timing, 1 MHz
+  localparam longint LowPs = 600_000;
+  localparam longint HighPs = 400_000;
+  localparam longint HoldPs = 150_000;
+
+  bit busy = 0;
+
+  initial begin
+    scl_o = 1'b1;
+    sda_low_o = 1'b0;
+  end
+
+  task automatic start_condition();
+    sda_low_o = 1'b0;
+    scl_o = 1'b1;
+    #(HighPs);
+    sda_low_o = 1'b1;
+    #(HighPs);
+    scl_o = 1'b0;
+  endtask
+
+  task automatic repeated_start();
+    #(HoldPs);
+    sda_low_o = 1'b0;
+    #(LowPs - HoldPs);
+    scl_o = 1'b1;
+    #(HighPs);
+    sda_low_o = 1'b1;
+    #(HighPs);
+    scl_o = 1'b0;
+  endtask
+
+  task automatic stop_condition();
+    #(HoldPs);
+    sda_low_o = 1'b1;
+    #(LowPs - HoldPs);
+    scl_o = 1'b1;
+    #(HighPs);
+    sda_low_o = 1'b0;
+    #(LowPs);
+  endtask
+
+  // one bit, SCL low on entry and on return; hook runs at the rising edge
+  task automatic clock_bit(input bit value, output bit sampled);
+    #(HoldPs);
+    sda_low_o = !value;
+    #(LowPs - HoldPs);
+    scl_o = 1'b1;
+    #(HighPs / 2);
+    sampled = sda_i;
+    #(HighPs / 2);
+    scl_o = 1'b0;
+  endtask
+
+  task automatic write_byte(input logic [7:0] value, output bit ack, input int model_addr = -1,
+                            input int unsigned model_value = 0);
+    bit s;
+    for (int i = 7; i >= 0; i--) begin
+      if (i == 0 && model_addr >= 0) begin
+        // the last data bit of a register: tell the model when it takes effect
+        #(HoldPs);
+        sda_low_o = !value[i];
+        #(LowPs - HoldPs);
+        scl_o = 1'b1;
+        sm_reg_write(model_addr, model_value, w_now + 1, w_now + 8);
+        #(HighPs);
+        scl_o = 1'b0;
+      end else begin
+        clock_bit(value[i], s);
+      end
+    end
+    clock_bit(1'b1, s);
+    ack = !s;
+  endtask
+
+  task automatic read_byte(input bit ack, output logic [7:0] value);
+    bit s;
+    for (int i = 7; i >= 0; i--) begin
+      clock_bit(1'b1, s);
+      value[i] = s;
+    end
+    clock_bit(!ack, s);
+  endtask
+
+  task automatic acquire();
+    while (busy) #(LowPs);
+    busy = 1;
+  endtask
+
+  task automatic reg_write(input logic [7:0] addr, input logic [31:0] data, output bit ok,
+                           input bit to_model = 1'b1);
+    bit a0, a1, a2;
+    bit ad[4];
+    acquire();
+    start_condition();
+    write_byte({device_i, 1'b0}, a0);
+    write_byte(addr, a1);
+    for (int b = 0; b < 4; b++)
+      write_byte(data[8*b+:8], ad[b], (b == 3 && to_model) ? int'(addr) : -1, data);
+    stop_condition();
+    busy = 0;
+    a2 = ad[0] && ad[1] && ad[2] && ad[3];
+    ok = a0 && a1 && a2;
+  endtask
+
+  // a read of count registers from addr on; values land in data[0..count-1]
+  task automatic reg_read(input logic [7:0] addr, input int count, output logic [31:0] data[],
+                          output bit ok, output longint w_capture);
+    bit a0, a1, a2;
+    logic [7:0] v;
+    acquire();
+    data = new[count];
+    start_condition();
+    write_byte({device_i, 1'b0}, a0);
+    write_byte(addr, a1);
+    repeated_start();
+    write_byte({device_i, 1'b1}, a2);
+    w_capture = w_now;
+    ok = a0 && a1 && a2;
+    if (ok) begin
+      for (int r = 0; r < count; r++)
+        for (int b = 0; b < 4; b++) begin
+          read_byte(!(r == count - 1 && b == 3), v);
+          data[r][8*b+:8] = v;
+        end
+    end
+    stop_condition();
+    busy = 0;
+  endtask
+
+  task automatic read1(input logic [7:0] addr, output logic [31:0] value, output bit ok);
+    logic [31:0] d[];
+    longint w;
+    reg_read(addr, 1, d, ok, w);
+    value = ok ? d[0] : 32'hDEAD_BEEF;
+  endtask
+
+  // a start whose SDA fall lands at a chosen time, then a read of one register
+  task automatic read1_start_at(input longint t_fall_ps, input logic [7:0] addr, output logic [31:0] value,
+                                output bit ok);
+    bit a0, a1, a2;
+    logic [7:0] v;
+    acquire();
+    sda_low_o = 1'b0;
+    scl_o = 1'b1;
+    if (t_fall_ps > $time) #(t_fall_ps - $time);
+    sda_low_o = 1'b1;
+    #(HighPs);
+    scl_o = 1'b0;
+    write_byte({device_i, 1'b0}, a0);
+    write_byte(addr, a1);
+    repeated_start();
+    write_byte({device_i, 1'b1}, a2);
+    ok = a0 && a1 && a2;
+    value = '0;
+    if (ok)
+      for (int b = 0; b < 4; b++) begin
+        read_byte(b != 3, v);
+        value[8*b+:8] = v;
+      end
+    stop_condition();
+    busy = 0;
+  endtask
+
+endmodule

@@ -1,0 +1,160 @@
+module tb_link_driver
+  import tb_top_pkg::*;
+#(
+    parameter int Link = 0
+) (
+    output logic        rx_clk_o,
+    output logic [15:0] rx_data_o,
+    output logic        rx_dv_o,
+    output logic        rx_er_o,
+    output logic        rx_sd_o
+);
+
+  int unsigned rng;
+  longint phase_ps;
+  longint seq;
+  int k;
+  bit second;
+  logic [15:0] word0, word1;
+  logic [2:0] ctl0, ctl1;
+  int status0, status1;
+  logic [15:0] frozen0, frozen1;
+  bit have_frozen;
+
+  // recovered clock with its own fixed phase
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng = seed * 32'h9E37_79B9 + Link * 32'h85EB_CA6B + 32'h1234_5678;
+    void'(xorshift(rng));
+    phase_ps = longint'(xorshift(rng) % 12500);
+    rx_clk_o = 1'b0;
+    #(phase_ps + 1);
+    forever begin
+      #6250;
+      if (!link_clk_stop[Link]) rx_clk_o = ~rx_clk_o;
+    end
+  end
+
+  initial begin
+    rx_data_o = '0;
+    rx_dv_o = 1'b0;
+    rx_er_o = 1'b0;
+    rx_sd_o = 1'b0;
+    seq = -1;
+    k = 0;
+    second = 1'b1;
+    have_frozen = 1'b0;
+  end
+
+  function automatic int decode_status(logic [2:0] ctl);
+    // ctl is {sd, dv, er}
+    if (!ctl[2]) return RxLossOfSignal;
+    if (!ctl[1] && !ctl[0]) return RxIdle;
+    if (!ctl[1] && ctl[0]) return RxCarrierExtend;
+    if (ctl[1] && ctl[0]) return RxErrorProp;
+    return RxNormal;
+  endfunction
+
+  // one word error of a random kind: receive error, order marker or crossing LSB
+  function automatic void word_error(bit first, inout logic [15:0] word, inout logic [2:0] ctl);
+    int unsigned kind;
+    kind = xorshift(rng) % 3;
+    if (kind == 0) begin
+      ctl = 3'b111;
+      word[xorshift(rng)%15] ^= 1'b1;
+    end else if (kind == 1 || !first) begin
+      word[15] ^= 1'b1;
+    end else begin
+      word[12+(xorshift(rng)%2)] ^= 1'b1;
+    end
+  endfunction
+
+  task automatic new_crossing();
+    logic [31:0] stub;
+    logic [21:0] payload;
+    logic [3:0] quality;
+    bit valid;
+    int orbit;
+    orbit = link_orbit[Link];
+    seq++;
+    if (seq == 0) k = (orbit - (link_offset[Link] % orbit)) % orbit;
+    else k = (k + 1) % orbit;
+    if (link_slip[Link] != 0) begin
+      k = ((k + link_slip[Link]) % orbit + orbit) % orbit;
+      link_slip[Link] = 0;
+    end
+    link_seq[Link] = seq;
+    link_k[Link] = k;
+
+    payload = 22'(xorshift(rng));
+    valid = (xorshift(rng) % 100) < link_valid_pct[Link];
+    quality = 4'(xorshift(rng));
+    if (quality_mode == 1) begin
+      valid = 1'b1;
+      quality = (Link % 4 == k % 4) ? 4'd15 : 4'(xorshift(rng) % 15);
+    end
+    if (link_force_best[Link]) begin
+      valid = 1'b1;
+      quality = 4'd15;
+    end else if (quality_mode == 2 && quality == 4'd15) begin
+      quality = 4'd14;
+    end
+    stub = {1'b1, k == 0, 2'(k), valid, quality, payload[21:15], 1'b0, payload[14:0]};
+    word0 = stub[31:16];
+    word1 = stub[15:0];
+    ctl0 = 3'b110;
+    ctl1 = 3'b110;
+
+    if (link_freeze[Link]) begin
+      if (!have_frozen) begin
+        frozen0 = word0;
+        frozen1 = word1;
+        have_frozen = 1'b1;
+      end
+      word0 = frozen0;
+      word1 = frozen1;
+    end else begin
+      have_frozen = 1'b0;
+    end
+
+    if (link_los[Link] > 0) begin
+      link_los[Link]--;
+      ctl0 = 3'b000;
+      ctl1 = 3'b000;
+      word0 = '0;
+      word1 = '0;
+    end else if (link_idle[Link] > 0) begin
+      link_idle[Link]--;
+      ctl0 = 3'b100;
+      ctl1 = 3'b100;
+    end else if (link_err_ppm[Link] > 0) begin
+      if ((xorshift(rng) % 1000000) < link_err_ppm[Link]) begin
+        word_error(1'b1, word0, ctl0);
+        link_errors_injected[Link]++;
+      end
+      if ((xorshift(rng) % 1000000) < link_err_ppm[Link]) begin
+        word_error(1'b0, word1, ctl1);
+        link_errors_injected[Link]++;
+      end
+    end
+    status0 = decode_status(ctl0);
+    status1 = decode_status(ctl1);
+  endtask
+
+  // words change on the falling edge and are sampled on the rising edge
+  always @(negedge rx_clk_o) begin
+    if (second) begin
+      new_crossing();
+      rx_data_o = word0;
+      {rx_sd_o, rx_dv_o, rx_er_o} = ctl0;
+      second = 1'b0;
+    end else begin
+      rx_data_o = word1;
+      {rx_sd_o, rx_dv_o, rx_er_o} = ctl1;
+      second = 1'b1;
+      sm_link_push(Link, seq, k, {word0, word1}, status0, status1, $time + 6250);
+    end
+  end
+
+endmodule

@@ -1,0 +1,147 @@
+package tb_top_pkg;
+
+  localparam int Links = 16;
+  localparam longint CorePeriodPs = 12500;
+  localparam longint CrossingPs = 25000;
+
+  // receiver word status as the model counts it
+  localparam int RxNormal = 0;
+  localparam int RxLossOfSignal = 1;
+  localparam int RxIdle = 2;
+  localparam int RxCarrierExtend = 3;
+  localparam int RxErrorProp = 4;
+
+  // model link states
+  localparam int LsUnknown = 0;
+  localparam int LsAligned = 1;
+  localparam int LsSearch = 2;
+  localparam int LsRestart = 3;
+  localparam int LsDisabled = 4;
+  localparam int LsOutOfRange = 5;
+
+  // model statistics
+  localparam int StatFrames = 0;
+  localparam int StatFramesExact = 1;
+  localparam int StatFragments = 2;
+  localparam int StatFragmentsExact = 3;
+  localparam int StatLost = 4;
+  localparam int StatTruncated = 5;
+  localparam int StatStale = 6;
+  localparam int StatAccepts = 7;
+  localparam int StatErroredWords = 8;
+  localparam int StatThrottleCrossings = 9;
+  localparam int StatCrossings = 10;
+  localparam int StatOutOfSync = 11;
+  localparam int StatReadmit = 12;
+  localparam int StatWordsOut = 13;
+  localparam int StatResolved = 14;
+  localparam int StatTruncBelow = 15;
+  localparam int StatTruncAt = 16;
+  localparam int StatTruncAbove = 17;
+
+  localparam int ActDepth = 0;
+  localparam int ActWindow = 1;
+  localparam int ActOrbit = 2;
+  localparam int ActOffset = 3;
+  localparam int ActTrunc = 4;
+  localparam int ActEnable = 5;
+
+  // reference model
+  import "DPI-C" function void sm_init();
+  import "DPI-C" function void sm_set_verbose(input int level);
+  import "DPI-C" function void sm_core_reset(input longint w, input longint t_ps);
+  import "DPI-C" function void sm_core_release(input longint w);
+  import "DPI-C" function void sm_link_push(input int link, input longint seq, input int k,
+                                            input int unsigned stub, input int st0, input int st1,
+                                            input longint t_pin_ps);
+  import "DPI-C" function void sm_link_restart(input int link, input longint t_clean_ps);
+  import "DPI-C" function void sm_link_unknown(input int link);
+  import "DPI-C" function void sm_reg_write(input int addr, input int unsigned value, input longint w_lo,
+                                            input longint w_hi);
+  import "DPI-C" function void sm_crossing(input longint w, input longint t_ps, input int strobe,
+                                           input int fcmd_byte);
+  import "DPI-C" function void smd_link_status(input int link, input int unsigned value);
+  import "DPI-C" function int smd_align(input longint w, input int unsigned align_reference,
+                                        input int unsigned link_masked, input longint disc_lo,
+                                        input longint disc_hi);
+  import "DPI-C" function int smd_frame(input longint t_edge_ps, input int unsigned w0, input int unsigned w1,
+                                        input int unsigned w2, input int unsigned w3, input int unsigned w4);
+  import "DPI-C" function int sm_axis_word(input int unsigned data, input int last, input longint t_ps);
+  import "DPI-C" function void sm_axis_abort();
+  import "DPI-C" function int sm_throttle(input longint w, input int throttle);
+  import "DPI-C" function int sm_pending();
+  import "DPI-C" function int sm_outstanding();
+  import "DPI-C" function int sm_link_state(input int link);
+  import "DPI-C" function int sm_event_counter();
+  import "DPI-C" function int sm_bx();
+  import "DPI-C" function int sm_active(input int which);
+  import "DPI-C" function longint sm_expected_shadow_apply();
+  import "DPI-C" function longint smd_last_shadow_apply();
+  import "DPI-C" function int sm_passed();
+  import "DPI-C" function int sm_failed();
+  import "DPI-C" function void sm_fail(input string what);
+  import "DPI-C" function void sm_pass();
+  import "DPI-C" function void sm_report();
+  import "DPI-C" function void smd_latency(input int link, output real lat_min, output real lat_max,
+                                           output longint count);
+  import "DPI-C" function longint smd_stat(input int which);
+  import "DPI-C" function void sm_latency_reset();
+  import "DPI-C" function void sm_set_learn_reference(input int on);
+  import "DPI-C" function void sm_frame_relax(input longint w_from, input longint w_to);
+  import "DPI-C" function longint sm_link_first_seen(input int link);
+  import "DPI-C" function byte unsigned sm_fcmd_encode(input int l1a, input int code);
+
+  // crossing count of the testbench, advanced by the fast-command driver
+  longint w_now = -1;
+  longint t_now_crossing = 0;
+  bit run = 0;
+
+  // link driver controls, one entry per link
+  int link_orbit[Links];
+  int link_offset[Links];
+  int link_valid_pct[Links];
+  int link_err_ppm[Links];
+  int link_los[Links];
+  int link_idle[Links];
+  int link_slip[Links];
+  bit link_freeze[Links];
+  bit link_clk_stop[Links];
+  bit link_force_best[Links];
+  int quality_mode = 0;
+  longint link_seq[Links];
+  int link_k[Links];
+  longint link_errors_injected[Links];
+
+  // fast commands
+  int accept_ppm = 0;
+  int fcmd_error_ppm = 0;
+  longint sched_cmd[longint];
+  int strobe_shift = 0;
+  bit strobe_off = 0;
+
+  // stream sink
+  int tready_low_pct = 0;
+  bit tready_stall = 0;
+
+  // check counts of the testbench itself
+  int tb_passed = 0;
+  int tb_failed = 0;
+
+  function automatic void check(bit cond, string what);
+    if (cond) begin
+      tb_passed++;
+    end else begin
+      tb_failed++;
+      if (tb_failed <= 60) $display("[tb] FAIL at crossing %0d: %s", w_now, what);
+    end
+  endfunction
+
+  // small generator with a fixed seed per user
+  function automatic int unsigned xorshift(ref int unsigned state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
+endpackage
