@@ -1,0 +1,20 @@
+# sign-off targets, outside the CI path: make mutants, make coverage, make synth, make pnr UNIT=<unit>
+
+.PHONY: mutants coverage synth pnr
+
+mutants:
+	@bash dv/mutants/run.sh
+
+coverage:
+	@bash dv/coverage/coverage.sh
+
+synth:
+	@bash syn/synth.sh
+
+pnr:
+	@bash syn/pnr.sh $(UNIT)
+
+# the names under which the mutant table lists the fast-command and event-builder tests
+.PHONY: test_fast_cmd test_event_builder
+test_fast_cmd: fast_cmd
+test_event_builder: event_builder

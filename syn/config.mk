@@ -1,0 +1,39 @@
+# one configuration for the whole top (make synth) and for a unit wrapper (make pnr UNIT=<unit>)
+export PLATFORM = ihp-sg13g2
+
+# design files, checkers left out
+SEY_SOURCES = $(filter-out rtl/chk/%,$(shell sed -e '/^\s*$$/d' -e '/^\s*\/\//d' $(SEY_ROOT)/rtl/sey_roc_top.f))
+ifeq ($(strip $(UNIT)),)
+export DESIGN_NAME = sey_roc_top
+export VERILOG_FILES = $(addprefix $(SEY_ROOT)/,$(SEY_SOURCES))
+else
+SEY_UNIT_LIST = $(firstword $(wildcard $(SEY_ROOT)/rtl/$(UNIT)/$(UNIT).f $(SEY_ROOT)/rtl/readout/$(UNIT)/$(UNIT).f))
+export DESIGN_NAME = sey_$(UNIT)_wrap
+export VERILOG_FILES = $(addprefix $(SEY_ROOT)/,$(filter rtl/pkg/% rtl/if/% rtl/prim/%,$(SEY_SOURCES)) \
+  $(shell cat $(SEY_UNIT_LIST))) $(SEY_ROOT)/syn/wrap/$(DESIGN_NAME).sv
+endif
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export VERILOG_INCLUDE_DIRS = $(SEY_ROOT)/rtl/pkg
+export SDC_FILE = $(SEY_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 0
+# the flow cannot read the period through the Tcl variable in the SDC
+export ABC_CLOCK_PERIOD_IN_PS = 12500
+
+# SRAM macros, blackboxed in synthesis from their Liberty views
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_256x48_c2_bm_bist \
+  RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist
+export ADDITIONAL_LEFS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
+
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+export CORE_UTILIZATION ?= 25
+export PLACE_DENSITY ?= 0.45

@@ -1,0 +1,34 @@
+#!/usr/bin/env bash
+# Lays out one unit, through its flat-port wrapper syn/wrap/sey_<unit>_wrap.sv,
+# with the stock OpenROAD flow into build/pnr/<unit>/, and reports slack at the
+# slow and fast corners, router DRC and routing.
+set -euo pipefail
+cd "$(dirname "$0")/.."
+root=$(pwd)
+unit=${1:-}
+design=sey_${unit}_wrap
+if [[ -z $unit || ! -f syn/wrap/$design.sv ]]; then
+  echo "pnr: give UNIT=<unit> with a wrapper in syn/wrap/, one of: $(ls syn/wrap | sed 's/^sey_//; s/_wrap.sv$//' | xargs)"
+  exit 1
+fi
+work=$root/build/pnr/$unit
+flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" SEY_ROOT="$root"
+  UNIT="$unit" NUM_CORES="$(nproc)")
+logs=$work/logs/ihp-sg13g2/$design/base
+reports=$work/reports/ihp-sg13g2/$design/base
+
+mkdir -p "$work"
+echo "pnr: $design, log in build/pnr/$unit/flow.log"
+"${flow[@]}" clean_all > "$work/flow.log" 2>&1
+if ! "${flow[@]}" finish >> "$work/flow.log" 2>&1; then
+  grep -E '\[ERROR|Error' "$work/flow.log" | head -n 20
+  echo "pnr: $design failed"
+  exit 1
+fi
+"${flow[@]}" RUN_SCRIPT="$root/syn/timing.tcl" RUN_LOG_NAME_STEM=timing run > "$work/timing.log" 2>&1
+{
+  sed -n 's/^\(timing\|routing\): /pnr: /p' "$work/timing.log"
+  grep -h 'Total Overflow' -A8 "$logs/5_1_grt.log" | sed -n 's/^Total .* \([0-9]*\)$/pnr: global route overflow \1/p'
+  grep -h 'Number of violations' "$logs/5_2_route.log" | tail -n 1 | sed 's/.*= \([0-9]*\).*/pnr: router DRC violations \1/'
+  grep -h 'design__instance__count__stdcell"' "$logs/6_report.json" | sed 's/.*: *\([0-9]*\).*/pnr: \1 standard cells/'
+} | tee "$work/summary.txt"

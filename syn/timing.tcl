@@ -1,0 +1,30 @@
+# worst slack at every corner: of the routed layout with extracted parasitics
+# when there is one, else of the synthesized netlist with ideal clocks and no
+# wires, after the resizer has replaced the synthesis buffers as it does at
+# floorplan (without placement it cannot build real buffer trees)
+source $::env(SCRIPTS_DIR)/load.tcl
+if {[file exists $::env(RESULTS_DIR)/6_final.odb]} {
+  load_design 6_final.odb 6_final.sdc
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  set_propagated_clock [all_clocks]
+
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+    if {[$net getSigType] ni {POWER GROUND} && $pins > 1 && [$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  puts "routing: $unrouted signal nets with more than one pin and no routed wire"
+} else {
+  load_design 1_synth.odb 1_synth.sdc
+  remove_buffers
+  repair_design
+}
+
+foreach corner $::env(CORNERS) {
+  puts [format "timing: %s corner, worst setup slack %.3f ns, worst hold slack %.3f ns" $corner \
+    [sta::worst_slack -max -corner $corner] [sta::worst_slack -min -corner $corner]]
+}
+report_checks -path_delay max -corner slow -fields {fanout slew} -digits 2
+report_checks -path_delay min -corner fast -fields {fanout slew} -digits 2
