@@ -9,6 +9,8 @@ TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/sim
 TOP_SEED ?= 1
 TOP_JOBS ?= 8
+# the longest passing run takes about four minutes on a loaded machine
+TOP_TIMEOUT ?= 600
 TOP_TB := dv/top/tb_top_pkg.sv dv/top/tb_link_driver.sv dv/top/tb_fcmd_driver.sv dv/top/tb_i2c_master.sv \
   dv/top/tb_axis_sink.sv dv/top/tb_trig_monitor.sv dv/top/tb_top.sv
 TOP_CSOURCES := dv/model/sey_model.c dv/model/sey_model_dpi.c
@@ -37,7 +39,7 @@ define top_test
 top_$(1):
 	@mkdir -p $$(TOP_BUILD)/$(1)
 	@flock $$(TOP_BUILD)/build.lock $$(MAKE) --no-print-directory top_build
-	@cd $$(TOP_BUILD)/$(1) && status=0 && { SEY_ROOT=$$(ROOT) timeout $$(SIM_TIMEOUT) ../obj/sim +test=$(1) \
+	@cd $$(TOP_BUILD)/$(1) && status=0 && { SEY_ROOT=$$(ROOT) timeout $$(TOP_TIMEOUT) ../obj/sim +test=$(1) \
 	  +seed=$$(TOP_SEED) +verilator+seed+$$(TOP_SEED) +verilator+rand+reset+2 > run.log 2>&1 || status=$$$$?; } \
 	  && cat run.log && grep -qE '^[0-9]+ passed, 0 failed' run.log && [ $$$$status -eq 0 ]
 endef

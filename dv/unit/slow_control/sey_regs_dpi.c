@@ -181,6 +181,7 @@ unsigned sey_alarm_for_event(int event) {
     case SEY_MON_EVENT_MISMATCH: return SEY_ALARM_EVENT_MISMATCH;
     case SEY_MON_THROTTLE: return SEY_ALARM_THROTTLE;
     case SEY_MON_LINK_ERROR: return SEY_ALARM_LINK_ERROR;
+    case SEY_MON_RX_ERROR: return SEY_ALARM_LINK_ERROR;
     case SEY_MON_OUT_OF_SYNC: return SEY_ALARM_LINK_OUT_OF_SYNC;
     case SEY_MON_FCMD_SINGLE: return SEY_ALARM_FCMD_SINGLE;
     case SEY_MON_FCMD_DOUBLE: return SEY_ALARM_FCMD_DOUBLE;
