@@ -1,0 +1,154 @@
+Design review record
+====================
+
+The architecture plan was reviewed before design work by reviewers who had only the requirements and the
+plan, and a second time later by reading the plan against the requirements. Each finding below was worked
+through the plan as a concrete case. The table gives the case, its severity, the fix that the design
+carries, and the test or run that covers it. A test named here is a make target of ``make test`` unless
+the row says otherwise.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - DR-1
+     - One corrupted order marker re-phased the word pairing, the next pair failed too and the link was
+       masked, so at a 1e-3 word error rate a link would almost never stay admitted.
+     - high
+     - Free-running word phase. A single wrong marker flags its stub only. The phase moves only after a
+       programmable number of consecutive crossings with both markers wrong.
+     - ``top_word_errors``; ``link_rx`` (single wrong marker); ``aligner_spec`` (1e-3 errors on four links)
+   * - DR-2
+     - The link mask did not travel with the rows. With a large depth, an accept after a readmission
+       read rows stored while the link was masked and the header called the link live.
+     - high
+     - The aligned word carries a 2-bit status. The matcher ORs the masked status over the window into
+       the header.
+     - ``top_mask_readmit``
+   * - DR-3
+     - The latest link had delay 0 and could not be realigned after relocking one crossing later.
+     - high
+     - The reference sits two crossings after the latest arrival, automatic delays run from 0 to 65, and
+       the first alignment waits for every enabled link to lock or for a timeout.
+     - ``aligner_spec`` (relock of the latest link one and two crossings later); ``aligner``
+   * - DR-4
+     - The latest BC0 was taken as a plain maximum over a circular orbit, so a spread across the orbit
+       boundary left the truly latest link out of range.
+     - high
+     - Arrivals are compared modulo the orbit within a 64-crossing span (see also R2-2).
+     - ``top_orbit_wrap``; ``aligner_spec`` (arrivals at 3560 and 3 with orbit 3564, and at 124 and 3 with orbit 128)
+   * - DR-5
+     - A run of lost events could be queued ahead of an earlier window, or collide with a window close on
+       the single descriptor write slot. An event-counter reset inside a run made its later counters
+       wrong.
+     - high
+     - Descriptors are written once, at window close, in accept order. A run ends at a freed credit or a
+       reset and is written at the later of its end and its first event's would-be close. 60 entries are
+       credits and 4 are run entries.
+     - ``top_backpressure`` (credits freed against every window close, an event-counter reset during a full stall); ``matcher_credit_close``; ``matcher_resets``
+   * - DR-6
+     - The header carries the truncation flag but went out before any row was read, and the descriptor
+       held no count.
+     - medium
+     - The matcher counts each window's words into its descriptor.
+     - ``top_truncation``; ``event_builder`` (limits 128, 127, 64, 16, 5, 1, and values that act as them)
+   * - DR-7
+     - Depth and window size taken at a Resync moved the read address under an open window, and a global
+       offset change shifted every link at once unseen.
+     - high
+     - Depth, window size, orbit length and global offset are shadowed and take effect after a Resync at
+       the first crossing with no window open or pending. A status bit shows it.
+     - ``top_shadow``; ``matcher_shadow``; ``aligner_spec`` (global offset applied mid-run)
+   * - DR-8
+     - A slip by a multiple of four crossings kept the crossing LSBs matching, so about two orbits of
+       wrong data went unflagged and readmission took three orbits.
+     - high
+     - Every receiver slip and restart declares the link out of sync at once, one orbit with a single
+       misplaced marker is enough, and clean data is counted at the input. A transmitter slip by a
+       multiple of four is seen at the next BC0, as the specification states.
+     - ``aligner_spec`` (slips by 1, 4 and 5 crossings, a FIFO slip, a BC0 one crossing early, each with the readmission time against two orbits)
+   * - DR-9
+     - A double error in a descriptor lost the run count, event counter or ring address, breaking the
+       one-fragment-per-accept rule.
+     - high
+     - Every descriptor is kept in two SECDED copies in separate macros. The builder flags a fragment
+       only when both fail and checks the event counter against its own.
+     - ``matcher_ecc`` (double errors in one copy and in both copies)
+   * - DR-10
+     - An rx reset alone emptied the FIFO from the write side only, and old entries passed the crossing
+       check. A core reset never reached a receive side whose clock had stopped.
+     - high
+     - Every FIFO start goes through a flush request and acknowledge. The link is errored until the FIFO
+       has refilled, and a stopped receive side never acknowledges.
+     - ``link_rx``; ``top_reset_rx`` (rx reset alone, a core reset with one rx clock stopped); ``top_reset_core``
+   * - DR-11
+     - The trigger latency was counted from the aligned row, leaving the receiver and aligner latency
+       unbounded, about 7 crossings from the pins.
+     - high
+     - Latency is measured from the pins less the alignment delay and must be at most four crossings.
+       The FIFO starts one entry deep and short delays are served from registers.
+     - ``top_latency``; ``link_rx`` (receiver latency at five rx clock phases)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R2-1
+     - Under a plain overload each freed credit ended a run, so the four run entries filled without any
+       reset and a fifth run had no descriptor.
+     - high
+     - A freed credit ends a run only while at least two run entries are free, so the last entry stays
+       for a reset.
+     - ``matcher_overload``; ``top_overload``
+   * - R2-2
+     - One link with its BC0 far from the others was seen first at a realign-all, wrapped the good links
+       out of range and left only the faulty link live.
+     - high
+     - The reference comes from the 64-crossing span, modulo the orbit, that holds the most links. Links
+       outside it are masked as out of range.
+     - ``top_bc0_off``; ``aligner_spec``; ``aligner``
+   * - R2-3
+     - The plan's stage figures added up to 4.5 to 5 crossings from the pins, over the four-crossing
+       limit.
+     - high
+     - The path is budgeted in core cycles: one input register, three to four cycles through the FIFO
+       started one entry deep, one cycle in the aligner with short delays served from registers, two in
+       the pattern multiplexer and selector, one output register. The guard stays part of the alignment
+       delay that DR-11 subtracts.
+     - ``top_latency``; ``link_rx`` (receiver latency at five rx clock phases)
+   * - R2-4
+     - A frozen transmitter repeating one stub matched the crossing LSBs every fourth crossing, never
+       reached the consecutive-error count and sent a false top-quality stub every fourth crossing.
+     - high
+     - A link is also declared out of sync when its errored crossings within a 64-crossing block reach a
+       programmable count.
+     - ``top_frozen``; ``aligner_spec`` (frozen transmitter)
+   * - R2-5
+     - Rows written before a core reset or a change of offset were read after it as valid, so a fragment
+       could carry old stubs or the same stubs twice.
+     - high
+     - The latency buffer counts rows written since the last core reset or aligned-stream discontinuity.
+       Older rows are delivered errored with zero stubs and flag the window stale.
+     - ``top_reset_core`` (depth 500, windows after the release flagged stale); ``tb_latency_buffer``
+   * - R2-6
+     - Two strobe re-phasings cost the core two cycles, every FIFO gained an entry and all data moved by
+       one crossing with no flag.
+     - high
+     - After a re-phase every link FIFO restarts through the flush handshake and a realign-all runs.
+     - ``top_rephase``; ``aligner_spec`` (realign command and re-phase)
