@@ -92,8 +92,6 @@ it does not fail CI.
 - `top_backpressure`: after a Resync the reference model still marks rows stale although no new offset or
   orbit was applied. The specification says such a Resync marks no row stale, and the model must follow.
 - `top_shadow`: 90 fragments after a shadow application differ from the model. The cause is not yet found.
-- `top_orbit_wrap`: the testbench's own check that the arrivals straddle the orbit end fails in the
-  second part of the test. The cause is not yet found.
 - `top_rephase`: a bound checker of the latency buffer fires after a re-phase stretches a crossing.
 - `top_reset_rx`: after a core reset with one rx clock stopped, trigger frames carry that link's words
   where the model expects the link masked. This may be a data fault and is not yet understood.
