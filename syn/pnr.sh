@@ -15,7 +15,6 @@ work=$root/build/pnr/$unit
 flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" SEY_ROOT="$root"
   UNIT="$unit" NUM_CORES="$(nproc)")
 logs=$work/logs/ihp-sg13g2/$design/base
-reports=$work/reports/ihp-sg13g2/$design/base
 
 mkdir -p "$work"
 echo "pnr: $design, log in build/pnr/$unit/flow.log"
@@ -27,8 +26,17 @@ if ! "${flow[@]}" finish >> "$work/flow.log" 2>&1; then
 fi
 "${flow[@]}" RUN_SCRIPT="$root/syn/timing.tcl" RUN_LOG_NAME_STEM=timing run > "$work/timing.log" 2>&1
 {
-  sed -n 's/^\(timing\|routing\): /pnr: /p' "$work/timing.log"
+  sed -n 's/^\(timing\|routing\): /pnr: /p; s/.*ANT-0002\] Found \([0-9]*\) net violations.*/pnr: antenna violations on \1 nets/p' \
+    "$work/timing.log"
   grep -h 'Total Overflow' -A8 "$logs/5_1_grt.log" | sed -n 's/^Total .* \([0-9]*\)$/pnr: global route overflow \1/p'
   grep -h 'Number of violations' "$logs/5_2_route.log" | tail -n 1 | sed 's/.*= \([0-9]*\).*/pnr: router DRC violations \1/'
   grep -h 'design__instance__count__stdcell"' "$logs/6_report.json" | sed 's/.*: *\([0-9]*\).*/pnr: \1 standard cells/'
 } | tee "$work/summary.txt"
+
+# every net routed, no router DRC or antenna violation, no negative slack
+if awk '/slack -|violations [1-9]|overflow [1-9]|^pnr: [1-9][0-9]* signal nets|on [1-9][0-9]* nets/ { bad = 1 }
+  END { exit !bad }' "$work/summary.txt"; then
+  echo "pnr: $design failed"
+  exit 1
+fi
+echo "pnr: $design clean"

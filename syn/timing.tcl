@@ -16,6 +16,7 @@ if {[file exists $::env(RESULTS_DIR)/6_final.odb]} {
     }
   }
   puts "routing: $unrouted signal nets with more than one pin and no routed wire"
+  check_antennas
 } else {
   load_design 1_synth.odb 1_synth.sdc
   remove_buffers

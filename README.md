@@ -79,8 +79,10 @@ are the customer's.
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | met, the four links stay admitted | `make top_word_errors` |
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met, slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
 | readout invariants on the matcher and event buffer, 2 links | proved | bounded proof to depth 18 (9 crossings), not unbounded | `make formal_readout` |
-| synthesis of the full design (stock OpenROAD flow, slang front end) | none set | 299,853 cells, 10.53 mm2 including the 50 SRAM macros | `make synth` |
-| mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 20 killed, 2 survived, 8 not judged because their test failed without the mutant | `make mutants` |
+| synthesis of the full design (stock OpenROAD flow, slang front end) | none set | 300,172 cells, 10.53 mm2 (6.82 mm2 of SRAM macros), all 249 triplicated registers keep three copies | `make synth` |
+| layout of the selector, stock OpenROAD flow to finish | no negative slack, every net routed, no DRC violation | setup +1.19 / +5.67 ns, hold +0.50 / +0.21 ns (slow / fast), 0 DRC violations | `make pnr UNIT=selector` |
+| line / branch coverage, 90% target | 90% | met in aligner, event buffer, event builder, latency buffer, selector, matcher; below in fast_cmd 88.5 / 86.1, link_rx 85.6 / 93.1, monitor 85.7 / 100, pattern 90.6 / 86.8, primitives 100 / 85.3, slow_control 81.4 / 77.9 (taken on a tree with failing tests) | `make coverage` |
+| mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 25 killed, 5 survived (m14, m20, m21, m25, m27) | `make mutants` |
 
 `make formal_readout`, `make synth`, `make pnr`, `make coverage` and `make mutants` run outside CI.
 
@@ -96,13 +98,14 @@ it does not fail CI.
 - `top_reset_rx`: after a core reset with one rx clock stopped, trigger frames carry that link's words
   where the model expects the link masked. This may be a data fault and is not yet understood.
 - `top_reset_core`: the run does not finish within its time-out.
-- Synthesis keeps all three copies of every triplicated register except one bit of the latency buffer's
-  read pointer, which loses a copy (`make synth`).
+- The full top (about 300,000 cells) has not been placed. It must be laid out unit by unit, and only the
+  selector has been. Before placement the worst setup slack is -44.8 ns at the slow corner, from unbuffered
+  high-fanout nets.
 - The readout formal proof is bounded at 9 crossings. A run of lost events that carries on through a reset
   is covered in simulation only.
-- Line and branch coverage has not been measured against the 90% target, and no layout has been closed
-  (`make coverage` and `make pnr` exist but their results are not reported here).
+- Coverage is below 90% in six units (see the results table).
 - The PRBS-31 checker and the spy capture are not built. Their monitor counters read 0.
-- Two mutants survive: one in the aligner's reference wrap and one in the matcher's stale-row handling.
+- Five mutants survive: the aligner's reference wrap (m25), the matcher's stale flag (m27), the pattern
+  port handshake (m14), the alarm clear (m20) and the I2C last-byte condition (m21).
 - A register write that lands in a stretched crossing takes effect one core cycle early.
 - The synthesized netlist has not been simulated at gate level.
