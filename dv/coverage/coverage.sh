@@ -10,19 +10,24 @@ out=$root/build/coverage
 tree=$out/tree
 target=90
 jobs=${COVERAGE_JOBS:-4}
-exclusions=dv/coverage/exclusions.vlt
 
 # every exclusion carries a reason on the comment line above it
-if awk '/^coverage_off/ && prev !~ /^\/\/ *[^ ]/ { bad = 1 } { prev = $0 } END { exit !bad }' "$exclusions"; then
-  echo "coverage: an exclusion in $exclusions has no reason"
-  exit 1
-fi
+for file in dv/coverage/exclusions*.vlt; do
+  if awk '/^coverage_off/ && prev !~ /^\/\/ *[^ ]/ { bad = 1 } { prev = $0 } END { exit !bad }' "$file"; then
+    echo "coverage: an exclusion in $file has no reason"
+    exit 1
+  fi
+done
 
 COVERAGE_VERILATOR=$(command -v verilator)
-export COVERAGE_VERILATOR COVERAGE_DATA=$out/data COVERAGE_EXCLUSIONS=$root/$exclusions
+export COVERAGE_VERILATOR COVERAGE_DATA=$out/data COVERAGE_EXCLUSIONS=$out/exclusions.vlt
 export PATH=$root/dv/coverage/bin:$PATH
 rm -rf "$tree" "$COVERAGE_DATA" "$out/logs"
 mkdir -p "$tree" "$COVERAGE_DATA" "$out/logs"
+{
+  echo '`verilator_config'
+  grep -hv '^`verilator_config' dv/coverage/exclusions*.vlt
+} > "$COVERAGE_EXCLUSIONS"
 cp -r rtl dv syn sw Makefile "$tree"/
 
 tests=("$@")

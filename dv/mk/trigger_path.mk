@@ -34,7 +34,7 @@ $(1):
 	{ grep -E 'FAIL|%Error|%Fatal' $$(TRIGGER_PATH_BUILD)/$(1)/run.log | head -n 20 || true; }; \
 	summary=$$$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$(TRIGGER_PATH_BUILD)/$(1)/run.log | tail -n 1); \
 	if [ -z "$$$$summary" ]; then summary="0 passed, 1 failed"; fi; \
-	echo "$(1): $$$$summary"; \
+	echo "$(1):"; echo "$$$$summary"; \
 	case "$$$$summary" in *" 0 failed") test $$$$status -eq 0 ;; *) false ;; esac
 endef
 
