@@ -3,8 +3,8 @@ module tb_i2c_master
 (
     output logic scl_o,
     output logic sda_low_o,
-    input  logic sda_i,
-    input  logic [6:0] device_i
+    input logic sda_i,
+    input logic [6:0] device_i
 );
 
   // fast-mode-plus timing, 1 MHz
@@ -91,49 +91,128 @@ module tb_i2c_master
     clock_bit(!ack, s);
   endtask
 
+  // Transactions run in one server process, so that the bus sequence exists once in the compiled
+  // testbench instead of once per call site.
+  typedef enum int {
+    ReqWrite,
+    ReqRead,
+    ReqReadAt
+  } request_e;
+
+  request_e        req_kind;
+  logic     [ 7:0] req_addr;
+  logic     [31:0] req_data;
+  bit              req_to_model;
+  int              req_count;
+  longint          req_t_fall;
+  bit              req_pending = 0;
+  logic     [31:0] rsp_data        [];
+  bit              rsp_ok;
+  longint          rsp_w_capture;
+
   task automatic acquire();
     while (busy) #(LowPs);
     busy = 1;
   endtask
 
-  task automatic reg_write(input logic [7:0] addr, input logic [31:0] data, output bit ok,
-                           input bit to_model = 1'b1);
+  task automatic transact();
+    req_pending = 1;
+    wait (!req_pending);
+  endtask
+
+  task automatic do_write();
     bit a0, a1, a2;
     bit ad[4];
-    acquire();
     start_condition();
     write_byte({device_i, 1'b0}, a0);
-    write_byte(addr, a1);
+    write_byte(req_addr, a1);
     for (int b = 0; b < 4; b++)
-      write_byte(data[8*b+:8], ad[b], (b == 3 && to_model) ? int'(addr) : -1, data);
+      write_byte(req_data[8*b+:8], ad[b], (b == 3 && req_to_model) ? int'(req_addr) : -1, req_data);
     stop_condition();
-    busy = 0;
     a2 = ad[0] && ad[1] && ad[2] && ad[3];
-    ok = a0 && a1 && a2;
+    rsp_ok = a0 && a1 && a2;
+  endtask
+
+  task automatic do_read();
+    bit a0, a1, a2;
+    logic [7:0] v;
+    rsp_data = new[req_count];
+    start_condition();
+    write_byte({device_i, 1'b0}, a0);
+    write_byte(req_addr, a1);
+    repeated_start();
+    write_byte({device_i, 1'b1}, a2);
+    rsp_w_capture = w_now;
+    rsp_ok = a0 && a1 && a2;
+    if (rsp_ok) begin
+      for (int r = 0; r < req_count; r++)
+      for (int b = 0; b < 4; b++) begin
+        read_byte(!(r == req_count - 1 && b == 3), v);
+        rsp_data[r][8*b+:8] = v;
+      end
+    end
+    stop_condition();
+  endtask
+
+  task automatic do_read_at();
+    bit a0, a1, a2;
+    logic [7:0] v;
+    rsp_data = new[1];
+    sda_low_o = 1'b0;
+    scl_o = 1'b1;
+    if (req_t_fall > $time) #(req_t_fall - $time);
+    sda_low_o = 1'b1;
+    #(HighPs);
+    scl_o = 1'b0;
+    write_byte({device_i, 1'b0}, a0);
+    write_byte(req_addr, a1);
+    repeated_start();
+    write_byte({device_i, 1'b1}, a2);
+    rsp_ok = a0 && a1 && a2;
+    rsp_data[0] = '0;
+    if (rsp_ok)
+      for (int b = 0; b < 4; b++) begin
+        read_byte(b != 3, v);
+        rsp_data[0][8*b+:8] = v;
+      end
+    stop_condition();
+  endtask
+
+  initial begin
+    forever begin
+      wait (req_pending);
+      case (req_kind)
+        ReqWrite: do_write();
+        ReqRead:  do_read();
+        default:  do_read_at();
+      endcase
+      req_pending = 0;
+    end
+  end
+
+  task automatic reg_write(input logic [7:0] addr, input logic [31:0] data, output bit ok,
+                           input bit to_model = 1'b1);
+    acquire();
+    req_kind = ReqWrite;
+    req_addr = addr;
+    req_data = data;
+    req_to_model = to_model;
+    transact();
+    ok   = rsp_ok;
+    busy = 0;
   endtask
 
   // a read of count registers from addr on; values land in data[0..count-1]
   task automatic reg_read(input logic [7:0] addr, input int count, output logic [31:0] data[],
                           output bit ok, output longint w_capture);
-    bit a0, a1, a2;
-    logic [7:0] v;
     acquire();
-    data = new[count];
-    start_condition();
-    write_byte({device_i, 1'b0}, a0);
-    write_byte(addr, a1);
-    repeated_start();
-    write_byte({device_i, 1'b1}, a2);
-    w_capture = w_now;
-    ok = a0 && a1 && a2;
-    if (ok) begin
-      for (int r = 0; r < count; r++)
-        for (int b = 0; b < 4; b++) begin
-          read_byte(!(r == count - 1 && b == 3), v);
-          data[r][8*b+:8] = v;
-        end
-    end
-    stop_condition();
+    req_kind  = ReqRead;
+    req_addr  = addr;
+    req_count = count;
+    transact();
+    data = rsp_data;
+    ok = rsp_ok;
+    w_capture = rsp_w_capture;
     busy = 0;
   endtask
 
@@ -145,29 +224,15 @@ module tb_i2c_master
   endtask
 
   // a start whose SDA fall lands at a chosen time, then a read of one register
-  task automatic read1_start_at(input longint t_fall_ps, input logic [7:0] addr, output logic [31:0] value,
-                                output bit ok);
-    bit a0, a1, a2;
-    logic [7:0] v;
+  task automatic read1_start_at(input longint t_fall_ps, input logic [7:0] addr,
+                                output logic [31:0] value, output bit ok);
     acquire();
-    sda_low_o = 1'b0;
-    scl_o = 1'b1;
-    if (t_fall_ps > $time) #(t_fall_ps - $time);
-    sda_low_o = 1'b1;
-    #(HighPs);
-    scl_o = 1'b0;
-    write_byte({device_i, 1'b0}, a0);
-    write_byte(addr, a1);
-    repeated_start();
-    write_byte({device_i, 1'b1}, a2);
-    ok = a0 && a1 && a2;
-    value = '0;
-    if (ok)
-      for (int b = 0; b < 4; b++) begin
-        read_byte(b != 3, v);
-        value[8*b+:8] = v;
-      end
-    stop_condition();
+    req_kind   = ReqReadAt;
+    req_addr   = addr;
+    req_t_fall = t_fall_ps;
+    transact();
+    value = rsp_data[0];
+    ok = rsp_ok;
     busy = 0;
   endtask
 
