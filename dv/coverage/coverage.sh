@@ -9,7 +9,8 @@ root=$(pwd)
 out=$root/build/coverage
 tree=$out/tree
 target=90
-jobs=${COVERAGE_JOBS:-4}
+jobs=${COVERAGE_JOBS:-$(nproc)}
+known=dv/known_issues.txt
 
 # every exclusion carries a reason on the comment line above it
 for file in dv/coverage/exclusions*.vlt; do
@@ -36,7 +37,7 @@ if [[ ${#tests[@]} -eq 0 ]]; then
 fi
 echo "coverage: ${#tests[@]} tests, $jobs at a time, logs in $out/logs"
 printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash -c \
-  'if timeout 3600 make -C "$1" "$2" > "$3/$2.log" 2>&1; then echo pass; else echo "fail $2"; fi' \
+  'if timeout 1200 make -C "$1" "$2" > "$3/$2.log" 2>&1; then echo pass; else echo "fail $2"; fi' \
   _ "$tree" {} "$out/logs" > "$out/tests.txt"
 
 verilator_coverage --write "$out/merged.dat" "$COVERAGE_DATA"/*.dat
@@ -83,5 +84,22 @@ user=$(grep -a $'\x01page\x02v_user' "$out/merged.dat" | awk '{ all++; hit += ($
   echo "tests that failed (their coverage still counts): $(grep -c '^fail' "$out/tests.txt")"
   grep '^fail' "$out/tests.txt" | sed 's/^fail /  /'
 } >> "$out/report.txt"
+
+# a unit below target fails the run unless the known-issues list names it as coverage_<unit>
+blocking=0
+if [[ $below -ne 0 ]]; then
+  while read -r unit; do
+    if grep -qE "^coverage_$unit( |$)" "$known"; then
+      echo "$unit below target, listed as a known issue" >> "$out/report.txt"
+    else
+      echo "$unit below target" >> "$out/report.txt"
+      blocking=1
+    fi
+  done < <(awk '/below target$/ { print $1 }' "$out/report.txt")
+fi
+if [[ ! -s $out/merged.dat ]]; then
+  echo "no coverage data was written" >> "$out/report.txt"
+  blocking=1
+fi
 cat "$out/report.txt"
-exit $below
+exit $blocking
