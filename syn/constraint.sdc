@@ -11,17 +11,38 @@ set output_min 1.0
 
 create_clock -name clk_core -period $core_period [get_ports -quiet {clk_core_i clk_i}]
 
+# clocks are named by link index, not by the order that get_ports returns
+# (highest bit first), so that each link's ports refer to its own clock
 set rx_clocks {}
-foreach port [get_ports -quiet rx_clk_i*] {
+set rx_ports {}
+for {set link 0} {[llength [get_ports -quiet "rx_clk_i\[$link\]"]] > 0} {incr link} {
+  lappend rx_ports [get_ports "rx_clk_i\[$link\]"]
+}
+if {[llength $rx_ports] == 0} {
+  set rx_ports [get_ports -quiet rx_clk_i]
+}
+foreach port $rx_ports {
   set name "clk_rx_[llength $rx_clocks]"
   create_clock -name $name -period $rx_period $port
   lappend rx_clocks $name
 }
 
-# the receive sides reach the core only through the FIFO's Gray pointers and synchronizers
+# the recovered clocks are asynchronous to the core and to each other, and the
+# receive sides reach the core only through the FIFO's Gray pointers and synchronizers
+set clock_groups [list -group [get_clocks clk_core]]
 foreach rx $rx_clocks {
-  set_clock_groups -asynchronous -group [get_clocks clk_core] -group [get_clocks $rx]
+  lappend clock_groups -group [get_clocks $rx]
 }
+if {[llength $rx_clocks] > 0} {
+  set_clock_groups -asynchronous {*}$clock_groups
+}
+
+# design rule limits for the resizer at every step, before placement too.
+# They repeat the Liberty defaults, which are the last points of the cell
+# tables, so that no slew or load is extrapolated.
+set_max_fanout 8 [current_design]
+set_max_transition 2.5 [current_design]
+set_max_capacitance 0.3 [current_design]
 
 # link ports, each on its own recovered clock
 set link_names {}

@@ -1,17 +1,18 @@
 #!/usr/bin/env bash
-# Synthesizes the full sey_roc_top with the stock OpenROAD flow into build/syn/,
-# then reports its size and checks that every triplicated register kept its copies.
+# Synthesizes the full sey_roc_top with the stock OpenROAD flow into build/syn/
+# (or SEY_SYNTH_DIR), then reports its size and checks that every triplicated
+# register kept its copies.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 root=$(pwd)
-work=$root/build/syn
+work=$root/${SEY_SYNTH_DIR:-build/syn}
 flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" SEY_ROOT="$root"
-  UNIT= NUM_CORES="$(nproc)")
+  UNIT= NUM_CORES="${NUM_CORES:-$(nproc)}")
 reports=$work/reports/ihp-sg13g2/sey_roc_top/base
 results=$work/results/ihp-sg13g2/sey_roc_top/base
 
 mkdir -p "$work"
-echo "synth: sey_roc_top, log in build/syn/flow.log"
+echo "synth: sey_roc_top, log in ${work#$root/}/flow.log"
 "${flow[@]}" clean_synth > "$work/flow.log" 2>&1
 if ! "${flow[@]}" synth >> "$work/flow.log" 2>&1; then
   grep -E 'ERROR|Error|error:' "$work/flow.log" | head -n 20

@@ -1,7 +1,7 @@
 # worst slack at every corner: of the routed layout with extracted parasitics
 # when there is one, else of the synthesized netlist with ideal clocks and no
-# wires, after the resizer has replaced the synthesis buffers as it does at
-# floorplan (without placement it cannot build real buffer trees)
+# wires, after the resizer has replaced the synthesis buffers with its own
+# trees built to the SDC's fanout, slew and capacitance limits
 source $::env(SCRIPTS_DIR)/load.tcl
 if {[file exists $::env(RESULTS_DIR)/6_final.odb]} {
   load_design 6_final.odb 6_final.sdc
@@ -20,7 +20,10 @@ if {[file exists $::env(RESULTS_DIR)/6_final.odb]} {
 } else {
   load_design 1_synth.odb 1_synth.sdc
   remove_buffers
-  repair_design
+  # without -pre_placement the resizer splits a net by pin location, and with
+  # every cell unplaced it leaves high-fanout nets as they are
+  repair_design -pre_placement
+  puts "timing: [sta::network_leaf_instance_count] cells after buffering"
 }
 
 foreach corner $::env(CORNERS) {
