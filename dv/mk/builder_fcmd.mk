@@ -15,7 +15,7 @@ event_builder_SOURCES := $(LINT_WAIVERS) dv/unit/event_builder/tb_event_builder.
   dv/unit/event_builder/tb_event_builder.sv
 event_builder_CSOURCES := dv/unit/event_builder/tb_event_builder_crc.c
 event_builder_LDLIBS := -lz
-event_builder_VFLAGS := -Wall -Irtl/pkg
+event_builder_VFLAGS := -Wall -Irtl/pkg -Idv/unit/common
 
 # both units with their checkers, linted inside their testbenches; the testbenches
 # upset one copy of a triplicated register by forcing an array element, which slang flags

@@ -90,29 +90,12 @@ module tb_sey_aligner;
   endfunction
 
   // configuration
+  `include "tb_cfg_reset.svh"
+
   initial begin
-    cfg.link_enable           = '1;
-    cfg.pattern_enable        = '0;
-    cfg.depth                 = LatencyAddrW'(DepthDefault);
-    cfg.window                = WindowW'(3);
-    cfg.orbit                 = BxW'(Orbit);
-    cfg.global_offset         = '0;
-    cfg.err_consecutive       = 8'd8;
-    cfg.err_in_span           = 8'd16;
-    cfg.order_slip            = 4'd4;
-    cfg.trunc_limit           = StubCountW'(TruncMax);
-    cfg.throttle_high         = 7'h30;
-    cfg.throttle_low          = 7'h20;
-    cfg.pattern_last          = '0;
-    cfg.pattern_loop          = 1'b0;
-    cfg.pattern_on_test_pulse = 1'b0;
-    cfg.align_timeout         = 16'h4000;
-    cfg.realign               = 1'b0;
-    cfg.pattern_start         = 1'b0;
-    cfg.pattern_stop          = 1'b0;
-    cfg.clear_counters        = 1'b0;
-    cfg.clear_latched         = 1'b0;
-    stat.counter_clear        = '0;
+    cfg_reset_values();
+    cfg.orbit          = BxW'(Orbit);
+    stat.counter_clear = '0;
   end
 
   // crossing timing: xing every second cycle, bx counted in the xing cycle
@@ -415,6 +398,8 @@ module tb_sey_aligner;
   int masked_before;
   int origin_step;
   int restart_index;
+  int wrap_step;
+  int measured_arrival[NumLinks];
   int readmit_before;
   logic [BxW-1:0] reference_bx_before;
 
@@ -714,6 +699,46 @@ module tb_sey_aligner;
     check(bx_errors == 0, "aligned bx follows the crossing");
     check(reference_bx_errors == 0, "reference bx taken at aligned crossing 0");
     check(stat.counter[0][AlignCntErrored] == 16'd0, "no errored words counted on link 0");
+
+    // reference on the orbit length wraps to 0
+    @(negedge clk);
+    monitor_on = 1'b0;
+    mapping_on = 1'b0;
+    for (int link = 0; link < NumLinks; link++) begin
+      tb_arrival[link] = modulo(-link_phase[link]);
+    end
+    compute_expected(tb_arrival, all_locked);
+    arrival_shift = modulo(int'(stat.arrival[0]) - tb_arrival[0]);
+    wrap_step = modulo(-(expected_reference + arrival_shift));
+    for (int link = 0; link < NumLinks; link++) begin
+      link_phase[link] = link_phase[link] - wrap_step;
+    end
+    cfg.realign = 1'b1;
+    @(negedge clk);
+    cfg.realign = 1'b0;
+    wait_crossings(4);
+    wait_aligned(3 * OddOrbit);
+    wait_crossings(4);
+    check(stat.state == 2'd2 && stat.done && !stat.timeout, "wrap: realigned without timeout");
+    for (int link = 0; link < NumLinks; link++) begin
+      measured_arrival[link] = int'(stat.arrival[link]);
+    end
+    arrival_shift = modulo(measured_arrival[0] + link_phase[0]);
+    arrivals_consistent = 1'b1;
+    for (int link = 0; link < NumLinks; link++) begin
+      if (modulo(measured_arrival[link] + link_phase[link]) != arrival_shift) begin
+        arrivals_consistent = 1'b0;
+      end
+    end
+    check(arrivals_consistent, "wrap: arrivals match the link model up to a constant");
+    compute_expected(measured_arrival, all_locked);
+    check(expected_reference == 0, $sformatf(
+          "stimulus: reference %0d from the measured arrivals, expected the wrap to 0",
+          expected_reference
+          ));
+    check(int'(stat.reference_arrival) == expected_reference, $sformatf(
+          "wrap: reference %0d, expected %0d", stat.reference_arrival, expected_reference));
+    check_alignment(NewOffset, "wrap");
 
     $display("rows: %0d delay-0 latency checks, %0d corrected-error pulses, %0d discontinuities",
              latency_checks, ecc_single_pulses, discontinuity_rows);

@@ -1022,6 +1022,8 @@ module tb_aligner_spec;
     end
   end
 
+  `include "tb_cfg_reset.svh"
+
   // fixed inputs of no concern to the aligner
   initial begin
     timing.l1a = 1'b0;
@@ -1030,19 +1032,7 @@ module tb_aligner_spec;
     timing.bcr = 1'b0;
     timing.ecr = 1'b0;
     timing.test_pulse = 1'b0;
-    cfg.pattern_enable = '0;
-    cfg.depth = LatencyAddrW'(DepthDefault);
-    cfg.window = WindowW'(3);
-    cfg.order_slip = 4'd4;
-    cfg.trunc_limit = StubCountW'(TruncMax);
-    cfg.throttle_high = 7'h30;
-    cfg.throttle_low = 7'h20;
-    cfg.pattern_last = '0;
-    cfg.pattern_loop = 1'b0;
-    cfg.pattern_on_test_pulse = 1'b0;
-    cfg.pattern_start = 1'b0;
-    cfg.pattern_stop = 1'b0;
-    cfg.clear_latched = 1'b0;
+    cfg_reset_values();
   end
 
   // test helpers
