@@ -961,9 +961,16 @@ sampled, except for the shadowed registers.
 ``LATENCY_DEPTH``, ``WINDOW_SIZE``, ``ORBIT_LENGTH`` and ``GLOBAL_OFFSET`` are written into shadow
 copies. A Resync arms them. They take effect in the crossing after the first crossing, from the Resync's
 crossing on, in which no window is open or pending, counting a window opened by an accept in that
-crossing. ``SHADOW_STATUS`` bit 0 is then set. The aligned stream has a discontinuity at that point only
-when the applied global offset or orbit length differs from the value before, so a Resync with no new
-shadow values marks no row stale. No window ever straddles a change.
+crossing. ``SHADOW_STATUS`` bit 0 is then set. Depth and window size apply to the accepts of that crossing
+on, so no window ever straddles a change of either.
+
+A new global offset or orbit length reaches the aligned stream two crossings later. With the shadow values
+taking effect in crossing ``A``, the row of crossing ``A + 2`` is the first row through the new delays and
+the first row counted after the discontinuity (see `Stale rows`_), and the rows of ``A`` and ``A + 1``
+still come through the old delays. The delay was chosen because the aligner reads a row's word from its
+delay line in the crossing before that row, when the quiet test of the crossing before ``A`` is not yet
+decided. The aligned stream has a discontinuity only when the applied global offset or orbit length
+differs from the value before, so a Resync with no new shadow values marks no row stale.
 
 Pattern access
 ~~~~~~~~~~~~~~
