@@ -3,7 +3,7 @@
 TRIGGER_PATH_TESTS := tb_selector tb_latency_buffer tb_pattern
 TESTS += $(TRIGGER_PATH_TESTS)
 
-TRIGGER_PATH_BUILD := build/trigger_path
+TRIGGER_PATH_BUILD := $(BUILD)/trigger_path
 TRIGGER_PATH_SEED ?= 1
 TRIGGER_PATH_VERILATOR ?= $(or $(VERILATOR),verilator)
 

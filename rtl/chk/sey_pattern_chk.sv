@@ -28,6 +28,15 @@ module sey_pattern_chk
   aligned_row_t                in_row_q;
   logic         [NumLinks-1:0] replaced_q;
   logic         [NumLinks-1:0] passed;
+  logic                        waiting_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      waiting_q <= 1'b0;
+    end else begin
+      waiting_q <= in_strobe_i || (waiting_q && !xing_i);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (in_strobe_i) begin
@@ -42,12 +51,9 @@ module sey_pattern_chk
     end
   end
 
-  // one cycle through the multiplexer
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      rst_ni
-  ) |-> out_strobe_i == $past(
-      in_strobe_i
-  ));
+  // out at the first phase 0 after the row came in, which is the next cycle unless the crossing
+  // is stretched
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_strobe_i == (xing_i && waiting_q));
 
   // rows arrive in the cycle after the crossing strobe
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_strobe_i |-> after_xing_i);

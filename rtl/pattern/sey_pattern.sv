@@ -63,7 +63,10 @@ module sey_pattern
   logic          [    NumLinks-1:0] replace;
   aligned_row_t                     row_d;
   aligned_row_t                     row_q;
-  logic                             strobe_q;
+  logic                             held;
+  logic                             held_d;
+  logic                             held_seu;
+  logic                             strobe;
   logic          [         BxW-1:0] bx_q;
   logic                             discontinuity_q;
 
@@ -235,13 +238,22 @@ module sey_pattern
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      strobe_q <= 1'b0;
-    end else begin
-      strobe_q <= aligned_in.strobe;
-    end
-  end
+  // The row goes out at the next phase 0. A stretched crossing has a third cycle between the
+  // two, and the row waits through it so that the latency buffer keeps its write in phase 0.
+  assign held_d = aligned_in.strobe | (held & ~timing.xing);
+
+  sey_tmr_reg #(
+      .Width(1)
+  ) u_held (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (held_d),
+      .q_o       (held),
+      .mismatch_o(held_seu)
+  );
+
+  assign strobe = held & timing.xing;
 
   always_ff @(posedge clk_i) begin
     if (aligned_in.strobe) begin
@@ -252,7 +264,7 @@ module sey_pattern
   end
 
   assign aligned_out.row           = row_q;
-  assign aligned_out.strobe        = strobe_q;
+  assign aligned_out.strobe        = strobe;
   assign aligned_out.bx            = bx_q;
   assign aligned_out.discontinuity = discontinuity_q;
 
@@ -305,6 +317,6 @@ module sey_pattern
   assign ecc_single_o = ecc_single_q;
   assign ecc_double_o = ecc_double_q;
 
-  assign seu_o = after_xing_seu | playback_seu | access_seu;
+  assign seu_o = after_xing_seu | playback_seu | access_seu | held_seu;
 
 endmodule

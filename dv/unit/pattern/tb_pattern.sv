@@ -70,7 +70,7 @@ module tb_pattern;
   int seen_single;
   int seen_double;
   logic reset_q;
-  logic strobe_q;
+  logic row_waiting;
 
   bit start_event[int];
   bit stop_event[int];
@@ -112,7 +112,7 @@ module tb_pattern;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     reset_q <= rst_n;
-    strobe_q <= aligned.strobe;
+    row_waiting <= rst_n && (aligned.strobe || (row_waiting && !timing.xing));
     if (cycle > WatchdogCycles) begin
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "watchdog expired");
@@ -243,13 +243,18 @@ module tb_pattern;
         check(playing == (next != None), "playing status wrong");
       end
 
-      // the injected row leaves in the cycle after its strobe
+      // the injected row leaves at the first phase 0 after its strobe, which is the next cycle
+      // unless the crossing is stretched
+      if (reset_q) begin
+        check(injected.strobe == (row_waiting && timing.xing),
+              "output strobe not at the first phase 0 after the input");
+      end
       if (injected.strobe) begin
         aligned_row_t expected;
         bit single;
         bit double;
         int row;
-        check(strobe_q && strobed.size() > 0, "output strobe not one cycle after input");
+        check(strobed.size() > 0, "output strobe without an input row");
         row = strobed.pop_front();
         expected = in_row[row];
         single = 1'b0;
