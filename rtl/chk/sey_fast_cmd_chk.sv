@@ -32,7 +32,18 @@ module sey_fast_cmd_chk
 
   // crossing shape
   a_phase_xing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_i == !xing_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xing_i |-> !phase_i);
+
+  a_no_phase_before_stretch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rephase_i |-> !$past(phase_i));
+
+  a_no_phase_then_stretch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !phase_i && !xing_i |-> $past(
+      xing_i
+  ) ##1 rephase_i);
+
+  a_rephase_phase1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rephase_i |-> phase_i);
 
   a_never_shortened :
   assert property (@(posedge clk_i) disable iff (!rst_ni) xing_i |=> !xing_i);

@@ -97,9 +97,10 @@ module sey_fast_cmd_flywheel (
       .mismatch_o(seu_o)
   );
 
-  // phase is 1 in every cycle that is not a phase-0 cycle
+  // Phase 1 is the last cycle of a crossing, where register writes land, so the middle cycle
+  // of a stretched crossing is neither phase 0 nor phase 1.
   assign xing_o = current.state == StPhase0;
-  assign phase_o = !xing_o;
+  assign phase_o = !xing_o && !stretch_o;
   assign first_phase1_o = current.state == StPhase1;
   assign crossing_end_o = (current.state == StPhase1 && !stretch_o) || current.state == StStretch;
   assign rephase_o = current.state == StStretch;
