@@ -551,7 +551,9 @@ delivered errored. The injected rows feed both the selector and the latency buff
 A stop in crossing ``S`` lets the rows from ``S + 2`` on pass unchanged. A start and a stop in the same
 crossing leave playback stopped. Lowering the last address below the current one ends playback at the
 next step. Pattern ECC events count only words that replace a link word and words read back.
-``READOUT_STATUS`` bit 10 is set while a start is pending or playback runs.
+``READOUT_STATUS`` bit 10 is set while a start is pending or playback runs. A start is pending from the
+crossing of its command or test pulse until its first row, and ``PATTERN_CONTROL`` bit 9 alone does not
+make one pending. The pattern memories are not cleared by any reset.
 
 Link receiver
 -------------
@@ -976,7 +978,10 @@ Pattern access
 ~~~~~~~~~~~~~~
 
 Writing ``PATTERN_DATA`` writes the word at ``PATTERN_ADDR``. Writing ``PATTERN_ADDR`` reads that word
-into ``PATTERN_DATA``, where it is ready before any I2C master can read it. An access is served in the
+into ``PATTERN_DATA``, where it is ready before any I2C master can read it. With ``PATTERN_ADDR`` bit 31
+set, every read or write of ``PATTERN_DATA`` moves the address to the next word and reads that word into
+``PATTERN_DATA``. A pattern word written in crossing ``X`` is played from the row of crossing ``X + 2``
+on. An access is served in the
 phase in which playback does not read, so an access to the word that playback reads in the same crossing
 does not disturb it: playback gets the old word and the write lands after it. A word read back with a
 double error is returned as stored and counted as uncorrectable.
