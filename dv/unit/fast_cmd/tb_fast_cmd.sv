@@ -128,7 +128,7 @@ module tb_fast_cmd;
     bit pulse;
     e = '{default: 0};
     e.xing = m_locked && !m_waiting && m_position == 0;
-    e.phase = !e.xing;
+    e.phase = !e.xing && !model_stretch(strobe_now);
     pulse = m_locked && !m_waiting && m_position == 1 && m_command;
     e.l1a = pulse && m_l1a;
     e.bc0 = pulse && m_code == 1;
@@ -309,7 +309,11 @@ module tb_fast_cmd;
     quiet_phase1_cycles.delete();
   endfunction
 
+  // cleared while the design recovers from a state the model has no counterpart for
+  bit model_valid = 1'b1;
+
   task automatic mismatch(string what, longint got, longint want);
+    if (!model_valid) return;
     errors++;
     if (errors <= 20) begin
       $display("  cycle %0d: %s is %0d, model %0d", cycle, what, got, want);
@@ -737,6 +741,62 @@ module tb_fast_cmd;
     finish_case("single-copy upsets corrected and reported");
   endtask
 
+  function automatic bit strobe_at(longint at);
+    foreach (strobe_cycles[index]) begin
+      if (strobe_cycles[index] == at) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // two copies upset alike to a state code outside the state set; the flywheel
+  // must find the strobes again, and a core reset brings the model back in step
+  task automatic case_illegal_state();
+    int accepts;
+    int relocked;
+    for (int value = 5; value < 8; value++) begin
+      command(1'b1, CmdIdle);
+      model_valid = 1'b0;
+      upset_state = {3'(value), 3'b000};
+      step(1'b1, fcmd_encode(1'b0, CmdIdle));
+
+      // in phase 1, so the crossing counter has no boundary to move at
+      fork
+        begin
+          #1;
+          force u_dut.u_flywheel.u_state.copy_q[0] = upset_state;
+          force u_dut.u_flywheel.u_state.copy_q[2] = upset_state;
+          #1;
+          release u_dut.u_flywheel.u_state.copy_q[0];
+          release u_dut.u_flywheel.u_state.copy_q[2];
+        end
+      join_none
+      step(1'b0, 8'h00);
+      idle(4);
+      accepts  = l1a_evt.size();
+      relocked = xing_cycles.size();
+      command(1'b1, CmdIdle);
+      command(1'b1, CmdIdle);
+      idle(1);
+      require(count_seu >= 1, $sformatf("state %0d: upset not reported", value));
+      require(l1a_evt.size() == accepts + 2, $sformatf(
+              "state %0d: accepts after the flywheel found the strobes again", value));
+      require(xing_cycles.size() == relocked + 3, $sformatf(
+              "state %0d: crossings after the flywheel found the strobes again", value));
+      for (int index = relocked; index < xing_cycles.size(); index++) begin
+        require(strobe_at(xing_cycles[index]), $sformatf(
+                "state %0d: phase 0 at cycle %0d without a strobe", value, xing_cycles[index]));
+      end
+
+      rst_n <= 1'b0;
+      repeat (3) step(1'b0, 8'h00);
+      rst_n <= 1'b1;
+      model_valid = 1'b1;
+      step(1'b0, 8'h00);
+      command(1'b0, CmdIdle);
+      finish_case($sformatf("flywheel state %0d after a double upset", value));
+    end
+  endtask
+
   task automatic case_random(int crossings);
     // random commands with byte errors, the model decides every cycle
     for (int index = 0; index < crossings; index++) begin
@@ -811,6 +871,7 @@ module tb_fast_cmd;
     case_shadow();
     case_reset_mid_traffic();
     case_upsets();
+    case_illegal_state();
     case_random(4000);
 
     $display("%0d passed, %0d failed", passed, failed);

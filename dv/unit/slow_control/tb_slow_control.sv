@@ -654,6 +654,16 @@ module tb_slow_control;
     reg_read(8'h0D, value);
     check(value == 32'h0000_1234, {what, ": register before the hole written"});
     reg_write(8'h0D, 32'h4000);
+
+    // read bursts that run into the hole after a block and past the last link page
+    master.read_words(8'h0D, 2, words, ok);
+    check(ok && words[0] == 32'h0000_4000, {what, ": read before the hole"});
+    check(words[1] == 32'hFFFF_FFFF, $sformatf("%s: read in the hole gives 0x%08h", what, words[1]
+          ));
+    master.read_words(8'h5F, 2, words, ok);
+    check(ok && words[0] == 32'(rx_latched[NumLinks-1]), {what, ": last latched register"});
+    check(words[1] == 32'hFFFF_FFFF, $sformatf("%s: read past the map gives 0x%08h", what, words[1]
+          ));
   endtask
 
   task automatic test_abort(input string what);
