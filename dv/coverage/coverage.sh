@@ -44,38 +44,7 @@ verilator_coverage --write "$out/merged.dat" "$COVERAGE_DATA"/*.dat
 verilator_coverage --write-info "$out/merged.info" "$out/merged.dat"
 verilator_coverage --report summary,hier "$out/merged.dat" > "$out/summary.txt"
 
-# modules of each unit, from the folders of the RTL; the report names a
-# parameterized module with a suffix after two underscores
-for file in $(find rtl -name '*.sv' | grep -Ev '^rtl/(chk|pkg|if)/'); do
-  unit=${file#rtl/}
-  unit=${unit#readout/}
-  unit=${unit%%/*}
-  sed -n "s/^module \([a-z0-9_]*\).*/\1 $unit/p" "$file"
-done > "$out/units.txt"
-
-awk -v target="$target" '
-  FNR == NR { unit[$1] = $2; next }
-  /^Design Unit Coverage Summary/ { design = 1; next }
-  design && /^  [^ ]/ { module = $1; sub(/__.*/, "", module); next }
-  design && module in unit && /line|branch/ {
-    split($0, count, /[(\/)]/)
-    hit[unit[module], $1] += count[2]
-    all[unit[module], $1] += count[3]
-    units[unit[module]]
-  }
-  function percent(u, kind) { return all[u, kind] ? 100 * hit[u, kind] / all[u, kind] : 100 }
-  END {
-    printf "coverage per unit, target %d%% of lines and branches\n", target
-    printf "  %-16s %-22s %-22s\n", "unit", "line", "branch"
-    for (u in units) {
-      low = percent(u, "line") < target || percent(u, "branch") < target
-      failed += low
-      printf "  %-16s %5.1f%% (%5d/%5d)   %5.1f%% (%5d/%5d)%s\n", u, percent(u, "line"), hit[u, "line"],
-        all[u, "line"], percent(u, "branch"), hit[u, "branch"], all[u, "branch"], low ? "  below target" : "" | "sort"
-    }
-    close("sort")
-    exit failed > 0
-  }' "$out/units.txt" "$out/summary.txt" > "$out/report.txt"
+python3 dv/coverage/per_unit.py "$out/merged.dat" "$target" > "$out/report.txt"
 below=$?
 
 user=$(grep -a $'\x01page\x02v_user' "$out/merged.dat" | awk '{ all++; hit += ($NF > 0) } END { printf "%d of %d", hit, all }')
@@ -97,9 +66,17 @@ if [[ $below -ne 0 ]]; then
     fi
   done < <(awk '/below target$/ { print $1 }' "$out/report.txt")
 fi
+low=$(grep -c 'below target$' "$out/report.txt")
+if [[ $below -ne 0 && $low -eq 0 ]]; then
+  echo "the per-unit report failed" >> "$out/report.txt"
+  blocking=1
+fi
 if [[ ! -s $out/merged.dat ]]; then
   echo "no coverage data was written" >> "$out/report.txt"
   blocking=1
 fi
+units=$(grep -cE '^  [a-z_]+ +[0-9.]+%' "$out/report.txt")
+echo "coverage: $((units - low)) units at or above target, $low below, $([[ $blocking -eq 0 ]] && echo pass || echo fail)" \
+  >> "$out/report.txt"
 cat "$out/report.txt"
 exit $blocking

@@ -29,12 +29,15 @@ export -f copy_tree
 
 # the test without any mutant, run once by the first row that needs it
 baseline() {
-  local test=$1 name=${1%% *}
+  local test=$1 name
+  name=$(tr " " "+" <<< "$1")
   (
     flock 9
     [[ -f $out/baseline/$name.status ]] && exit
+    # each test list gets its own tree, so that baselines sharing a target never build it together
+    copy_tree "$out/baseline/$name.tree"
     # shellcheck disable=SC2086
-    if timeout "$limit" make -C "$out/baseline" $test > "$out/baseline/$name.log" 2>&1; then
+    if timeout "$limit" make -C "$out/baseline/$name.tree" $test > "$out/baseline/$name.log" 2>&1; then
       echo pass > "$out/baseline/$name.status"
     else
       echo fail > "$out/baseline/$name.status"
@@ -100,7 +103,8 @@ if [[ ${#ids[@]} -eq 0 ]]; then
   mapfile -t ids < <(awk -F'\t' '!/^#/ { print $1 }' "$table")
 fi
 
-copy_tree "$out/baseline"
+rm -rf "$out/baseline"
+mkdir -p "$out/baseline"
 for id in "${ids[@]}"; do rm -f "$out/$id.result"; done
 echo "mutants: ${#ids[@]} rows, $jobs at a time"
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
