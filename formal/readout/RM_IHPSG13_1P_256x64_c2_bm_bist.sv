@@ -43,6 +43,35 @@ module RM_IHPSG13_1P_256x64_c2_bm_bist (
     assume (flip_index_b >= 6'(FlipLow) && flip_index_b <= 6'(FlipHigh));
   end
 
+`ifdef VERILATOR
+  // simulation draws the upsets, each read at a rate chosen once per seed
+  localparam int unsigned FlipPercents[4] = '{0, 20, 50, 80};
+
+  int unsigned flip_percent;
+
+  initial begin
+    flip_percent = FlipPercents[$urandom_range(3)];
+    flip_index_a = 6'(FlipLow);
+    flip_index_b = 6'(FlipLow);
+  end
+
+  always @(negedge A_CLK) begin
+    flip_a <= $urandom_range(99) < flip_percent;
+    flip_b <= $urandom_range(99) < flip_percent;
+    flip_index_a <= 6'($urandom_range(FlipHigh, FlipLow));
+    flip_index_b <= 6'($urandom_range(FlipHigh, FlipLow));
+  end
+
+  flip_range_a :
+  assume property (@(posedge A_CLK) flip_index_a >= 6'(FlipLow) && flip_index_a <= 6'(FlipHigh));
+  flip_range_b :
+  assume property (@(posedge A_CLK) flip_index_b >= 6'(FlipLow) && flip_index_b <= 6'(FlipHigh));
+  delay_tied :
+  assert property (@(posedge A_CLK) A_DLY);
+  whole_words :
+  assert property (@(posedge A_CLK) !(A_MEN && A_WEN) || (A_DIN & ~A_BM) == '0);
+`endif
+
   always_ff @(posedge A_CLK) begin
     if (A_MEN && A_WEN) begin
       memory[A_ADDR] <= A_DIN;

@@ -46,4 +46,23 @@ module RM_IHPSG13_1P_64x64_c2_bm_bist (
     assert (!(A_MEN && A_WEN) || (A_DIN & ~A_BM) == '0);
   end
 
+`ifdef VERILATOR
+  // simulation draws the upsets, each read at a rate chosen once per seed
+  int unsigned flip_percent;
+
+  initial flip_percent = $urandom_range(30);
+
+  always @(negedge A_CLK) begin
+    flip <= $urandom_range(99) < flip_percent;
+    flip_index <= 6'($urandom());
+  end
+
+  delay_tied :
+  assert property (@(posedge A_CLK) A_DLY);
+  bist_off :
+  assert property (@(posedge A_CLK) !A_BIST_EN);
+  whole_words :
+  assert property (@(posedge A_CLK) !(A_MEN && A_WEN) || (A_DIN & ~A_BM) == '0);
+`endif
+
 endmodule

@@ -249,7 +249,7 @@ module sey_readout_formal
 
   // the accepts stay within what the harness tracks
   always_comb begin
-    assume (accepts_q < count_t'(Track - 1));
+    assume (!rst_n || accepts_q < count_t'(Track - 1));
   end
 
   always @(posedge clk_i) begin
@@ -305,16 +305,122 @@ module sey_readout_formal
   end
 
   // reachability of the cases the assertions are about
+  localparam int Reaches = 6;
+
+  logic [Reaches-1:0] reach;
+
+  assign reach[0] = desc_take && ebuf.desc.is_run;
+  assign reach[1] = desc_take && !ebuf.desc.is_run && window.rows == WindowW'(MaxWindow);
+  assign reach[2] = item_take && !ebuf.item_is_xing && watching_q && ebuf.item_link == LinkIdxW'(1);
+  assign reach[3] = item_take && ebuf.item_is_xing && row_crossing == watch && error_bits[0] &&
+      watched_row_q[0].status == StatusValid;
+  assign reach[4] = ring.credit_take && ring.credits_free == 7'd1;
+  assign reach[5] = desc_take && ebuf.desc.evt_restart && covered_q != '0;
+
   always @(posedge clk_i) begin
     if (rst_n) begin
-      cover (desc_take && ebuf.desc.is_run);
-      cover (desc_take && !ebuf.desc.is_run && window.rows == WindowW'(MaxWindow));
-      cover (item_take && !ebuf.item_is_xing && watching_q && ebuf.item_link == LinkIdxW'(1));
-      cover (item_take && ebuf.item_is_xing && row_crossing == watch && error_bits[0] &&
-             watched_row_q[0].status == StatusValid);
-      cover (ring.credit_take && ring.credits_free == 7'd1);
-      cover (desc_take && ebuf.desc.evt_restart && covered_q != '0);
+      cover (reach[0]);
+      cover (reach[1]);
+      cover (reach[2]);
+      cover (reach[3]);
+      cover (reach[4]);
+      cover (reach[5]);
     end
   end
+
+`ifdef VERILATOR
+  // the same properties as concurrent assertions, for simulation
+  logic [Links-1:0] link_bits;
+  logic             last_expected;
+  logic             watched_xing;
+  logic             watched_stub;
+
+  assign link_bits = valid_bits[Links-1:0] | error_bits[Links-1:0];
+  assign last_expected = ebuf.item_is_xing ? (row_index_q + 1'b1 == rows_q && link_bits == '0) :
+      (row_index_q == rows_q && pending_q == lowest);
+  assign watched_xing = item_take && ebuf.item_is_xing && row_crossing == watch;
+  assign watched_stub = item_take && !ebuf.item_is_xing && watching_q;
+
+  tracked_accepts :
+  assume property (@(posedge clk_i) disable iff (!rst_n) accepts_q < count_t'(Track - 1));
+
+  // descriptors
+  desc_no_error :
+  assert property (@(posedge clk_i) disable iff (!rst_n) desc_take |-> !ebuf.desc_error);
+  desc_after_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_n) desc_take |-> covered_q < accepts_q);
+  desc_length :
+  assert property (@(posedge clk_i) disable iff (!rst_n) desc_take |-> length != '0);
+  desc_within_accepts :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      desc_take |-> {1'b0, covered_q} + (CountW + 1)'(length) <= {1'b0, accepts_q});
+  desc_evt :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      desc_take |-> ebuf.desc.evt == EvtW'(acc_evt[covered_q[TrackW-1:0]]));
+  desc_restart :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      desc_take |-> ebuf.desc.evt_restart == acc_restart[covered_q[TrackW-1:0]]);
+  desc_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      desc_take |-> ebuf.desc.is_run || window.rows == rows_want);
+  desc_after_window :
+  assert property (@(posedge clk_i) disable iff (!rst_n) desc_take |-> !open_q);
+
+  // items
+  item_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_n) item_take |-> open_q);
+  xing_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      item_take && ebuf.item_is_xing |-> row_index_q < rows_q);
+  xing_after_stubs :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      item_take && ebuf.item_is_xing |-> pending_q == '0);
+  xing_links :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      item_take && ebuf.item_is_xing |->
+      valid_bits[NumLinks-1:Links] == '0 && error_bits[NumLinks-1:Links] == '0);
+  stub_announced :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      item_take && !ebuf.item_is_xing |-> pending_q != '0);
+  item_last :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      item_take |-> ebuf.item_last == last_expected);
+
+  // the watched row
+  watch_valid_1 :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      watched_xing |-> valid_bits[1] == (watched_row_q[1].status == StatusValid));
+  watch_error_1 :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      watched_xing |-> error_bits[1] == (watched_row_q[1].status == StatusErrored));
+  watch_valid_0 :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      watched_xing |-> !valid_bits[0] || watched_row_q[0].status == StatusValid);
+  watch_absent_0 :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      watched_xing |-> valid_bits[0] || error_bits[0] || watched_row_q[0].status == StatusEmpty ||
+      watched_row_q[0].status == StatusMasked);
+  watch_exclusive_0 :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      watched_xing |-> !(valid_bits[0] && error_bits[0]));
+  watch_stub_link :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      watched_stub |-> Links'(1) << ebuf.item_link == lowest);
+  watch_stub_data_1 :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      watched_stub && ebuf.item_link == LinkIdxW'(1) |-> ebuf.item_data == watched_row_q[1].stub);
+  watch_stub_error_1 :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      watched_stub && ebuf.item_link == LinkIdxW'(1) |->
+      ebuf.item_errored == (watched_row_q[1].status == StatusErrored));
+  watch_stub_data_0 :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      watched_stub && ebuf.item_link == LinkIdxW'(0) && !ebuf.item_errored |->
+      ebuf.item_data == watched_row_q[0].stub);
+
+  for (genvar index = 0; index < Reaches; index++) begin : gen_reach
+    cover property (@(posedge clk_i) disable iff (!rst_n) reach[index]);
+  end
+`endif
 
 endmodule
