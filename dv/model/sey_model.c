@@ -6,6 +6,7 @@
 #include <string.h>
 #include <zlib.h>
 
+#include "sey_model_pattern.h"
 #include "sey_roc_regs.h"
 
 #define CROSSING_PS 25000
@@ -66,6 +67,7 @@ typedef struct {
   uint32_t stub[SM_LINKS];
   uint8_t ok[SM_LINKS];
   uint8_t res[SM_LINKS]; /* 0 open, 1 shown exact, 2 shown not exact */
+  uint8_t drain[SM_LINKS]; /* a word left in the receiver FIFO by a restart */
   int64_t t_pin[SM_LINKS];
   int delay[SM_LINKS];
   int frame_seen;
@@ -118,6 +120,9 @@ static struct {
   int a_k0;
   /* stale boundary */
   int64_t e_lo, e_hi;
+  /* a new offset or orbit waiting to reach the aligned stream */
+  int64_t stream_at;
+  int stream_delta;
   /* links and rows */
   link_t links[SM_LINKS];
   row_t rows[ROWS];
@@ -305,6 +310,7 @@ void sm_init(void) {
   memset(&m, 0, sizeof m);
   m.verbose = v;
   config_reset();
+  smp_init();
   for (int n = 0; n < SM_LINKS; n++) {
     link_t *l = L(n);
     for (int k = 0; k < MAX_ORBIT; k++) l->by_k[k][0] = l->by_k[k][1] = -1;
@@ -314,6 +320,7 @@ void sm_init(void) {
   }
   m.e_lo = 0;
   m.e_hi = NEVER;
+  m.stream_at = NEVER;
   m.in_reset = 1;
   m.serve_from = NEVER;
   m.w_last = -1;
@@ -327,6 +334,7 @@ void sm_core_reset(int64_t w, int64_t t_ps) {
   m.in_reset = 1;
   m.serve_from = NEVER;
   config_reset();
+  smp_core_reset();
   m.evt = 0;
   m.bx_known = 0;
   m.align_known = 0;
@@ -342,6 +350,7 @@ void sm_core_reset(int64_t w, int64_t t_ps) {
   m.nwrites = 0;
   m.e_lo = w;
   m.e_hi = NEVER;
+  m.stream_at = NEVER;
   m.learn_pending = 0;
   m.thr_run = 0;
   m.thr_episode = 0;
@@ -390,7 +399,8 @@ void sm_link_restart(int link, int64_t t_clean_ps) {
   if (l->state == SM_LS_DISABLED || l->state == SM_LS_UNKNOWN) return;
   /* entries already in the receiver FIFO may still come out as they were sent */
   l->drain_delta = l->state == SM_LS_ALIGNED ? l->delta : -1;
-  l->restart_t0 = m.w_last >= 0 ? row_at(m.w_last)->t : 0;
+  /* the restart comes within the current crossing, so every word sampled before its end may be in the FIFO */
+  l->restart_t0 = m.w_last >= 0 ? row_at(m.w_last)->t + CROSSING_PS : 0;
   l->state = SM_LS_RESTART;
   l->restart_clean_t = t_clean_ps;
   /* the receive side counts its clean run afresh */
@@ -544,6 +554,7 @@ static void row_search(row_t *r, int n) {
   if (l->state == SM_LS_RESTART && l->drain_delta >= 0) {
     inst_t *e = inst_by_seq(n, r->w - l->drain_delta);
     if (e && e->t_pin < l->restart_t0) {
+      r->drain[n] = 1;
       r->status[n] = (uint8_t)check_word(e, r->a);
       r->stub[n] = e->stub;
       r->t_pin[n] = e->t_pin;
@@ -561,8 +572,9 @@ static void row_search(row_t *r, int n) {
   }
 
   /* a new delay outside 0 to 65 keeps the link masked */
+  /* the sender's crossing count stops with its clock, so the delay is taken from times */
   double lat = l->have_fifo_lat ? l->fifo_lat : median_fifo_lat();
-  double autod = (double)delta - lat - m.offset;
+  double autod = (double)(r->t - r->t_pin[n]) / CROSSING_PS - lat - m.offset;
   int in_range = autod >= 1.0 && autod <= 64.0;
   int out_range = autod < -1.5 || autod > 66.5;
 
@@ -646,6 +658,7 @@ static void compute_row(int64_t w, int64_t t) {
 /* register writes */
 
 void sm_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
+  smp_reg_write(addr, value, w_lo, w_hi);
   if (m.nwrites >= 64) {
     sm_fail("model register write queue full");
     return;
@@ -757,24 +770,34 @@ static void apply_shadow(int64_t w) {
   m.apply_at = NEVER;
   m.shadow_written = 0;
   m.last_apply = w;
-  m.e_lo = m.e_hi = w;
+  /* only a new global offset or orbit length makes the aligned stream discontinuous, from the row
+     two crossings on */
+  if (m.orbit != old_orbit || m.offset != old_offset) {
+    m.stream_at = w + 2;
+    m.stream_delta = m.offset - old_offset;
+  }
   if (m.orbit != old_orbit) {
     /* a new orbit needs a realign-all before the rows can be predicted */
     m.align_known = 0;
     for (int n = 0; n < SM_LINKS; n++)
       if (L(n)->state != SM_LS_DISABLED) L(n)->state = SM_LS_UNKNOWN;
-  } else if (m.offset != old_offset && m.align_known) {
-    int delta = m.offset - old_offset;
-    int a = aligned_crossing(w);
-    m.a_w0 = w;
-    m.a_k0 = (int)(((a - delta) % m.orbit + m.orbit) % m.orbit);
-    for (int n = 0; n < SM_LINKS; n++) {
-      link_t *l = L(n);
-      if (l->state == SM_LS_ALIGNED) l->delta += delta;
-      if (l->delay >= 0) l->delay += delta;
-    }
   }
   if (m.verbose) printf("[model] shadow applied at crossing %lld\n", (long long)w);
+}
+
+static void apply_stream_change(int64_t w) {
+  int delta = m.stream_delta;
+  m.stream_at = NEVER;
+  m.e_lo = m.e_hi = w;
+  if (delta == 0 || !m.align_known) return;
+  int a = aligned_crossing(w);
+  m.a_w0 = w;
+  m.a_k0 = (int)(((a - delta) % m.orbit + m.orbit) % m.orbit);
+  for (int n = 0; n < SM_LINKS; n++) {
+    link_t *l = L(n);
+    if (l->state == SM_LS_ALIGNED) l->delta += delta;
+    if (l->delay >= 0) l->delay += delta;
+  }
 }
 
 int sm_last_shadow_apply(int64_t *w) {
@@ -840,6 +863,7 @@ void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
 
   apply_writes(w, t_ps);
   if (m.apply_at == w) apply_shadow(w);
+  if (m.stream_at == w) apply_stream_change(w);
 
   /* crossing counter, aligned counter and commands */
   if (m.bx_known) m.bx = (m.bx + 1) % m.orbit;
@@ -873,6 +897,7 @@ void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
     r->w = w;
     r->t = t_ps;
   }
+  smp_crossing(w, serve, byte, m.in_reset);
   do_reads(w);
 
   /* shadow configuration waits for a crossing with no window open or pending */
@@ -978,7 +1003,7 @@ int sm_align(int64_t w, uint32_t align_reference, const uint32_t *link_status, u
         l->state = SM_LS_ALIGNED;
         l->delta = d;
         l->delay = delay[n];
-        l->fifo_lat = (double)d - delay[n];
+        l->fifo_lat = (double)(probe.t - probe.t_pin[n]) / CROSSING_PS - delay[n];
         l->have_fifo_lat = 1;
         if (l->fifo_lat < 0 || l->fifo_lat > 4)
           fails += failf("link %d: %g crossings from pin to delay-line input", n, l->fifo_lat);
@@ -1138,6 +1163,8 @@ static int sm_frame_body(int64_t t_edge_ps, const uint32_t *frame) {
   m.last_frame_w = w;
   row_t *r = row_at(w);
   m.stat[SM_STAT_FRAMES]++;
+  /* a row whose pattern playback timing is still open is checked against each timing left */
+  if (smp_frame_owned(w)) return fails + smp_frame(w, frame);
 
   slot_t s[SM_SLOTS];
   int nvalid = 0, seen_zero = 0;
@@ -1210,7 +1237,7 @@ static int sm_frame_body(int64_t t_edge_ps, const uint32_t *frame) {
       m.stat[SM_STAT_RESOLVED]++;
       link_t *l = L(n);
       if ((l->state == SM_LS_SEARCH || l->state == SM_LS_RESTART || l->state == SM_LS_OUT_OF_RANGE) &&
-          l->first_seen_after_search < 0) {
+          l->first_seen_after_search < 0 && !r->drain[n]) {
         int64_t d = -1;
         row_t probe = *r;
         predict_by_k(&probe, n, &d);
@@ -1267,9 +1294,12 @@ void sm_latency(int link, double *lat_min, double *lat_max, long *count) {
 
 /* fragments */
 
+/* the stale count includes the row written in the crossing, and the first row after a discontinuity
+   is row 1; so with the first new row written in crossing e, the row of crossing rw is stale when it is
+   read with fewer than D rows counted, which is when rw < e - 1 */
 static int row_stale(int64_t rw) {
-  if (rw < m.e_lo) return 1;
-  if (rw < m.e_hi) return 2;
+  if (m.e_lo != NEVER && rw < m.e_lo - 1) return 1;
+  if (m.e_hi == NEVER || rw < m.e_hi - 1) return 2;
   return 0;
 }
 
@@ -1467,6 +1497,8 @@ static void dump_words(const char *tag, const uint32_t *f, int n) {
   printf("%s\n", n > 48 ? " ..." : "");
 }
 
+static int pattern_settle(const accept_t *a, const uint32_t *f, int n);
+
 static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
   int fails = 0;
   m.stat[SM_STAT_FRAGMENTS]++;
@@ -1511,6 +1543,7 @@ static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
     }
     uint32_t exp[SM_MAX_FRAGMENT + 8];
     int exact = 0;
+    int pattern_open = pattern_settle(a, f, n);
     int ne = build_exact(a, exp, &exact);
     if (a->bx < 0) exact = 0;
     if (flags & 0x01) m.stat[SM_STAT_TRUNCATED]++;
@@ -1519,7 +1552,9 @@ static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
     if (cnt == a->trunc) m.stat[SM_STAT_TRUNC_AT]++;
     if (cnt == a->trunc + 1) m.stat[SM_STAT_TRUNC_ABOVE]++;
     if (flags & 0x10) m.stat[SM_STAT_STALE]++;
-    if (exact) {
+    if (pattern_open) {
+      /* already matched against every playback timing still open */
+    } else if (exact) {
       m.stat[SM_STAT_FRAGMENTS_EXACT]++;
       if (ne != n || memcmp(exp, f, sizeof(uint32_t) * (size_t)n) != 0) {
         fails += failf("evt %u (accept crossing %lld): fragment differs from the model", a->evt, (long long)a->T);
@@ -1613,4 +1648,45 @@ void sm_report(void) {
          "out of sync %ld, readmissions %ld\n",
          m.stat[SM_STAT_FRAMES], m.stat[SM_STAT_FRAMES_EXACT], m.stat[SM_STAT_RESOLVED], m.stat[SM_STAT_ERRORED_WORDS],
          m.stat[SM_STAT_OUT_OF_SYNC], m.stat[SM_STAT_READMIT]);
+}
+
+/* pattern playback: one link word of a computed row */
+
+int sm_row_get(int64_t w, int link, int *status, uint32_t *stub, int *ok) {
+  const row_t *r = row_at(w);
+  if (r->w != w || !r->valid || link < 0 || link >= SM_LINKS) return 0;
+  *status = r->status[link];
+  *stub = r->stub[link];
+  *ok = eff_ok(r, link);
+  return 1;
+}
+
+void sm_row_set(int64_t w, int link, int status, uint32_t stub, int ok) {
+  row_t *r = row_at(w);
+  if (r->w != w || !r->valid || link < 0 || link >= SM_LINKS) return;
+  r->status[link] = (uint8_t)status;
+  r->stub[link] = stub;
+  r->ok[link] = (uint8_t)ok;
+  r->res[link] = 0;
+  r->t_pin[link] = -1;
+  r->delay[link] = -1;
+}
+
+/* pattern playback: a fragment over rows whose playback timing is still open narrows it; returns 1
+   while some of its rows stay open */
+static int pattern_settle(const accept_t *a, const uint32_t *f, int n) {
+  int candidates = smp_fragment_open(a->rows, a->nrows);
+  if (!candidates) return 0;
+  int judged = 0;
+  for (int c = 0; c < candidates; c++) {
+    if (!smp_fragment_try(c)) continue;
+    uint32_t exp[SM_MAX_FRAGMENT + 8];
+    int exact = 0;
+    int ne = build_exact(a, exp, &exact);
+    if (a->bx < 0) exact = 0;
+    judged += exact;
+    smp_fragment_verdict(c, !exact ? -1 : ne == n && memcmp(exp, f, sizeof(uint32_t) * (size_t)n) == 0);
+  }
+  smp_fragment_done(a->evt);
+  return judged && smp_fragment_open(a->rows, a->nrows);
 }

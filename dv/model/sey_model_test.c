@@ -328,6 +328,23 @@ static void test_system(void) {
   sm_last_shadow_apply(&ap);
   expect(ap == T + SM_K + 3 + 1, "shadow applied in the crossing after the last window closes");
   expect(sm_active(SM_ACT_DEPTH) == 200, "new depth active");
+
+  /* a new global offset reaches the aligned stream at the row two crossings after the application */
+  sm_reg_write(SEY_REG_GLOBAL_OFFSET, 3, w_now, w_now);
+  step(0, 0);
+  step(0, 4);
+  int64_t ap2 = ap;
+  for (int i = 0; i < 10 && ap2 == ap; i++) {
+    step(0, 0);
+    sm_last_shadow_apply(&ap2);
+  }
+  expect(ap2 == w_now - 1 && sm_active(SM_ACT_OFFSET) == 3, "new offset applied");
+  int a_old = sm_aligned_crossing(ap2 + 1);
+  step(0, 0);
+  expect(sm_aligned_crossing(ap2 + 1) == a_old, "the row after the application keeps the old delays");
+  step(0, 0);
+  expect(sm_aligned_crossing(ap2 + 2) == ((a_old + 1 - 3) % ORBIT + ORBIT) % ORBIT,
+         "the row two crossings after the application comes through the new delays");
 }
 
 int main(void) {

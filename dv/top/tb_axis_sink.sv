@@ -30,7 +30,9 @@ module tb_axis_sink
     end else begin
       if (held) begin
         check(tvalid_i, "m_axis_tvalid_o held until ready");
-        if (tvalid_i) check(tdata_i == held_data && tlast_i == held_last, "m_axis data and last held until ready");
+        if (tvalid_i)
+          check(tdata_i == held_data && tlast_i == held_last,
+                "m_axis data and last held until ready");
       end
       ready = !tready_stall && (xorshift(rng) % 100) >= tready_low_pct;
       tready_o = ready;

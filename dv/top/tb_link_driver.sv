@@ -91,20 +91,20 @@ module tb_link_driver
     valid = (xorshift(rng) % 100) < link_valid_pct[Link];
     quality = 4'(xorshift(rng));
     if (quality_mode == 1) begin
-      valid = 1'b1;
+      valid   = 1'b1;
       quality = (Link % 4 == k % 4) ? 4'd15 : 4'(xorshift(rng) % 15);
     end
     if (link_force_best[Link]) begin
-      valid = 1'b1;
+      valid   = 1'b1;
       quality = 4'd15;
     end else if (quality_mode == 2 && quality == 4'd15) begin
       quality = 4'd14;
     end
-    stub = {1'b1, k == 0, 2'(k), valid, quality, payload[21:15], 1'b0, payload[14:0]};
+    stub  = {1'b1, k == 0, 2'(k), valid, quality, payload[21:15], 1'b0, payload[14:0]};
     word0 = stub[31:16];
     word1 = stub[15:0];
-    ctl0 = 3'b110;
-    ctl1 = 3'b110;
+    ctl0  = 3'b110;
+    ctl1  = 3'b110;
 
     if (link_freeze[Link]) begin
       if (!have_frozen) begin
@@ -120,8 +120,8 @@ module tb_link_driver
 
     if (link_los[Link] > 0) begin
       link_los[Link]--;
-      ctl0 = 3'b000;
-      ctl1 = 3'b000;
+      ctl0  = 3'b000;
+      ctl1  = 3'b000;
       word0 = '0;
       word1 = '0;
     end else if (link_idle[Link] > 0) begin

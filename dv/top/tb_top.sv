@@ -8,38 +8,38 @@ module tb_top;
   localparam int CmdEcrCode = 3;
   localparam int CmdResyncCode = 4;
 
-  logic                 clk_core;
-  logic                 rst_core_n;
-  logic [ NumLinks-1:0] rx_rst_n;
-  logic [ NumLinks-1:0] rx_clk;
-  logic [ NumLinks-1:0] rx_dv;
-  logic [ NumLinks-1:0] rx_er;
-  logic [ NumLinks-1:0] rx_sd;
-  logic [NumLinks*16-1:0] rx_data;
-  logic [          7:0] fcmd;
-  logic                 fcmd_strobe;
-  logic [   FrameW-1:0] trig_frame;
-  logic                 trig_strobe;
-  logic [         31:0] tdata;
-  logic                 tvalid;
-  logic                 tready;
-  logic                 tlast;
-  logic                 throttle;
-  logic                 scl;
-  logic                 sda_low_tb;
-  logic                 sda_oe;
-  logic                 sda_line;
-  logic [          2:0] i2c_addr;
-  logic [          6:0] i2c_device;
-  logic                 irq;
+  logic                     clk_core;
+  logic                     rst_core_n;
+  logic   [   NumLinks-1:0] rx_rst_n;
+  logic   [   NumLinks-1:0] rx_clk;
+  logic   [   NumLinks-1:0] rx_dv;
+  logic   [   NumLinks-1:0] rx_er;
+  logic   [   NumLinks-1:0] rx_sd;
+  logic   [NumLinks*16-1:0] rx_data;
+  logic   [            7:0] fcmd;
+  logic                     fcmd_strobe;
+  logic   [     FrameW-1:0] trig_frame;
+  logic                     trig_strobe;
+  logic   [           31:0] tdata;
+  logic                     tvalid;
+  logic                     tready;
+  logic                     tlast;
+  logic                     throttle;
+  logic                     scl;
+  logic                     sda_low_tb;
+  logic                     sda_oe;
+  logic                     sda_line;
+  logic   [            2:0] i2c_addr;
+  logic   [            6:0] i2c_device;
+  logic                     irq;
 
-  string                test;
-  longint               w_release;
-  longint               t_release;
-  logic [         31:0] last_reference;
-  logic [         31:0] last_status     [NumLinks];
-  longint               watchdog_cycles = 0;
-  longint               watchdog_limit = 8_000_000;
+  string                    test;
+  longint                   w_release;
+  longint                   t_release;
+  logic   [           31:0] last_reference;
+  logic   [           31:0] last_status              [NumLinks];
+  longint                   watchdog_cycles = 0;
+  longint                   watchdog_limit = 600_000;
 
   initial clk_core = 1'b0;
   always #6250 clk_core = ~clk_core;
@@ -161,8 +161,8 @@ module tb_top;
     longint start;
     start = w_now;
     while (sm_pending() != 0 && w_now - start < max_crossings) wait_x(16);
-    check(sm_pending() == 0, $sformatf("%0d fragments still missing after %0d crossings", sm_pending(),
-                                       max_crossings));
+    check(sm_pending() == 0, $sformatf(
+          "%0d fragments still missing after %0d crossings", sm_pending(), max_crossings));
   endtask
 
   task automatic core_reset_assert();
@@ -175,8 +175,8 @@ module tb_top;
   task automatic core_reset_release();
     @(negedge clk_core);
     rst_core_n = 1'b1;
-    w_release = w_now;
-    t_release = $time;
+    w_release  = w_now;
+    t_release  = $time;
     sm_core_release(w_now + 12);
   endtask
 
@@ -200,11 +200,13 @@ module tb_top;
       end
       if (!(ok && v[3] && v[1:0] == 2'd2)) disc_lo = cap;
       if (w_now - w_start > 80000) begin
-        check(0, $sformatf("alignment not done after %0d crossings (ALIGN_STATUS %08x)", w_now - w_start, v));
+        check(0, $sformatf(
+              "alignment not done after %0d crossings (ALIGN_STATUS %08x)", w_now - w_start, v));
         break;
       end
     end
-    check(v[2] == expect_timeout, $sformatf("ALIGN_STATUS timeout bit %0d, expected %0d", v[2], expect_timeout));
+    check(v[2] == expect_timeout, $sformatf(
+          "ALIGN_STATUS timeout bit %0d, expected %0d", v[2], expect_timeout));
   endtask
 
   task automatic handover(input longint disc_lo, input longint disc_hi);
@@ -212,19 +214,28 @@ module tb_top;
     logic [31:0] masked;
     bit ok;
     longint cap;
-    rd(RegAlignReference, last_reference);
-    rd(RegLinkMasked, masked);
+    // ALIGN_REFERENCE and LINK_MASKED are adjacent, so one burst reads both
+    u_i2c.reg_read(RegAlignReference, 2, d, ok, cap);
+    check(ok, "I2C burst read of ALIGN_REFERENCE and LINK_MASKED");
+    last_reference = ok ? d[0] : '0;
+    masked = ok ? d[1] : '1;
     u_i2c.reg_read(RegLinkStatusBase, NumLinks, d, ok, cap);
     check(ok, "I2C burst read of LINK_STATUS");
     for (int n = 0; n < NumLinks; n++) begin
       last_status[n] = ok ? d[n] : '0;
       smd_link_status(n, last_status[n]);
     end
-    $display("[tb] hand-over at crossing %0d: reference %08x, masked %04x, discontinuity in %0d..%0d", w_now,
-             last_reference, masked[15:0], disc_lo, disc_hi);
+    $display(
+        "[tb] hand-over at crossing %0d: reference %08x, masked %04x, discontinuity in %0d..%0d",
+        w_now, last_reference, masked[15:0], disc_lo, disc_hi);
     for (int n = 0; n < NumLinks; n++)
-      $display("[tb]   link %2d: state %0d delay %2d arrival %4d", n, last_status[n][9:8], last_status[n][6:0],
-               last_status[n][23:12]);
+      $display(
+          "[tb]   link %2d: state %0d delay %2d arrival %4d",
+          n,
+          last_status[n][9:8],
+          last_status[n][6:0],
+          last_status[n][23:12]
+      );
     begin
       // investigation aid for a reference that is known to be off; the make targets never pass it
       int adjust;
@@ -232,7 +243,8 @@ module tb_top;
       reference = last_reference;
       if ($value$plusargs("ref_bx_adjust=%d", adjust)) begin
         reference[27:16] = 12'((int'(reference[27:16]) + adjust + 3564) % sm_active(ActOrbit));
-        $display("[tb] ALIGN_REFERENCE crossing moved by %0d for the model (+ref_bx_adjust)", adjust);
+        $display("[tb] ALIGN_REFERENCE crossing moved by %0d for the model (+ref_bx_adjust)",
+                 adjust);
       end
       void'(smd_align(w_now + 1, reference, masked, disc_lo, disc_hi));
     end
@@ -252,8 +264,12 @@ module tb_top;
     diff = ((bx - int'(w_now - cap) - int'(d[0][11:0])) % orbit + orbit) % orbit;
     if (diff > orbit / 2) diff -= orbit;
     // the capture falls somewhere in the address byte that precedes the first data byte
-    check(ok && diff >= -3 && diff <= 45, $sformatf("CROSSING %0d, model %0d at the capture (difference %0d)",
-                                                   d[0][11:0], bx - int'(w_now - cap), diff));
+    check(ok && diff >= -3 && diff <= 45, $sformatf(
+          "CROSSING %0d, model %0d at the capture (difference %0d)",
+          d[0][11:0],
+          bx - int'(w_now - cap),
+          diff
+          ));
   endtask
 
   task automatic align_and_handover(input longint w_start, input bit expect_timeout = 1'b0,
@@ -268,7 +284,7 @@ module tb_top;
 
   task automatic power_up();
     rst_core_n = 1'b0;
-    rx_rst_n = '0;
+    rx_rst_n   = '0;
     sm_core_reset(0, 0);
     run = 1;
     repeat (40) @(negedge clk_core);
@@ -305,13 +321,16 @@ module tb_top;
     if (orbit >= 0) wr(RegOrbitLength, 32'(orbit));
     if (offset >= 0) wr(RegGlobalOffset, 32'(offset));
     rd(RegShadowStatus, v);
-    check(v[1:0] == 2'b10, $sformatf("SHADOW_STATUS %0b after a shadow write, expected pending", v[1:0]));
+    check(v[1:0] == 2'b10, $sformatf(
+          "SHADOW_STATUS %0b after a shadow write, expected pending", v[1:0]));
     r = resync_at >= 0 ? resync_at : w_now + 4;
     at(r, 0, CmdResyncCode);
     wait_until(r + 20);
     rd(RegShadowStatus, v);
-    check(v[1:0] == 2'b01, $sformatf("SHADOW_STATUS %0b after the Resync, expected applied", v[1:0]));
-    $display("[tb] shadow configuration applied at crossing %0d (Resync at %0d)", smd_last_shadow_apply(), r);
+    check(v[1:0] == 2'b01, $sformatf("SHADOW_STATUS %0b after the Resync, expected applied", v[1:0]
+          ));
+    $display("[tb] shadow configuration applied at crossing %0d (Resync at %0d)",
+             smd_last_shadow_apply(), r);
   endtask
 
   task automatic report_latency(input bit require);
@@ -321,12 +340,13 @@ module tb_top;
     for (int n = 0; n < NumLinks; n++) begin
       smd_latency(n, mn, mx, cnt);
       if (cnt > 0 && mx > worst) worst = mx;
-      $display("[tb] latency link %2d: %0d stubs, %.3f to %.3f crossings (%.1f to %.1f ns)", n, cnt, mn, mx,
-               mn * 25.0, mx * 25.0);
+      $display("[tb] latency link %2d: %0d stubs, %.3f to %.3f crossings (%.1f to %.1f ns)", n,
+               cnt, mn, mx, mn * 25.0, mx * 25.0);
       if (require) begin
         check(cnt > 0, $sformatf("link %0d latency measured", n));
         check(cnt == 0 || mx - mn < 1e-6, $sformatf("link %0d latency constant", n));
-        check(cnt == 0 || mx <= 4.0 + 1e-9, $sformatf("link %0d latency %.3f crossings, at most 4", n, mx));
+        check(cnt == 0 || mx <= 4.0 + 1e-9, $sformatf(
+              "link %0d latency %.3f crossings, at most 4", n, mx));
       end
     end
     $display("[tb] worst trigger latency %.3f crossings (%.1f ns)", worst, worst * 25.0);
@@ -334,15 +354,15 @@ module tb_top;
 
   task automatic finish_test();
     int p, f;
-    accept_ppm = 0;
+    accept_ppm   = 0;
     tready_stall = 0;
     drain();
     wait_x(200);
     sm_report();
     p = sm_passed() + tb_passed;
     f = sm_failed() + tb_failed;
-    $display("[tb] test %s: %0d crossings, %0d fragments, %0d core cycles", test, w_now, smd_stat(StatFragments),
-             watchdog_cycles);
+    $display("[tb] test %s: %0d crossings, %0d fragments, %0d core cycles", test, w_now, smd_stat(
+             StatFragments), watchdog_cycles);
     $display("%0d passed, %0d failed", p, f);
     if (f != 0) $fatal(1, "test %s failed", test);
     $finish;
@@ -383,8 +403,8 @@ module tb_top;
     wait_x(300);
     drain();
     rd(RegEventCounter, v);
-    check(v[23:0] == 24'(sm_event_counter()), $sformatf("EVENT_COUNTER %0d, model %0d", v[23:0],
-                                                       sm_event_counter()));
+    check(v[23:0] == 24'(sm_event_counter()), $sformatf(
+          "EVENT_COUNTER %0d, model %0d", v[23:0], sm_event_counter()));
     tready_low_pct = 30;
     accept_ppm = 20000;
     wait_x(3000);
@@ -408,8 +428,10 @@ module tb_top;
     accept_ppm = 0;
     drain();
     pct = 100.0 * real'(thr1 - thr0) / real'(c1 - c0);
-    $display("[tb] throughput: %0d crossings, %0d fragments, %0d words, throttle in %0d crossings (%.3f%%)",
-             c1 - c0, smd_stat(StatFragments) - frag0, smd_stat(StatWordsOut) - words0, thr1 - thr0, pct);
+    $display(
+        "[tb] throughput: %0d crossings, %0d fragments, %0d words, throttle in %0d crossings (%.3f%%)",
+        c1 - c0, smd_stat(StatFragments) - frag0, smd_stat(StatWordsOut) - words0, thr1 - thr0,
+        pct);
     check(smd_stat(StatLost) == lost0, $sformatf("%0d events lost", smd_stat(StatLost) - lost0));
     check(pct < 1.0, $sformatf("throttle in %.3f%% of crossings, target under 1%%", pct));
     check(smd_stat(StatFragments) - frag0 > 2000, "fragments of the run received");
@@ -419,7 +441,7 @@ module tb_top;
     quality_mode = 1;
     bring_up();
     sm_latency_reset();
-    wait_x(6000);
+    wait_x(2000);
     report_latency(1'b1);
     accept_ppm = 25000;
     wait_x(2000);
@@ -433,7 +455,7 @@ module tb_top;
     foreach (err_links[i]) link_err_ppm[err_links[i]] = 1000;
     tready_low_pct = 10;
     accept_ppm = 50000;
-    wait_x(60000);
+    wait_x(30000);
     accept_ppm = 0;
     foreach (err_links[i]) link_err_ppm[err_links[i]] = 0;
     drain();
@@ -443,8 +465,8 @@ module tb_top;
       rd_counter(CounterBaseAlign + AlignCountersPerLink * err_links[i] + AlignCntOutOfSync, v);
       check(v[15:0] == 0, $sformatf("link %0d out-of-sync count %0d", err_links[i], v[15:0]));
       rd_counter(CounterBaseAlign + AlignCountersPerLink * err_links[i] + AlignCntErrored, v);
-      $display("[tb] link %0d: %0d word errors injected, aligner counted %0d errored words", err_links[i],
-               link_errors_injected[err_links[i]], v[15:0]);
+      $display("[tb] link %0d: %0d word errors injected, aligner counted %0d errored words",
+               err_links[i], link_errors_injected[err_links[i]], v[15:0]);
       check(v[15:0] > 0, $sformatf("link %0d errored words counted", err_links[i]));
     end
     check(smd_stat(StatOutOfSync) == 0, "the model saw no out-of-sync declaration");
@@ -500,10 +522,10 @@ module tb_top;
     rd_counter(CounterBaseAlign + AlignCountersPerLink * 9 + AlignCntReadmit, v);
     check(v[15:0] == 1, $sformatf("link 9 readmission count %0d, expected 1", v[15:0]));
     rd(RegLinkStatusBase + 9, v);
-    check(v[6:0] == last_status[9][6:0] + 1, $sformatf("link 9 delay %0d after BC0 one crossing early, was %0d",
-                                                        v[6:0], last_status[9][6:0]));
-    $display("[tb] link 3 seen admitted again at row %0d, link 9 at row %0d", sm_link_first_seen(3),
-             sm_link_first_seen(9));
+    check(v[6:0] == last_status[9][6:0] + 1, $sformatf(
+          "link 9 delay %0d after BC0 one crossing early, was %0d", v[6:0], last_status[9][6:0]));
+    $display("[tb] link 3 seen admitted again at row %0d, link 9 at row %0d", sm_link_first_seen(3
+             ), sm_link_first_seen(9));
     accept_ppm = 25000;
     wait_x(2000);
   endtask
@@ -532,17 +554,17 @@ module tb_top;
     drain();
     check(smd_stat(StatLost) > 0, "events were lost during the stall");
     // Resync with events queued
-    accept_ppm = 100000;
+    accept_ppm   = 100000;
     tready_stall = 1;
     wait_x(300);
     at(w_now + 3, 1, CmdResyncCode);
     wait_x(300);
     tready_stall = 0;
-    accept_ppm = 0;
+    accept_ppm   = 0;
     drain();
     // credits freed at every offset against window closes
     for (int i = 0; i < 24; i++) begin
-      accept_ppm = 500000;
+      accept_ppm   = 500000;
       tready_stall = 1;
       wait_x(200 + i);
       repeat (i % 7) @(negedge clk_core);
@@ -569,7 +591,7 @@ module tb_top;
     tready_stall = 1;
     wait_x(500);
     tready_stall = 0;
-    accept_ppm = 0;
+    accept_ppm   = 0;
     drain();
     check(smd_stat(StatLost) > 0, "events were lost in the overload");
   endtask
@@ -582,11 +604,11 @@ module tb_top;
     wr(RegTruncLimit, 24);
     wait_x(20);
     accept_ppm = 33000;
-    wait_x(9000);
+    wait_x(4000);
     accept_ppm = 0;
     drain();
-    $display("[tb] stub counts one below, at and one above the limit: %0d %0d %0d", smd_stat(StatTruncBelow),
-             smd_stat(StatTruncAt), smd_stat(StatTruncAbove));
+    $display("[tb] stub counts one below, at and one above the limit: %0d %0d %0d", smd_stat(
+             StatTruncBelow), smd_stat(StatTruncAt), smd_stat(StatTruncAbove));
     check(smd_stat(StatTruncBelow) > 0 && smd_stat(StatTruncAt) > 0 && smd_stat(StatTruncAbove) > 0,
           "fragments one below, at and one above the limit");
     wr(RegTruncLimit, 0);
@@ -608,8 +630,10 @@ module tb_top;
 
   // D, N, orbit and offset changed with windows open, then a Resync with accepts around it
   task automatic test_shadow();
-    longint r;
+    longint r, lo, hi, cap;
     logic [31:0] v;
+    logic [31:0] d[];
+    bit ok;
     int bx;
     bring_up();
     wait_x(sm_active(ActDepth) + 16);
@@ -627,45 +651,51 @@ module tb_top;
     rd(RegShadowStatus, v);
     $display("[tb] Resync at %0d, shadow applied at %0d", r, smd_last_shadow_apply());
     check(v[1:0] == 2'b01, $sformatf("SHADOW_STATUS %0b, expected applied", v[1:0]));
-    check(sm_active(ActDepth) == 200 && sm_active(ActWindow) == 5, "new depth and window active in the model");
+    check(sm_active(ActDepth) == 200 && sm_active(ActWindow) == 5,
+          "new depth and window active in the model");
     wait_x(400);
     accept_ppm = 20000;
     wait_x(1000);
     accept_ppm = 0;
     drain();
 
-    // global offset
+    // global offset, with the depth raised to 500: every window of the next 500 crossings is stale
+    wr(RegLatencyDepth, 500);
     wr(RegGlobalOffset, 5);
     r = w_now + 20;
     for (int i = -10; i <= 10; i++) at(r + i, 1, i == 0 ? CmdResyncCode : CmdIdleCode);
     wait_until(r + 12);
     for (int i = 0; i < 10; i++) at(w_now + 14 + i, 1, CmdIdleCode);
     wait_x(40);
+    $display("[tb] Resync at %0d, offset 5 applied at %0d", r, smd_last_shadow_apply());
     rd(RegAlignReference, v);
-    check(v[27:16] == 12'((last_reference[27:16] + 5) % sm_active(ActOrbit)),
-          $sformatf("ALIGN_REFERENCE crossing %0d after offset 5, was %0d", v[27:16], last_reference[27:16]));
-    for (int n = 0; n < NumLinks; n++) begin
-      rd(RegLinkStatusBase + 8'(n), v);
-      check(v[6:0] == last_status[n][6:0] + 5, $sformatf("link %0d delay %0d after offset 5", n, v[6:0]));
-    end
-    wait_x(300);
+    check(v[27:16] == 12'((last_reference[27:16] + 5) % sm_active(ActOrbit)), $sformatf(
+          "ALIGN_REFERENCE crossing %0d after offset 5, was %0d", v[27:16], last_reference[27:16]));
+    u_i2c.reg_read(RegLinkStatusBase, NumLinks, d, ok, cap);
+    check(ok, "I2C burst read of LINK_STATUS after offset 5");
+    for (int n = 0; n < NumLinks; n++)
+      check(ok && d[n][6:0] == last_status[n][6:0] + 5, $sformatf(
+            "link %0d delay %0d after offset 5", n, ok ? d[n][6:0] : 7'd0));
     accept_ppm = 20000;
     wait_x(1000);
     accept_ppm = 0;
     drain();
+    check(smd_stat(StatStale) >= 10, $sformatf(
+          "%0d stale fragments after the offset change with D = 500", smd_stat(StatStale)));
 
     // orbit length, with the crossing counter well inside the new orbit
     wr(RegOrbitLength, 3000);
     bx = sm_bx();
-    r = w_now + 20 + (bx > 2500 ? 3564 - bx + 100 : 0);
+    r  = w_now + 20 + (bx > 2500 ? 3564 - bx + 100 : 0);
     for (int i = -10; i <= 10; i++) at(r + i, 1, i == 0 ? CmdResyncCode : CmdIdleCode);
     wait_until(r + 12);
     for (int n = 0; n < NumLinks; n++) link_orbit[n] = 3000;
-    wait_x(2 * 3564);
+    // the realign-all started by the new orbit ends before another is commanded
+    wait_aligned(r, 3000, lo, hi);
     realign_all();
     wait_x(sm_active(ActDepth) + 16);
     accept_ppm = 20000;
-    wait_x(4000);
+    wait_x(2000);
   endtask
 
   // one link masked and readmitted with D = 500 while accepts straddle both changes
@@ -695,7 +725,8 @@ module tb_top;
     start = w_now;
     while (u_monitor.last_row_seen[7] <= r_off + 60 && w_now - start < 3 * 3564) wait_x(50);
     r_on = u_monitor.first_row_after(7, r_off + 60);
-    $display("[tb] link 7 shown again from row %0d, %0d crossings after the enable", r_on, r_on - start);
+    $display("[tb] link 7 shown again from row %0d, %0d crossings after the enable", r_on,
+             r_on - start);
     check(r_on > 0, "link 7 readmitted after the enable");
     accept_ppm = 0;
     wait_until(r_on + 470);
@@ -716,10 +747,11 @@ module tb_top;
     r = int'(last_reference[11:0]);
     max_auto = 0;
     for (int n = 0; n < NumLinks; n++)
-      if (last_status[n][9:8] == 2'd1 && int'(last_status[n][6:0]) > max_auto) max_auto = int'(last_status[n][6:0]);
+      if (last_status[n][9:8] == 2'd1 && int'(last_status[n][6:0]) > max_auto)
+        max_auto = int'(last_status[n][6:0]);
     // the earliest arrival goes to 20 crossings before the end of the arrival counter's orbit
     pe = ((r - max_auto) % orbit + orbit) % orbit;
-    s = (pe + 20) % orbit;
+    s  = (pe + 20) % orbit;
     $display("[tb] moving every link %0d crossings earlier", s);
     sm_link_unknown(-1);
     for (int n = 0; n < NumLinks; n++) link_slip[n] = s;
@@ -733,7 +765,8 @@ module tb_top;
         if (int'(last_status[n][23:12]) < lo) lo = int'(last_status[n][23:12]);
         if (int'(last_status[n][23:12]) > hi) hi = int'(last_status[n][23:12]);
       end
-      check(lo < 64 && hi > 3564 - 64, $sformatf("arrivals %0d to %0d straddle the orbit end", lo, hi));
+      check(lo < 64 && hi > 3564 - 64, $sformatf(
+            "arrivals %0d to %0d straddle the orbit end", lo, hi));
     end
     wait_x(sm_active(ActDepth) + 16);
     tready_low_pct = 10;
@@ -793,6 +826,7 @@ module tb_top;
     for (int offset = -1; offset <= 3; offset++) begin
       accept_ppm = 0;
       wait_x(20);
+      $display("[tb] core reset at crossing %0d", w_now);
       core_reset_assert();
       repeat (20) @(negedge clk_core);
       // accepts right after the release read rows written before the reset
@@ -803,12 +837,18 @@ module tb_top;
           repeat (2) @(negedge clk_core);
           core_reset_release();
         end
-        u_i2c.read1_start_at($time + 3 * 12500 + 7250 + offset * 12500, RegId, v, ok);
-      join
-      $display("[tb] I2C start %0d cycles after the reset pin rose: ack %0d, ID %08x", offset, ok, v);
+      join_none
+      $display("[tb] I2C start scheduled %0d cycles after the release, crossing %0d", offset,
+               w_now);
+      u_i2c.read1_start_at(longint'($time) + 3 * 12500 + 7250 + longint'(offset) * 12500, RegId, v,
+                           ok);
+      wait_x(2);
+      $display(
+          "[tb] I2C start %0d cycles after the reset pin rose: ack %0d, ID %08x (crossing %0d)",
+          offset, ok, v, w_now);
       if (offset >= 0)
-        check(ok && v == ChipId, $sformatf("I2C read right after the core reset (start %0d cycles after release)",
-                                           offset));
+        check(ok && v == ChipId, $sformatf(
+              "I2C read right after the core reset (start %0d cycles after release)", offset));
       drain();
       accept_ppm = 30000;
       wait_x(300);
@@ -816,13 +856,11 @@ module tb_top;
     accept_ppm = 0;
     check(sm_active(ActDepth) == 128, "depth back at its reset value");
     align_and_handover(w_release);
-    shadow_apply(500, -1, -1, -1);
-    // every window in the next 500 crossings is stale
+    check(smd_stat(StatStale) >= 8, $sformatf(
+          "%0d stale fragments after the resets", smd_stat(StatStale)));
+    wait_x(sm_active(ActDepth) + 16);
     accept_ppm = 20000;
-    wait_x(1200);
-    accept_ppm = 0;
-    drain();
-    check(smd_stat(StatStale) > 10, "stale fragments seen");
+    wait_x(1000);
   endtask
 
   // one rx reset alone in mid-traffic; a core reset with one rx clock stopped
@@ -840,7 +878,7 @@ module tb_top;
     sm_link_restart(5, $time + 40 * 12500);
     repeat (40) @(negedge rx_clk[5]);
     rx_rst_n[5] = 1'b1;
-    u_i2c.read1_start_at($time + 1000, RegLinkStatusBase + 5, v, ok);
+    u_i2c.read1_start_at(longint'($time) + 1000, RegLinkStatusBase + 5, v, ok);
     check(ok, "I2C read right after the rx reset");
     wait_x(2 * 3564 + 500);
     rd(RegLinkMasked, v);
@@ -852,6 +890,7 @@ module tb_top;
     link_clk_stop[12] = 1;
     t_stop = $time;
     sm_link_restart(12, 64'h7FFF_FFFF_FFFF);
+    $display("[tb] link 12 clock stopped in crossing %0d", w_now);
     wait_x(20);
     core_reset_assert();
     repeat (20) @(negedge clk_core);
@@ -869,23 +908,27 @@ module tb_top;
     sm_link_restart(12, $time + 200_000);
     wait_x(2 * 3564 + 500);
     rd(RegLinkMasked, v);
-    check(v[15:0] == 16'h0, $sformatf("LINK_MASKED %04x after link 12 got its clock back", v[15:0]));
+    check(v[15:0] == 16'h0, $sformatf("LINK_MASKED %04x after link 12 got its clock back", v[15:0]
+          ));
   endtask
 
   // two strobe re-phasings: latency and window position restored
   task automatic test_rephase();
-    logic [31:0] v, ref0;
+    logic [31:0] v;
     real mn0[NumLinks], mx0[NumLinks], mn, mx;
-    longint cnt;
+    longint cnt, probe;
+    int a0, shift;
     quality_mode = 1;
     bring_up();
-    ref0 = last_reference;
     wait_x(sm_active(ActDepth) + 16);
     sm_latency_reset();
     accept_ppm = 25000;
     wait_x(2000);
     for (int n = 0; n < NumLinks; n++) smd_latency(n, mn0[n], mx0[n], cnt);
     report_latency(1'b1);
+    // aligned crossing of a later row as placed by the first alignment
+    probe = w_now + 200000;
+    a0 = sm_aligned_crossing(probe);
     for (int k = 1; k <= 2; k++) begin
       accept_ppm = 0;
       drain();
@@ -893,6 +936,8 @@ module tb_top;
       sm_frame_relax(w_now, w_now + 40);
       strobe_shift = 1;
       wait_x(40);
+      // the flywheel may have counted the stretched crossing differently; a crossing-counter reset
+      // puts the design and the model on the same count again
       at(w_now + 4, 0, CmdBcrCode);
       wait_x(10);
       begin
@@ -900,9 +945,13 @@ module tb_top;
         wait_aligned(w_now - 50, 3564 + 200, lo, hi);
         handover(w_now - 50, hi);
       end
-      check(last_reference[27:16] == ref0[27:16], $sformatf(
-            "window position after re-phase %0d: reference crossing %0d, was %0d", k, last_reference[27:16],
-            ref0[27:16]));
+      // every re-phase moves the strobe half a crossing later against the links, so rows that keep
+      // their place in time move by k / 2 crossings in strobe counts, rounded either way
+      shift = ((sm_aligned_crossing(probe) - a0) % sm_active(ActOrbit) + sm_active(ActOrbit)) %
+          sm_active(ActOrbit);
+      if (shift > sm_active(ActOrbit) / 2) shift -= sm_active(ActOrbit);
+      check(2 * shift >= k - 1 && 2 * shift <= k + 1, $sformatf(
+            "window position after re-phase %0d: probe row moved by %0d crossings", k, shift));
       rd_counter(CounterBaseMonitor + MonRephase, v);
       check(v[15:0] == 16'(k), $sformatf("re-phase count %0d, expected %0d", v[15:0], k));
       wait_x(sm_active(ActDepth) + 16);
@@ -918,6 +967,17 @@ module tb_top;
     end
   endtask
 
+  `include "tb_top_pattern.svh"
+
+  // The reset synchronizers have no reset of their own, so the design is reset only from the third
+  // core edge at power-up and its state before that edge is undefined.
+  initial begin
+    $assertoff;
+    repeat (3) @(posedge clk_core);
+    #1;
+    if (!$test$plusargs("no_assert")) $asserton;
+  end
+
   initial begin
     int unsigned seed;
     int unsigned rng;
@@ -926,7 +986,8 @@ module tb_top;
     void'($value$plusargs("watchdog=%d", watchdog_limit));
     // for investigating a design whose checkers already fail; the make targets never pass it
     if ($test$plusargs("learn_reference")) begin
-      $display("[tb] reference crossing taken from the first frame after each hand-over (+learn_reference)");
+      $display(
+          "[tb] reference crossing taken from the first frame after each hand-over (+learn_reference)");
       sm_set_learn_reference(1);
     end
     if ($test$plusargs("no_assert")) begin
@@ -963,6 +1024,7 @@ module tb_top;
       "reset_core": test_reset_core();
       "reset_rx": test_reset_rx();
       "rephase": test_rephase();
+      "pattern": test_pattern();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -49,32 +49,73 @@ package tb_top_pkg;
   // reference model
   import "DPI-C" function void sm_init();
   import "DPI-C" function void sm_set_verbose(input int level);
-  import "DPI-C" function void sm_core_reset(input longint w, input longint t_ps);
+  import "DPI-C" function void sm_core_reset(
+    input longint w,
+    input longint t_ps
+  );
   import "DPI-C" function void sm_core_release(input longint w);
-  import "DPI-C" function void sm_link_push(input int link, input longint seq, input int k,
-                                            input int unsigned stub, input int st0, input int st1,
-                                            input longint t_pin_ps);
-  import "DPI-C" function void sm_link_restart(input int link, input longint t_clean_ps);
+  import "DPI-C" function void sm_link_push(
+    input int link,
+    input longint seq,
+    input int k,
+    input int unsigned stub,
+    input int st0,
+    input int st1,
+    input longint t_pin_ps
+  );
+  import "DPI-C" function void sm_link_restart(
+    input int link,
+    input longint t_clean_ps
+  );
   import "DPI-C" function void sm_link_unknown(input int link);
-  import "DPI-C" function void sm_reg_write(input int addr, input int unsigned value, input longint w_lo,
-                                            input longint w_hi);
-  import "DPI-C" function void sm_crossing(input longint w, input longint t_ps, input int strobe,
-                                           input int fcmd_byte);
-  import "DPI-C" function void smd_link_status(input int link, input int unsigned value);
-  import "DPI-C" function int smd_align(input longint w, input int unsigned align_reference,
-                                        input int unsigned link_masked, input longint disc_lo,
-                                        input longint disc_hi);
-  import "DPI-C" function int smd_frame(input longint t_edge_ps, input int unsigned w0, input int unsigned w1,
-                                        input int unsigned w2, input int unsigned w3, input int unsigned w4);
-  import "DPI-C" function int sm_axis_word(input int unsigned data, input int last, input longint t_ps);
+  import "DPI-C" function void sm_reg_write(
+    input int addr,
+    input int unsigned value,
+    input longint w_lo,
+    input longint w_hi
+  );
+  import "DPI-C" function void sm_crossing(
+    input longint w,
+    input longint t_ps,
+    input int strobe,
+    input int fcmd_byte
+  );
+  import "DPI-C" function void smd_link_status(
+    input int link,
+    input int unsigned value
+  );
+  import "DPI-C" function int smd_align(
+    input longint w,
+    input int unsigned align_reference,
+    input int unsigned link_masked,
+    input longint disc_lo,
+    input longint disc_hi
+  );
+  import "DPI-C" function int smd_frame(
+    input longint t_edge_ps,
+    input int unsigned w0,
+    input int unsigned w1,
+    input int unsigned w2,
+    input int unsigned w3,
+    input int unsigned w4
+  );
+  import "DPI-C" function int sm_axis_word(
+    input int unsigned data,
+    input int last,
+    input longint t_ps
+  );
   import "DPI-C" function void sm_axis_abort();
-  import "DPI-C" function int sm_throttle(input longint w, input int throttle);
+  import "DPI-C" function int sm_throttle(
+    input longint w,
+    input int throttle
+  );
   import "DPI-C" function int sm_pending();
   import "DPI-C" function int sm_outstanding();
   import "DPI-C" function int sm_link_state(input int link);
   import "DPI-C" function int sm_event_counter();
   import "DPI-C" function int sm_bx();
   import "DPI-C" function int sm_active(input int which);
+  import "DPI-C" function int sm_aligned_crossing(input longint w);
   import "DPI-C" function longint sm_expected_shadow_apply();
   import "DPI-C" function longint smd_last_shadow_apply();
   import "DPI-C" function int sm_passed();
@@ -82,14 +123,49 @@ package tb_top_pkg;
   import "DPI-C" function void sm_fail(input string what);
   import "DPI-C" function void sm_pass();
   import "DPI-C" function void sm_report();
-  import "DPI-C" function void smd_latency(input int link, output real lat_min, output real lat_max,
-                                           output longint count);
+  import "DPI-C" function void smd_latency(
+    input int link,
+    output real lat_min,
+    output real lat_max,
+    output longint count
+  );
   import "DPI-C" function longint smd_stat(input int which);
   import "DPI-C" function void sm_latency_reset();
   import "DPI-C" function void sm_set_learn_reference(input int on);
-  import "DPI-C" function void sm_frame_relax(input longint w_from, input longint w_to);
+  import "DPI-C" function void sm_frame_relax(
+    input longint w_from,
+    input longint w_to
+  );
   import "DPI-C" function longint sm_link_first_seen(input int link);
-  import "DPI-C" function byte unsigned sm_fcmd_encode(input int l1a, input int code);
+  import "DPI-C" function byte unsigned sm_fcmd_encode(
+    input int l1a,
+    input int code
+  );
+
+  // pattern playback in the reference model
+  localparam int PatStatRows = 0;
+  localparam int PatStatWords = 1;
+  localparam int PatStatUnwritten = 2;
+  localparam int PatStatStarts = 3;
+  localparam int PatStatPulseStarts = 4;
+  localparam int PatStatLoops = 5;
+  localparam int PatStatEnds = 6;
+  localparam int PatStatStops = 7;
+  localparam int PatStatSettled = 8;
+  localparam int PatStatPruned = 9;
+
+  import "DPI-C" function int unsigned smp_addr_reg();
+  import "DPI-C" function int unsigned smp_data_reg();
+  import "DPI-C" function void smp_data_read();
+  import "DPI-C" function int smp_playing(
+    input longint w_lo,
+    input longint w_hi
+  );
+  import "DPI-C" function void smp_last_write(
+    output longint w_lo,
+    output longint w_hi
+  );
+  import "DPI-C" function longint smp_stat(input int which);
 
   // crossing count of the testbench, advanced by the fast-command driver
   longint w_now = -1;

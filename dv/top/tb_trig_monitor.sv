@@ -35,14 +35,22 @@ module tb_trig_monitor
     if (rst_pin_ni && strobe_i) begin
       frames++;
       for (int i = 0; i < 4; i++)
-        if (frame_i[37*i+36]) begin
-          int link;
-          link = int'(frame_i[37*i+32+:4]);
-          if (w_now - 1 - last_row_seen[link] > 1) run_start[link] = w_now - 1;
-          last_row_seen[link] = w_now - 1;
-        end
-      void'(smd_frame($time - 6250, frame_i[31:0], frame_i[63:32], frame_i[95:64], frame_i[127:96],
-                      {12'd0, frame_i[147:128]}));
+      if (frame_i[37*i+36]) begin
+        int link;
+        link = int'(frame_i[37*i+32+:4]);
+        if (w_now - 1 - last_row_seen[link] > 1) run_start[link] = w_now - 1;
+        last_row_seen[link] = w_now - 1;
+      end
+      void'(smd_frame(
+          $time - 6250,
+          frame_i[31:0],
+          frame_i[63:32],
+          frame_i[95:64],
+          frame_i[127:96],
+          {
+            12'd0, frame_i[147:128]
+          }
+      ));
     end
   end
 
