@@ -38,8 +38,10 @@ ignored, and the first crossing, with crossing counter 0, starts at the next str
 late counts as both missing and misplaced.
 
 A re-phase moves the core against every link by one core cycle. After a re-phase every link FIFO is
-restarted through its flush handshake and a realign-all is started, so the latency and the window
-position are restored. Words are delivered as errored until the links are readmitted.
+restarted through its flush handshake and a realign-all is started, so the trigger latency is restored
+to within one core cycle and every row keeps its place in time. Core crossing numbers count strobes, so
+after ``k`` re-phases the row of a given core crossing number holds the words of a link crossing ``k / 2``
+later than before, rounded either way. Words are delivered as errored until the links are readmitted.
 
 Core crossing ``w`` is the crossing whose phase-0 cycle is the ``w``-th strobe cycle after the one that
 set the phase.
@@ -570,6 +572,9 @@ asynchronous FIFO. Every start of the FIFO (core reset, rx reset, overflow, unde
 through a flush request from the core and an acknowledge from the receive side. After the acknowledge the
 core side waits until the FIFO holds one entry, then reads one entry in every crossing. From the flush
 request until the first entry is read, the link's words are delivered errored with the restart flag.
+Entries already read from the FIFO before the flush request still travel through the delay line, so the
+words sampled at the pins up to the end of the crossing in which a restart begins can reach the rows as
+sent, errored or masked. Later words are never delivered as sent before the link is readmitted.
 An overflow or underflow is a slip: it is counted, reported to the aligner and restarts the FIFO.
 
 Order markers are checked only on words with normal status, and an error-propagation word does not end a
