@@ -38,10 +38,15 @@ run_task() {
     dir=$build/$name
     rm -f "$dir/status"
     timeout "$limit" sby -f -d "$dir" "$file" > "$build/$name.log" 2>&1
+    echo $? > "$build/$name.rc"
   else
+    # Each task gets a prefix of its own: sby keeps one status database per prefix, and tasks
+    # started together on a shared prefix race to create it.
     dir=$build/${name}_$task
-    rm -f "$dir/status"
-    timeout "$limit" sby -f --prefix "$build/$name" "$file" "$task" > "$build/${name}_$task.log" 2>&1
+    rm -rf "$dir"
+    mkdir -p "$dir"
+    timeout "$limit" sby -f --prefix "$dir/$name" "$file" "$task" > "$build/${name}_$task.log" 2>&1
+    echo $? > "$build/${name}_$task.rc"
   fi
   return 0
 }
@@ -70,14 +75,18 @@ while read -r file name task; do
   if [[ $task == - ]]; then
     label=$name
     dir=$build/$name
+    rc=$(cat "$build/$name.rc" 2> /dev/null)
   else
     label="$name $task"
-    dir=$build/${name}_$task
+    dir=$build/${name}_$task/${name}_$task
+    rc=$(cat "$build/${name}_$task.rc" 2> /dev/null)
   fi
   mode=$(option "$file" "$task" mode)
   depth=$(option "$file" "$task" depth)
   result=$(awk '{print $1; exit}' "$dir/status" 2> /dev/null)
-  result=${result:-TIMEOUT}
+  if [[ -z $result ]]; then
+    [[ $rc == 124 ]] && result=TIMEOUT || result=ERROR
+  fi
   seconds=$(sed -n 's/.*summary: Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$dir/logfile.txt" \
     2> /dev/null | tail -n 1)
   printf '%-24s mode %-6s depth %-4s %-8s %s s\n' "$label" "$mode" "$depth" "$result" \
