@@ -29,7 +29,7 @@ mkdir -p "$tree" "$COVERAGE_DATA" "$out/logs"
   echo '`verilator_config'
   grep -hv '^`verilator_config' dv/coverage/exclusions*.vlt
 } > "$COVERAGE_EXCLUSIONS"
-cp -r rtl dv syn sw Makefile "$tree"/
+cp -r rtl dv syn sw formal Makefile "$tree"/
 
 tests=("$@")
 if [[ ${#tests[@]} -eq 0 ]]; then
@@ -47,9 +47,7 @@ verilator_coverage --report summary,hier "$out/merged.dat" > "$out/summary.txt"
 python3 dv/coverage/per_unit.py "$out/merged.dat" "$target" > "$out/report.txt"
 below=$?
 
-user=$(grep -a $'\x01page\x02v_user' "$out/merged.dat" | awk '{ all++; hit += ($NF > 0) } END { printf "%d of %d", hit, all }')
 {
-  echo "user cover points hit: $user"
   echo "tests that failed (their coverage still counts): $(grep -c '^fail' "$out/tests.txt")"
   grep '^fail' "$out/tests.txt" | sed 's/^fail /  /'
 } >> "$out/report.txt"
@@ -66,7 +64,12 @@ if [[ $below -ne 0 ]]; then
     fi
   done < <(awk '/below target$/ { print $1 }' "$out/report.txt")
 fi
-low=$(grep -c 'below target$' "$out/report.txt")
+# every cover point of the checkers and testbenches must be hit
+if grep -q '^  not hit: ' "$out/report.txt"; then
+  echo "cover points not hit" >> "$out/report.txt"
+  blocking=1
+fi
+low=$(grep -cE '^  [a-z_]+ .*%.*below target$' "$out/report.txt")
 if [[ $below -ne 0 && $low -eq 0 ]]; then
   echo "the per-unit report failed" >> "$out/report.txt"
   blocking=1

@@ -28,6 +28,7 @@ def unit_of(path):
 def main():
     data, target = sys.argv[1], float(sys.argv[2])
     points = {}
+    users = {}
     with open(data, encoding="latin-1") as handle:
         for line in handle:
             if not line.startswith("C '"):
@@ -35,6 +36,10 @@ def main():
             key, _, count = line.rstrip("\n").rpartition("' ")
             fields = dict(item.split("\x02", 1) for item in key[3:].split("\x01") if "\x02" in item)
             kind = fields.get("t")
+            if fields.get("page", "").startswith("v_user"):
+                point = ("user", fields.get("f"), fields.get("l"), fields.get("n"), fields.get("o"))
+                users[point] = users.get(point, False) or int(count) > 0
+                continue
             if kind not in ("line", "branch"):
                 continue
             unit = unit_of(fields.get("f", ""))
@@ -62,6 +67,10 @@ def main():
         cells = [f"{percent(unit, kind):5.1f}% ({hit[unit, kind]:5d}/{total[unit, kind]:5d})"
                  for kind in ("line", "branch")]
         print(f"  {unit:<16} {cells[0]:<22} {cells[1]:<22}{'  below target' if low else ''}")
+    missed = sorted(point for point, covered in users.items() if not covered)
+    print(f"user cover points hit: {len(users) - len(missed)} of {len(users)} (each source point once)")
+    for _, path, line, _, name in missed:
+        print(f"  not hit: {path}:{line} {name}")
     if not units:
         print("  no RTL coverage point found")
         return 1

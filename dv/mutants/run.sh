@@ -23,7 +23,7 @@ export failure='Assertion failed|%Fatal|Verilog \$stop|FAIL|[1-9][0-9]* failed'
 copy_tree() {
   rm -rf "$1"
   mkdir -p "$1"
-  cp -r "$root"/{rtl,dv,syn,sw,Makefile} "$1"/
+  cp -r "$root"/{rtl,dv,syn,sw,formal,Makefile} "$1"/
 }
 export -f copy_tree
 
