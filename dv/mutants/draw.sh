@@ -39,8 +39,8 @@ matcher_runs='matcher_consecutive matcher_backpressure matcher_resets matcher_cr
 matcher_runs=$(echo $matcher_runs)
 declare -A unit_test=(
   [aligner]=aligner [fast_cmd]=test_fast_cmd [latency_buffer]=tb_latency_buffer
-  [link_rx]=link_rx [monitor]=top_backpressure [pattern]=tb_pattern [selector]=tb_selector
-  [slow_control]=top_smoke [event_buffer]="$matcher_runs" [event_builder]=test_event_builder
+  [link_rx]=link_rx [monitor]=control [pattern]=tb_pattern [selector]=tb_selector
+  [slow_control]=control [event_buffer]="$matcher_runs" [event_builder]=test_event_builder
   [trigger_matcher]="$matcher_runs"
 )
 
@@ -63,7 +63,8 @@ find rtl -mindepth 2 -name '*.sv' | grep -Ev '^rtl/(pkg|if|prim|chk|top)/' | LC_
       }' > "$work/pool"
 
 awk -F'\t' 'NR > 2 { print $2 "\t" $3 }' "$table" > "$work/taken"
-count=$(awk -F'\t' 'NR > 2' "$table" | wc -l)
+# new rows are numbered after the highest id, so a row that left the table never lends its id
+count=$(awk -F'\t' 'NR > 2 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
 
 # mutate TEXT with the operator list from index K on; prints nothing if none applies
 mutate() {
