@@ -1238,8 +1238,8 @@ module tb_slow_control;
     check(mon.counter[MonFragment] == 16'h1, {what, ": counts again after clear"});
   endtask
 
-  // the standard rate repeats the bus-level tests and leaves out the register
-  // contents that the faster rates already cover
+  // the slower rates repeat the bus-level tests and leave out the register
+  // contents that fast-mode plus already covers
   task automatic run_rate(input int rate, input string name, input bit quick_run);
     quick = quick_run;
     master.set_rate(rate);
@@ -1274,6 +1274,12 @@ module tb_slow_control;
     $display("%s done: %0d passed, %0d failed so far", name, passed, failed);
   endtask
 
+  localparam int PassRate[3] = '{RateFastPlus, RateFast, RateStandard};
+  localparam logic [2:0] PassPins[3] = '{3'b101, 3'b010, 3'b000};
+  string pass_name[3] = '{"fast-mode plus", "fast mode", "standard mode"};
+  int pass_rate[3] = PassRate;
+  logic [2:0] pass_pins[3] = PassPins;
+
   initial begin
     passed = 0;
     failed = 0;
@@ -1293,13 +1299,12 @@ module tb_slow_control;
     #3.1;
     bus_checking = 1'b1;
 
-    run_rate(RateFastPlus, "fast-mode plus", 1'b0);
-    test_monitor_counters("monitor");
-    if (!$test$plusargs("fast_plus_only")) begin
-      dev_pins = 3'b010;
-      run_rate(RateFast, "fast mode", 1'b0);
-      dev_pins = 3'b000;
-      run_rate(RateStandard, "standard mode", 1'b1);
+    // one call site, so that the tests are compiled once rather than once per rate
+    for (int pass = 0; pass < 3; pass++) begin
+      if (pass > 0 && $test$plusargs("fast_plus_only")) break;
+      dev_pins = pass_pins[pass];
+      run_rate(pass_rate[pass], pass_name[pass], pass > 0);
+      if (pass == 0) test_monitor_counters("monitor");
     end
 
     $display("%0d passed, %0d failed", passed, failed);
