@@ -7,7 +7,10 @@ ifeq ($(strip $(UNIT)),)
 export DESIGN_NAME = sey_roc_top
 export VERILOG_FILES = $(addprefix $(SEY_ROOT)/,$(SEY_SOURCES))
 else
-SEY_UNIT_LIST = $(firstword $(wildcard $(SEY_ROOT)/rtl/$(UNIT)/$(UNIT).f $(SEY_ROOT)/rtl/readout/$(UNIT)/$(UNIT).f))
+# a wrapper may hold more than one unit
+SEY_UNITS_control = slow_control monitor
+SEY_UNIT_LIST = $(foreach unit,$(or $(SEY_UNITS_$(UNIT)),$(UNIT)), \
+  $(firstword $(wildcard $(SEY_ROOT)/rtl/$(unit)/$(unit).f $(SEY_ROOT)/rtl/readout/$(unit)/$(unit).f)))
 export DESIGN_NAME = sey_$(UNIT)_wrap
 export VERILOG_FILES = $(addprefix $(SEY_ROOT)/,$(filter rtl/pkg/% rtl/if/% rtl/prim/%,$(SEY_SOURCES)) \
   $(shell cat $(SEY_UNIT_LIST))) $(SEY_ROOT)/syn/wrap/$(DESIGN_NAME).sv
@@ -33,7 +36,17 @@ export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
 export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 
+export PDN_TCL = $(SEY_ROOT)/syn/pdn.tcl
+
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+# the control wrapper brings every link, aligner and monitor counter out to a
+# port (about 3,600 pins), so its die is sized by the pins at two tracks
+# apart on the edge, not by its cells
+ifeq ($(UNIT),control)
+export DIE_AREA = 0 0 1000 1000
+export CORE_AREA = 17.76 18.9 982.08 979.02
+else
 export CORE_UTILIZATION ?= 25
+endif
 export PLACE_DENSITY ?= 0.45

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Lays out one unit, through its flat-port wrapper syn/wrap/sey_<unit>_wrap.sv,
-# with the stock OpenROAD flow into build/pnr/<unit>/, and reports slack at the
-# slow and fast corners, router DRC and routing.
+# with the stock OpenROAD flow into build/pnr/<unit>/ (or SEY_PNR_DIR), and
+# reports slack at the slow and fast corners, router DRC and routing.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 root=$(pwd)
@@ -11,13 +11,14 @@ if [[ -z $unit || ! -f syn/wrap/$design.sv ]]; then
   echo "pnr: give UNIT=<unit> with a wrapper in syn/wrap/, one of: $(ls syn/wrap | sed 's/^sey_//; s/_wrap.sv$//' | xargs)"
   exit 1
 fi
-work=$root/build/pnr/$unit
+work=$root/${SEY_PNR_DIR:-build/pnr/$unit}
 flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" SEY_ROOT="$root"
-  UNIT="$unit" NUM_CORES="$(nproc)")
+  UNIT="$unit" NUM_CORES="${NUM_CORES:-$(nproc)}")
 logs=$work/logs/ihp-sg13g2/$design/base
 
 mkdir -p "$work"
-echo "pnr: $design, log in build/pnr/$unit/flow.log"
+echo "pnr: $design, log in ${work#$root/}/flow.log"
+start=$SECONDS
 "${flow[@]}" clean_all > "$work/flow.log" 2>&1
 if ! "${flow[@]}" finish >> "$work/flow.log" 2>&1; then
   grep -E '\[ERROR|Error' "$work/flow.log" | head -n 20
@@ -30,7 +31,11 @@ fi
     "$work/timing.log"
   grep -h 'Total Overflow' -A8 "$logs/5_1_grt.log" | sed -n 's/^Total .* \([0-9]*\)$/pnr: global route overflow \1/p'
   grep -h 'Number of violations' "$logs/5_2_route.log" | tail -n 1 | sed 's/.*= \([0-9]*\).*/pnr: router DRC violations \1/'
-  grep -h 'design__instance__count__stdcell"' "$logs/6_report.json" | sed 's/.*: *\([0-9]*\).*/pnr: \1 standard cells/'
+  awk '{ sub(/,$/, "") } /instance__count__stdcell"/ { cells = $NF } /instance__area__stdcell"/ { area = $NF }
+    /instance__count__macros"/ { macros = $NF } /instance__area__macros"/ { macro_area = $NF }
+    END { printf "pnr: %d standard cells, %.0f um2, %d macros, %.0f um2\n", cells, area, macros, macro_area }' \
+    "$logs/6_report.json"
+  echo "pnr: run time $(((SECONDS - start) / 60)) min"
 } | tee "$work/summary.txt"
 
 # every net routed, no router DRC or antenna violation, no negative slack

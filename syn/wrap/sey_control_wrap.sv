@@ -1,0 +1,180 @@
+module sey_control_wrap
+  import sey_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic i2c_scl_i,
+    input logic i2c_sda_i,
+    output logic i2c_sda_oe_o,
+    input logic [2:0] i2c_addr_i,
+    output logic irq_o,
+    output logic seu_o,
+    // timing
+    input logic phase_i,
+    input logic apply_shadow_i,
+    // configuration
+    output logic [NumLinks-1:0] link_enable_o,
+    output logic [NumLinks-1:0] pattern_enable_o,
+    output logic [LatencyAddrW-1:0] depth_o,
+    output logic [WindowW-1:0] window_o,
+    output logic [BxW-1:0] orbit_o,
+    output logic [GlobalOffsetW-1:0] global_offset_o,
+    output logic [7:0] err_consecutive_o,
+    output logic [7:0] err_in_span_o,
+    output logic [3:0] order_slip_o,
+    output logic [StubCountW-1:0] trunc_limit_o,
+    output logic [6:0] throttle_high_o,
+    output logic [6:0] throttle_low_o,
+    output logic [7:0] pattern_last_o,
+    output logic pattern_loop_o,
+    output logic pattern_on_test_pulse_o,
+    output logic [15:0] align_timeout_o,
+    output logic realign_o,
+    output logic pattern_start_o,
+    output logic pattern_stop_o,
+    output logic clear_counters_o,
+    output logic clear_latched_o,
+    // link receiver counters
+    input logic [NumLinks-1:0][RxCountersPerLink-1:0][CounterW-1:0] rx_counter_i,
+    input logic [NumLinks-1:0][RxCountersPerLink-1:0] rx_latched_i,
+    output logic [NumLinks-1:0][RxCountersPerLink-1:0] rx_counter_clear_o,
+    output logic [NumLinks-1:0][RxCountersPerLink-1:0] rx_latched_clear_o,
+    // aligner status
+    input logic [1:0] align_state_i,
+    input logic align_timeout_i,
+    input logic align_done_i,
+    input logic [BxW-1:0] reference_arrival_i,
+    input logic [BxW-1:0] reference_bx_i,
+    input logic [NumLinks-1:0] masked_i,
+    input logic [NumLinks-1:0] out_of_range_i,
+    input logic [NumLinks-1:0][DelayW-1:0] delay_i,
+    input logic [NumLinks-1:0][1:0] link_state_i,
+    input logic [NumLinks-1:0][BxW-1:0] arrival_i,
+    input logic [NumLinks-1:0][AlignCountersPerLink-1:0][CounterW-1:0] align_counter_i,
+    output logic [NumLinks-1:0][AlignCountersPerLink-1:0] align_counter_clear_o,
+    // pattern RAM access
+    output logic pattern_req_o,
+    output logic pattern_we_o,
+    output logic [LinkIdxW-1:0] pattern_link_o,
+    output logic [PatternAddrW-1:0] pattern_addr_o,
+    output stub_t pattern_wdata_o,
+    input logic pattern_ack_i,
+    input stub_t pattern_rdata_i,
+    input logic pattern_rdata_error_i,
+    // monitor events and status
+    input logic [NumMonEvents-1:0] event_pulse_i,
+    input logic [BxW-1:0] status_bx_i,
+    input logic [EvtW-1:0] status_evt_i,
+    input logic [6:0] in_use_i,
+    input logic throttle_i,
+    input logic pattern_playing_i,
+    input logic quiet_i
+);
+
+  sey_timing_if timing ();
+  sey_cfg_if cfg ();
+  sey_rx_mon_if rx_mon ();
+  sey_align_stat_if align_stat ();
+  sey_pattern_access_if pattern_access ();
+  sey_mon_if mon ();
+  sey_status_if status ();
+
+  // the unit reads the crossing phase and the shadow strobe only
+  always_comb begin
+    timing.phase        = phase_i;
+    timing.xing         = 1'b0;
+    timing.bx           = '0;
+    timing.l1a          = 1'b0;
+    timing.evt          = '0;
+    timing.bc0          = 1'b0;
+    timing.bcr          = 1'b0;
+    timing.ecr          = 1'b0;
+    timing.resync       = 1'b0;
+    timing.test_pulse   = 1'b0;
+    timing.rephase      = 1'b0;
+    timing.apply_shadow = apply_shadow_i;
+  end
+
+  assign link_enable_o                = cfg.link_enable;
+  assign pattern_enable_o             = cfg.pattern_enable;
+  assign depth_o                      = cfg.depth;
+  assign window_o                     = cfg.window;
+  assign orbit_o                      = cfg.orbit;
+  assign global_offset_o              = cfg.global_offset;
+  assign err_consecutive_o            = cfg.err_consecutive;
+  assign err_in_span_o                = cfg.err_in_span;
+  assign order_slip_o                 = cfg.order_slip;
+  assign trunc_limit_o                = cfg.trunc_limit;
+  assign throttle_high_o              = cfg.throttle_high;
+  assign throttle_low_o               = cfg.throttle_low;
+  assign pattern_last_o               = cfg.pattern_last;
+  assign pattern_loop_o               = cfg.pattern_loop;
+  assign pattern_on_test_pulse_o      = cfg.pattern_on_test_pulse;
+  assign align_timeout_o              = cfg.align_timeout;
+  assign realign_o                    = cfg.realign;
+  assign pattern_start_o              = cfg.pattern_start;
+  assign pattern_stop_o               = cfg.pattern_stop;
+  assign clear_counters_o             = cfg.clear_counters;
+  assign clear_latched_o              = cfg.clear_latched;
+
+  assign rx_mon.counter               = rx_counter_i;
+  assign rx_mon.latched               = rx_latched_i;
+  assign rx_mon.error_event           = '0;
+  assign rx_counter_clear_o           = rx_mon.counter_clear;
+  assign rx_latched_clear_o           = rx_mon.latched_clear;
+
+  assign align_stat.state             = align_state_i;
+  assign align_stat.timeout           = align_timeout_i;
+  assign align_stat.done              = align_done_i;
+  assign align_stat.reference_arrival = reference_arrival_i;
+  assign align_stat.reference_bx      = reference_bx_i;
+  assign align_stat.masked            = masked_i;
+  assign align_stat.out_of_range      = out_of_range_i;
+  assign align_stat.delay             = delay_i;
+  assign align_stat.link_state        = link_state_i;
+  assign align_stat.arrival           = arrival_i;
+  assign align_stat.counter           = align_counter_i;
+  assign align_counter_clear_o        = align_stat.counter_clear;
+
+  assign pattern_req_o                = pattern_access.req;
+  assign pattern_we_o                 = pattern_access.we;
+  assign pattern_link_o               = pattern_access.link;
+  assign pattern_addr_o               = pattern_access.addr;
+  assign pattern_wdata_o              = pattern_access.wdata;
+  assign pattern_access.ack           = pattern_ack_i;
+  assign pattern_access.rdata         = pattern_rdata_i;
+  assign pattern_access.rdata_error   = pattern_rdata_error_i;
+
+  assign mon.event_pulse              = event_pulse_i;
+  assign status.bx                    = status_bx_i;
+  assign status.evt                   = status_evt_i;
+  assign status.in_use                = in_use_i;
+  assign status.throttle              = throttle_i;
+  assign status.pattern_playing       = pattern_playing_i;
+  assign status.quiet                 = quiet_i;
+
+  sey_slow_control u_slow_control (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .i2c_scl_i     (i2c_scl_i),
+      .i2c_sda_i     (i2c_sda_i),
+      .i2c_sda_oe_o  (i2c_sda_oe_o),
+      .i2c_addr_i    (i2c_addr_i),
+      .timing        (timing),
+      .cfg           (cfg),
+      .rx_mon        (rx_mon),
+      .align_stat    (align_stat),
+      .pattern_access(pattern_access),
+      .mon           (mon),
+      .status        (status),
+      .seu_o         (seu_o)
+  );
+
+  sey_monitor u_monitor (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .mon   (mon),
+      .irq_o (irq_o)
+  );
+
+endmodule
