@@ -14,6 +14,10 @@ module sey_tmr_reg #(
 
   (* keep *)
   logic [Copies-1:0][Width-1:0] copy_q;
+  // Kept so that the reset gate stays behind the vote. Merged into the vote's cone, the reset
+  // value of some bits became a reconvergent function of the copies, which is correct in silicon
+  // but stays unknown in a gate-level simulation that starts from X.
+  (* keep *)
   logic [Width-1:0] next;
 
   // majority vote
