@@ -39,6 +39,12 @@ help:
 	@echo "make elab     Yosys elaboration checks on $(FILELIST), top $(TOP)"
 	@echo "make <test>   one test, built in $(BUILD)/<test>/"
 	@echo "make format   Verible formatting of rtl/ and dv/"
+	@echo "make formal   every SymbiYosys task in formal/"
+	@echo "make coverage every test with coverage, 90% of lines and branches per unit"
+	@echo "make mutants  the deliberate one-line faults of dv/mutants/mutants.tsv"
+	@echo "make synth    full-design synthesis and timing before placement (outside CI)"
+	@echo "make pnr UNIT=<unit>  layout of one unit (outside CI)"
+	@echo "make gls      the synthesized netlist from X through reset, and top_smoke on it (outside CI)"
 	@echo "tests: $(TESTS)"
 
 # lint

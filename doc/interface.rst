@@ -56,7 +56,8 @@ Each clock domain has its own active-low reset pin. ``rst_core_ni`` is synchroni
 used synchronously. ``rx_rst_ni[n]`` is synchronized by two ``rx_clk_i[n]`` flops and resets only the
 receive side of link ``n``. The synchronizer flops have no reset of their own, so at power-up a domain
 is reset from its third clock edge with the pin low, and its outputs are undefined before that edge.
-"While it is held" below means from that edge on.
+"While it is held" below means from that edge on. A reset pin must be held low for at least 32 cycles of
+its own clock.
 
 .. list-table:: Reset of one domain alone
    :header-rows: 1

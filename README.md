@@ -53,59 +53,92 @@ The specification is [doc/interface.rst](doc/interface.rst). The review record i
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and Verible, with the IHP SG13G2
-kit in `$PDK_ROOT`. The test command, which CI runs through `.ci/run`, is:
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with bitwuzla and Verible, with
+the IHP SG13G2 kit in `$PDK_ROOT` and the OpenROAD flow in `$FLOW_HOME`. The test command, which CI runs
+through `.ci/run`, is:
 
 ```
-make lint test elab
+make -j$(nproc) lint test elab
+make formal coverage mutants
 ```
+
+`.ci/run` runs the second line's three targets side by side.
 
 | target | what it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the whole design |
-| `make test` | every unit and top-level test, each self-checking on a fixed seed |
+| `make lint` | Verilator `-Wall` and slang on the whole design with its checkers |
+| `make test` | every unit and top-level test, each self-checking on a fixed seed from random initial state with assertions on |
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, undriven or multiply driven nets and lost triplicated copies |
+| `make formal` | every SymbiYosys task in `formal/`, failing on anything but a pass |
+| `make coverage` | every registered test again with line, branch and user coverage, 90% per unit |
+| `make mutants` | the 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
+| `make synth` | full-design synthesis with the stock OpenROAD flow and a timing estimate before placement |
+| `make pnr UNIT=<unit>` | layout of one unit through a wrapper in `syn/wrap/`, from one config and SDC |
+| `make gls` | the synthesized netlist in Icarus from X through reset |
+
+`make synth`, `make pnr` and `make gls` run outside CI. A test is listed in `dv/known_issues.txt` when it
+is allowed to fail; the list is empty.
 
 ## Measured results
 
-The figures below were measured on seed 1 with the make target named in each row. The target figures
-are the customer's.
+The figures below were measured on seed 1 with the make target named in each row. The targets are the
+customer's.
 
 | quantity | target | measured | make target |
 | --- | --- | --- | --- |
-| fragments against the model, 100,000 crossings, one accept per 40 crossings, N = 3, half the stubs valid, ready low 10% of cycles | none lost, duplicated, reordered or corrupted | 2,568 of 2,568 exact | `make top_throughput` |
+| fragments against the model, 100,000 crossings, one accept per 40 crossings, N = 3, half the stubs valid, ready low 10% of cycles | none lost, duplicated, reordered or corrupted | 2,559 of 2,559 exact | `make top_throughput` |
 | crossings with `throttle_o` set in that run | under 1% | 0.000% | `make top_throughput` |
 | trigger latency, pins to frame less the alignment delay, every link and crossing | constant, at most 4 crossings | constant per link, 3.04 to 3.48 crossings (76 to 87 ns) | `make top_latency` |
-| word errors at 1e-3 on four links | every errored word flagged, other links exact | met, the four links stay admitted | `make top_word_errors` |
+| word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
+| top-level tests at seeds 2 and 3 | pass | all 18 pass at both seeds | `make top_<test> TOP_SEED=2` and `TOP_SEED=3` |
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met, slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
-| readout invariants on the matcher and event buffer, 2 links | proved | bounded proof to depth 18 (9 crossings), not unbounded | `make formal_readout` |
-| synthesis of the full design (stock OpenROAD flow, slang front end) | none set | 300,172 cells, 10.53 mm2 (6.82 mm2 of SRAM macros), all 249 triplicated registers keep three copies | `make synth` |
-| layout of the selector, stock OpenROAD flow to finish | no negative slack, every net routed, no DRC violation | setup +1.19 / +5.67 ns, hold +0.50 / +0.21 ns (slow / fast), 0 DRC violations | `make pnr UNIT=selector` |
-| line / branch coverage, 90% target | 90% | met in aligner, event buffer, event builder, latency buffer, selector, matcher; below in fast_cmd 88.5 / 86.1, link_rx 85.6 / 93.1, monitor 85.7 / 100, pattern 90.6 / 86.8, primitives 100 / 85.3, slow_control 81.4 / 77.9 (taken on a tree with failing tests) | `make coverage` |
-| mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 25 killed, 5 survived (m14, m20, m21, m25, m27) | `make mutants` |
+| readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | bounded proofs: readout to depth 18 with 4 and 1 credits, covers to 22; event buffer to depth 20 with a window drained within 3 + 3 x rows ready cycles and a descriptor offered within 3 cycles; 5 of 5 tasks pass | `make formal` |
+| the same properties as concurrent SVA in Verilator, 32 random runs | pass, every cover hit | pass | `make formal_readout_sim` |
+| line / branch coverage, each source point once | 90% per unit | every unit at or above 93% lines and branches, every cover point hit | `make coverage` |
+| mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 29 killed, 1 waived (m27) | `make mutants` |
+| synthesis of the full design | none set | 306,341 cells (158,330 after the resizer's buffering), 10.59 mm2 with 6.82 mm2 of SRAM macros, all 250 triplicated registers keep three copies | `make synth` |
+| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +1.87 / +6.96 ns, hold -0.62 / -0.22 ns (slow / fast), hold failing only on SRAM macro inputs | `make synth` |
+| netlist started from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every control output known after reset | 6 of 6 checks pass, frame and stream trace equal to the RTL's | `make gls_reset` |
+| `top_smoke` on the netlist (flattened to its cell functions, Verilator, random initial state) | pass | 55,147 passed, 0 failed | `make gls_smoke` |
 
-`make formal_readout`, `make synth`, `make pnr`, `make coverage` and `make mutants` run outside CI.
+Unit layouts, stock OpenROAD flow to a routed layout with extracted parasitics, 80 MHz, 4 ns maximum and
+1 ns minimum delay on every port (`make pnr UNIT=<unit>`). The target is no negative slack, every net
+routed and no DRC violation.
+
+| unit | standard cells | setup slow / fast | hold slow / fast | unrouted nets | router DRC |
+| --- | --- | --- | --- | --- | --- |
+| selector | 7,186 | +1.19 / +5.67 ns | +0.50 / +0.21 ns | 0 | 0 |
+| fast_cmd | 1,229 | +2.97 / +3.91 ns | +0.72 / +0.29 ns | 0 | 0 |
+| event_builder | 4,065 | +0.95 / +3.94 ns | +0.49 / +0.20 ns | 0 | 0 |
+| link_rx, one instance | 3,799 | +2.38 / +3.65 ns | +0.46 / +0.19 ns | 0 | 0 |
+
+The full top (about 156,000 cells after buffering, 52 SRAM macros) is past the 40,000-cell limit and is
+laid out unit by unit.
 
 ## Known issues
 
-Every failing test below stays in `make test`, runs in CI and is listed in `dv/known_issues.txt`, so
-it does not fail CI.
-
-- `top_backpressure`: after a Resync the reference model still marks rows stale although no new offset or
-  orbit was applied. The specification says such a Resync marks no row stale, and the model must follow.
-- `top_shadow`: 90 fragments after a shadow application differ from the model. The cause is not yet found.
-- `top_rephase`: a bound checker of the latency buffer fires after a re-phase stretches a crossing.
-- `top_reset_rx`: after a core reset with one rx clock stopped, trigger frames carry that link's words
-  where the model expects the link masked. This may be a data fault and is not yet understood.
-- `top_reset_core`: the run does not finish within its time-out.
-- The full top (about 300,000 cells) has not been placed. It must be laid out unit by unit, and only the
-  selector has been. Before placement the worst setup slack is -44.8 ns at the slow corner, from unbuffered
-  high-fanout nets.
-- The readout formal proof is bounded at 9 crossings. A run of lost events that carries on through a reset
-  is covered in simulation only.
-- Coverage is below 90% in six units (see the results table).
+- Layout covers four units. The pattern injector (with its ten SRAM macros) and the control unit
+  (slow control with the monitor) reached clock-tree synthesis with setup +1.18 and +3.42 ns but their
+  routing had not finished. The aligner, latency buffer, trigger matcher and event buffer have not been
+  laid out. The synthesis timing estimate has no wires, and its hold failures on SRAM macro inputs are
+  repaired only after clock-tree synthesis.
+- Only `top_smoke` has run on the netlist. The gate-level runs used the stock IHP cell models in Icarus
+  and the cells' Liberty functions in Verilator, with no timing annotation.
+- The reset synchronizers have no reset of their own, so at power-up the outputs are undefined until the
+  third core edge with `rst_core_ni` low, `m_axis_tvalid_o` included. The testbench turns its checkers on
+  from that edge.
+- The formal proofs are bounded (depths above). The drain bound is reached only at step 19 of 20, so only
+  the first window is checked to its worst case.
+- Mutant m27 (the matcher's stale flag in a crossing without a row strobe) is waived, because the latency
+  buffer delivers one row in every crossing. Mutant m02 left the table when its line changed, and m31
+  was drawn in its place.
+- The flywheel outputs reach about 3,500 loads across the die. Their slack is large before placement, but
+  a placed top may need them registered and replicated.
+- The top-level pattern test settles a pattern start or stop written over I2C only within the 8-crossing
+  window of the write, so a start a few crossings off inside that window would pass. Double errors in
+  pattern words are tested only in `tb_pattern`.
+- After an orbit-length change the reference model leaves the rows of the two crossings after the
+  application unpredicted.
+- A register write in a stretched crossing is checked by the fast-command checker and unit test only. No
+  top-level test writes a register in a stretched crossing.
 - The PRBS-31 checker and the spy capture are not built. Their monitor counters read 0.
-- Five mutants survive: the aligner's reference wrap (m25), the matcher's stale flag (m27), the pattern
-  port handshake (m14), the alarm clear (m20) and the I2C last-byte condition (m21).
-- A register write that lands in a stretched crossing takes effect one core cycle early.
-- The synthesized netlist has not been simulated at gate level.
