@@ -123,6 +123,7 @@ static struct {
   /* a new offset or orbit waiting to reach the aligned stream */
   int64_t stream_at;
   int stream_delta;
+  int stream_orbit;
   /* links and rows */
   link_t links[SM_LINKS];
   row_t rows[ROWS];
@@ -280,6 +281,7 @@ static void config_reset(void) {
   m.sh_window = m.window;
   m.sh_orbit = m.orbit;
   m.sh_offset = m.offset;
+  m.stream_orbit = m.orbit;
   m.shadow_written = 0;
   m.armed = 0;
   m.apply_at = NEVER;
@@ -432,15 +434,15 @@ static inst_t *inst_by_k(int n, int k, int64_t t) {
   if (k < 0 || k >= MAX_ORBIT) return NULL;
   for (int j = 0; j < 2; j++) {
     inst_t *e = inst_by_seq(n, L(n)->by_k[k][j]);
-    if (e && e->t_pin < t - CROSSING_PS / 2 && t - e->t_pin < (int64_t)m.orbit * CROSSING_PS) return e;
+    if (e && e->t_pin < t - CROSSING_PS / 2 && t - e->t_pin < (int64_t)m.stream_orbit * CROSSING_PS) return e;
   }
   return NULL;
 }
 
 static int aligned_crossing(int64_t w) {
   if (!m.align_known) return -1;
-  int64_t a = ((int64_t)m.a_k0 + (w - m.a_w0)) % m.orbit;
-  if (a < 0) a += m.orbit;
+  int64_t a = ((int64_t)m.a_k0 + (w - m.a_w0)) % m.stream_orbit;
+  if (a < 0) a += m.stream_orbit;
   return (int)a;
 }
 
@@ -538,7 +540,7 @@ static void row_aligned(row_t *r, int n) {
   } else {
     l->consec = 0;
   }
-  if (r->a == m.orbit - 1 && l->bc0_orbit_valid) {
+  if (r->a == m.stream_orbit - 1 && l->bc0_orbit_valid) {
     if (l->bc0_missing0 && l->bc0_others == 1) {
       /* the orbit-end word is the one that declares it; it may be delivered errored */
       r->ok[n] = SM_OK_EXACT | SM_OK_ERR_RCVD;
@@ -588,10 +590,15 @@ static void row_search(row_t *r, int n) {
     r->ok[n] = down;
     return;
   }
+  /* between the application of a new orbit and its arrival in the aligned stream the run may be
+     judged against either orbit, and the realign-all it starts may come first */
+  int orbit_pending = m.stream_orbit != m.orbit;
+  int orbit_short = m.orbit < m.stream_orbit ? m.orbit : m.stream_orbit;
+  int orbit_long = m.orbit > m.stream_orbit ? m.orbit : m.stream_orbit;
   int64_t start = run_t > clean_t ? run_t : clean_t;
-  int64_t earliest = run_t + (int64_t)(m.orbit - 1) * CROSSING_PS;
+  int64_t earliest = run_t + (int64_t)(orbit_short - 1) * CROSSING_PS;
   if (earliest < clean_t || l->may_early) earliest = clean_t;
-  int64_t latest = start + (int64_t)(2 * m.orbit + 6) * CROSSING_PS;
+  int64_t latest = start + (int64_t)(2 * orbit_long + 6) * CROSSING_PS;
 
   if (m.debug_link == n && (r->w % 256) == 0)
     printf("[model] debug link %d row %lld state %d delta %lld autod %.2f t %lld earliest %lld latest %lld run %lld\n", n,
@@ -599,7 +606,7 @@ static void row_search(row_t *r, int n) {
            (long long)run_t);
   if (out_range || r->t < earliest) {
     r->ok[n] = down;
-  } else if (r->t < latest || !in_range) {
+  } else if (r->t < latest || !in_range || orbit_pending) {
     r->ok[n] = (uint8_t)(down | SM_OK_EXACT);
   } else {
     /* must be readmitted by now */
@@ -759,6 +766,12 @@ static int window_open_or_pending(int64_t q) {
   return 0;
 }
 
+static void forget_alignment(void) {
+  m.align_known = 0;
+  for (int n = 0; n < SM_LINKS; n++)
+    if (L(n)->state != SM_LS_DISABLED) L(n)->state = SM_LS_UNKNOWN;
+}
+
 static void apply_shadow(int64_t w) {
   int old_offset = m.offset;
   int old_orbit = m.orbit;
@@ -777,18 +790,28 @@ static void apply_shadow(int64_t w) {
     m.stream_delta = m.offset - old_offset;
   }
   if (m.orbit != old_orbit) {
-    /* a new orbit needs a realign-all before the rows can be predicted */
-    m.align_known = 0;
-    for (int n = 0; n < SM_LINKS; n++)
-      if (L(n)->state != SM_LS_DISABLED) L(n)->state = SM_LS_UNKNOWN;
+    /* rows w and w + 1 keep the old delays and the old aligned count; where the count reaches the end of
+       either orbit in them, the orbit that applies is not specified, so they are left open */
+    int a = aligned_crossing(w);
+    int shorter = m.orbit < old_orbit ? m.orbit : old_orbit;
+    if (a < 1 || a + 1 >= shorter - 1) forget_alignment();
   }
   if (m.verbose) printf("[model] shadow applied at crossing %lld\n", (long long)w);
 }
 
 static void apply_stream_change(int64_t w) {
   int delta = m.stream_delta;
+  int orbit_changed = m.stream_orbit != m.orbit;
   m.stream_at = NEVER;
+  m.stream_orbit = m.orbit;
   m.e_lo = m.e_hi = w;
+  if (orbit_changed) {
+    /* the realign-all started by the new orbit ends at a time only the hand-over shows, and that end
+       is a discontinuity too */
+    m.e_hi = NEVER;
+    forget_alignment();
+    return;
+  }
   if (delta == 0 || !m.align_known) return;
   int a = aligned_crossing(w);
   m.a_w0 = w;

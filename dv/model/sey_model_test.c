@@ -3,6 +3,7 @@
 #include <string.h>
 
 #include "sey_model.h"
+#include "sey_model_pattern.h"
 #include "sey_roc_regs.h"
 
 #define ORBIT 3564
@@ -81,6 +82,7 @@ static uint32_t stubs[SM_LINKS][8192];
 static int st_override[SM_LINKS][8192];
 static int64_t w_now;
 static int64_t bcr_w;
+static int global_offset;
 
 static int64_t t_of(int64_t w) { return w * CROSSING_PS + 1000; }
 
@@ -118,7 +120,7 @@ static int truth_status(int n, int64_t w, uint32_t *stub) {
     if (pj > R) R = pj;
   }
   R += 2;
-  int delay = R - p;
+  int delay = R - p + global_offset;
   int64_t seq = w - delay - FIFO;
   *stub = stubs[n][seq % 8192];
   int st = st_override[n][seq % 8192];
@@ -345,6 +347,51 @@ static void test_system(void) {
   step(0, 0);
   expect(sm_aligned_crossing(ap2 + 2) == ((a_old + 1 - 3) % ORBIT + ORBIT) % ORBIT,
          "the row two crossings after the application comes through the new delays");
+
+  /* a new orbit length: the rows of the application crossing and the next keep the old delays and are
+     predicted, and the realign-all it starts takes over from the row two crossings on */
+  global_offset = 3;
+  sm_reg_write(SEY_REG_ORBIT_LENGTH, 3000, w_now, w_now);
+  step(0, 0);
+  step(0, 4);
+  int64_t ap3 = ap2;
+  for (int i = 0; i < 10 && ap3 == ap2; i++) {
+    step(0, 0);
+    sm_last_shadow_apply(&ap3);
+  }
+  expect(ap3 == w_now - 1 && sm_active(SM_ACT_ORBIT) == 3000, "new orbit applied");
+  step(0, 0);
+  expect(sm_aligned_crossing(ap3 + 1) == sm_aligned_crossing(ap3 - 1) + 2,
+         "the aligned count runs on through the row after the application");
+  step(0, 0);
+  expect(sm_aligned_crossing(ap3 + 2) < 0, "the row two crossings after the application waits for the realign-all");
+  int open_links = 0;
+  for (int64_t w = ap3; w <= ap3 + 2; w++)
+    for (int l = 0; l < SM_LINKS; l++) {
+      int st, ok;
+      uint32_t stub;
+      if (l == 5) continue;
+      if (!sm_row_get(w, l, &st, &stub, &ok) || (ok != SM_OK_EXACT) != (w == ap3 + 2)) open_links++;
+    }
+  expect(open_links == 0, "aligned links exact in the two rows after the orbit application, open in the third");
+  before = sm_failed();
+  sm_frame_relax(w_now - 4, w_now + 4);
+  for (int64_t w = ap3 - 1; w <= ap3 + 1; w++) {
+    uint32_t fr[5];
+    frame_for_row(w, fr);
+    sm_frame(t_of(w + 1), fr);
+  }
+  expect(sm_failed() == before, "frames of the rows before, at and after the orbit application match");
+  sm_set_verbose(-1);
+  {
+    uint32_t fr[5];
+    if (frame_for_row(ap3 + 1, fr) > 1) {
+      fr[0] ^= 1u << 5;
+      sm_frame(t_of(ap3 + 2), fr);
+      expect(sm_failed() > before, "a corrupted frame of the row after the orbit application is reported");
+    }
+  }
+  sm_set_verbose(0);
 }
 
 int main(void) {

@@ -630,7 +630,7 @@ module tb_top;
 
   // D, N, orbit and offset changed with windows open, then a Resync with accepts around it
   task automatic test_shadow();
-    longint r, lo, hi, cap;
+    longint r, a, lo, hi, cap;
     logic [31:0] v;
     logic [31:0] d[];
     bit ok;
@@ -684,12 +684,21 @@ module tb_top;
           "%0d stale fragments after the offset change with D = 500", smd_stat(StatStale)));
 
     // orbit length, with the crossing counter well inside the new orbit
+    wr(RegLatencyDepth, 128);
     wr(RegOrbitLength, 3000);
     bx = sm_bx();
     r  = w_now + 20 + (bx > 2500 ? 3564 - bx + 100 : 0);
     for (int i = -10; i <= 10; i++) at(r + i, 1, i == 0 ? CmdResyncCode : CmdIdleCode);
     wait_until(r + 12);
     for (int n = 0; n < NumLinks; n++) link_orbit[n] = 3000;
+    wait_until(r + 24);
+    a = smd_last_shadow_apply();
+    $display("[tb] Resync at %0d, orbit 3000 applied at %0d", r, a);
+    check(a > r && sm_active(ActOrbit) == 3000 && sm_active(ActDepth) == 128,
+          "orbit 3000 and depth 128 applied after the Resync");
+    // a window over the rows from one before the application to three after it, read long before
+    // the realign-all started by the new orbit can see a marker
+    at(a + 125, 1, CmdIdleCode);
     // the realign-all started by the new orbit ends before another is commanded
     wait_aligned(r, 3000, lo, hi);
     realign_all();
