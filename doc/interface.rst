@@ -757,8 +757,9 @@ affected pattern word errored, and is counted. The descriptor queue keeps two co
 The builder uses a copy that decodes and sets the descriptor-error flag only when both fail.
 
 All state machines and all control state are triplicated with majority voters, and the voted value is
-written back into all three copies every cycle. Every voter mismatch is counted as an SEU. Data pipeline
-registers and monitoring counters are not triplicated.
+written back into all three copies every cycle. The SEU counter counts the core cycles in which any voter
+sees a mismatch, so two upsets corrected in the same cycle count once. Data pipeline registers and
+monitoring counters are not triplicated.
 
 Slow control
 ------------
@@ -1026,7 +1027,7 @@ clear in the same cycle as an increment wins. ``COMMAND`` bit 3 clears every cou
    * - e
      - Event
    * - 0
-     - SEU (voter mismatch)
+     - SEU (a core cycle with any voter mismatch)
    * - 1 + 2m, 2 + 2m
      - memory m corrected, uncorrectable: m = 0 delay lines, 1 pattern, 2 latency buffer, 3 row ring,
        4 descriptors, 5 spy
