@@ -667,7 +667,9 @@ every masked link. A disabled link is masked and takes no part in alignment.
 The following details complete the rules above.
 
 * A change of the orbit length, like one of the global offset, takes effect through the shadow registers,
-  and an orbit change also starts a realign-all.
+  and an orbit change also starts a realign-all. With the new orbit taking effect in crossing ``A``, that
+  realign-all starts in crossing ``A + 1`` and every enabled link is masked from the row of ``A + 1`` until
+  the realign-all admits it. The row of ``A`` is still delivered through the old delays.
 * A realign-all that records no arrival at all returns to waiting for lock.
 * Lock is judged no earlier than 8 crossings into the wait, and arrivals are measured no earlier than 127
   crossings after the core reset.
@@ -978,7 +980,8 @@ on, so no window ever straddles a change of either.
 A new global offset or orbit length reaches the aligned stream two crossings later. With the shadow values
 taking effect in crossing ``A``, the row of crossing ``A + 2`` is the first row through the new delays and
 the first row counted after the discontinuity (see `Stale rows`_), and the rows of ``A`` and ``A + 1``
-still come through the old delays. The delay was chosen because the aligner reads a row's word from its
+still come through the old delays. A new orbit length also masks every link from the row of ``A + 1``
+(see `Alignment`_). The delay was chosen because the aligner reads a row's word from its
 delay line in the crossing before that row, when the quiet test of the crossing before ``A`` is not yet
 decided. The aligned stream has a discontinuity only when the applied global offset or orbit length
 differs from the value before, so a Resync with no new shadow values marks no row stale.
