@@ -667,7 +667,9 @@ every masked link. A disabled link is masked and takes no part in alignment.
 The following details complete the rules above.
 
 * A change of the orbit length, like one of the global offset, takes effect through the shadow registers,
-  and an orbit change also starts a realign-all.
+  and an orbit change also starts a realign-all. With the new orbit taking effect in crossing ``A``, that
+  realign-all starts in crossing ``A + 1`` and every enabled link is masked from the row of ``A + 1`` until
+  the realign-all admits it. The row of ``A`` is still delivered through the old delays.
 * A realign-all that records no arrival at all returns to waiting for lock.
 * Lock is judged no earlier than 8 crossings into the wait, and arrivals are measured no earlier than 127
   crossings after the core reset.
@@ -757,8 +759,9 @@ affected pattern word errored, and is counted. The descriptor queue keeps two co
 The builder uses a copy that decodes and sets the descriptor-error flag only when both fail.
 
 All state machines and all control state are triplicated with majority voters, and the voted value is
-written back into all three copies every cycle. Every voter mismatch is counted as an SEU. Data pipeline
-registers and monitoring counters are not triplicated.
+written back into all three copies every cycle. The SEU counter counts the core cycles in which any voter
+sees a mismatch, so two upsets corrected in the same cycle count once. Data pipeline registers and
+monitoring counters are not triplicated.
 
 Slow control
 ------------
@@ -977,7 +980,8 @@ on, so no window ever straddles a change of either.
 A new global offset or orbit length reaches the aligned stream two crossings later. With the shadow values
 taking effect in crossing ``A``, the row of crossing ``A + 2`` is the first row through the new delays and
 the first row counted after the discontinuity (see `Stale rows`_), and the rows of ``A`` and ``A + 1``
-still come through the old delays. The delay was chosen because the aligner reads a row's word from its
+still come through the old delays. A new orbit length also masks every link from the row of ``A + 1``
+(see `Alignment`_). The delay was chosen because the aligner reads a row's word from its
 delay line in the crossing before that row, when the quiet test of the crossing before ``A`` is not yet
 decided. The aligned stream has a discontinuity only when the applied global offset or orbit length
 differs from the value before, so a Resync with no new shadow values marks no row stale.
@@ -1026,7 +1030,7 @@ clear in the same cycle as an increment wins. ``COMMAND`` bit 3 clears every cou
    * - e
      - Event
    * - 0
-     - SEU (voter mismatch)
+     - SEU (a core cycle with any voter mismatch)
    * - 1 + 2m, 2 + 2m
      - memory m corrected, uncorrectable: m = 0 delay lines, 1 pattern, 2 latency buffer, 3 row ring,
        4 descriptors, 5 spy
