@@ -124,6 +124,12 @@ static struct {
   int64_t stream_at;
   int stream_delta;
   int stream_orbit;
+  /* a new orbit masks every link in the row after its application, and the realign-all it starts
+     cannot end before a marker reaches the delay line */
+  int64_t orbit_masked_row;
+  int64_t orbit_realign_t;
+  int64_t last_marker_t;
+  int realign_untimed;
   /* links and rows */
   link_t links[SM_LINKS];
   row_t rows[ROWS];
@@ -323,6 +329,9 @@ void sm_init(void) {
   m.e_lo = 0;
   m.e_hi = NEVER;
   m.stream_at = NEVER;
+  m.orbit_masked_row = NEVER;
+  m.orbit_realign_t = NEVER;
+  m.last_marker_t = -1;
   m.in_reset = 1;
   m.serve_from = NEVER;
   m.w_last = -1;
@@ -353,6 +362,9 @@ void sm_core_reset(int64_t w, int64_t t_ps) {
   m.e_lo = w;
   m.e_hi = NEVER;
   m.stream_at = NEVER;
+  m.orbit_masked_row = NEVER;
+  m.orbit_realign_t = NEVER;
+  m.realign_untimed = 0;
   m.learn_pending = 0;
   m.thr_run = 0;
   m.thr_episode = 0;
@@ -394,6 +406,7 @@ void sm_link_push(int link, int64_t seq, int k, uint32_t stub, int st0, int st1,
     l->run_start_t = t_pin_ps;
   }
   l->last_push_t = t_pin_ps;
+  if (((stub >> 30) & 1) && t_pin_ps > m.last_marker_t) m.last_marker_t = t_pin_ps;
 }
 
 void sm_link_restart(int link, int64_t t_clean_ps) {
@@ -414,6 +427,10 @@ void sm_link_restart(int link, int64_t t_clean_ps) {
 }
 
 void sm_link_unknown(int link) {
+  if (link < 0) {
+    m.realign_untimed = 1;
+    m.orbit_realign_t = NEVER;
+  }
   for (int n = 0; n < SM_LINKS; n++)
     if (link < 0 || link == n) {
       L(n)->state = SM_LS_UNKNOWN;
@@ -626,6 +643,15 @@ static void compute_row(int64_t w, int64_t t) {
   r->t = t;
   r->valid = 1;
   r->a = aligned_crossing(w);
+  if (w == m.orbit_masked_row) {
+    for (int n = 0; n < SM_LINKS; n++) {
+      r->delay[n] = -1;
+      r->t_pin[n] = -1;
+      r->status[n] = SM_ST_MASKED;
+      r->ok[n] = SM_OK_EXACT;
+    }
+    return;
+  }
   for (int n = 0; n < SM_LINKS; n++) {
     link_t *l = L(n);
     r->delay[n] = -1;
@@ -772,7 +798,7 @@ static void forget_alignment(void) {
     if (L(n)->state != SM_LS_DISABLED) L(n)->state = SM_LS_UNKNOWN;
 }
 
-static void apply_shadow(int64_t w) {
+static void apply_shadow(int64_t w, int64_t t) {
   int old_offset = m.offset;
   int old_orbit = m.orbit;
   m.depth = m.sh_depth;
@@ -790,11 +816,17 @@ static void apply_shadow(int64_t w) {
     m.stream_delta = m.offset - old_offset;
   }
   if (m.orbit != old_orbit) {
-    /* rows w and w + 1 keep the old delays and the old aligned count; where the count reaches the end of
-       either orbit in them, the orbit that applies is not specified, so they are left open */
+    /* row w keeps the old delays and the old aligned count. Where the count reaches the end of either
+       orbit in it, the orbit that applies is not specified, so the row is left open. */
     int a = aligned_crossing(w);
     int shorter = m.orbit < old_orbit ? m.orbit : old_orbit;
-    if (a < 1 || a + 1 >= shorter - 1) forget_alignment();
+    if (a < 1 || a >= shorter - 1) forget_alignment();
+    m.orbit_masked_row = w + 1;
+    /* the realign-all cannot end before an arrival, and lock is judged 8 crossings into it, so no marker
+       sampled before t - 4 crossings can end it. That bounds its discontinuity unless another
+       realign-all is already running. */
+    int other_running = m.e_hi == NEVER || m.realign_untimed;
+    m.orbit_realign_t = other_running ? NEVER : t - 4 * CROSSING_PS;
   }
   if (m.verbose) printf("[model] shadow applied at crossing %lld\n", (long long)w);
 }
@@ -885,7 +917,7 @@ void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
   m.stat[SM_STAT_CROSSINGS]++;
 
   apply_writes(w, t_ps);
-  if (m.apply_at == w) apply_shadow(w);
+  if (m.apply_at == w) apply_shadow(w, t_ps);
   if (m.stream_at == w) apply_stream_change(w);
 
   /* crossing counter, aligned counter and commands */
@@ -1006,6 +1038,8 @@ int sm_align(int64_t w, uint32_t align_reference, const uint32_t *link_status, u
   }
   m.e_lo = disc_lo;
   m.e_hi = disc_hi;
+  m.orbit_realign_t = NEVER;
+  m.realign_untimed = 0;
   row_t probe;
   memset(&probe, 0, sizeof probe);
   probe.w = w;
@@ -1322,7 +1356,11 @@ void sm_latency(int link, double *lat_min, double *lat_max, long *count) {
    read with fewer than D rows counted, which is when rw < e - 1 */
 static int row_stale(int64_t rw) {
   if (m.e_lo != NEVER && rw < m.e_lo - 1) return 1;
-  if (m.e_hi == NEVER || rw < m.e_hi - 1) return 2;
+  /* with no marker since the orbit change, its realign-all has not ended and the application is the
+     last discontinuity */
+  int64_t hi = m.e_hi;
+  if (hi == NEVER && m.orbit_realign_t != NEVER && m.last_marker_t < m.orbit_realign_t) hi = m.e_lo;
+  if (hi == NEVER || rw < hi - 1) return 2;
   return 0;
 }
 

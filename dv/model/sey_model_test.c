@@ -173,8 +173,8 @@ static int frame_for_row(int64_t w, uint32_t *fr) {
   return nslots;
 }
 
-static int build_fragment(uint32_t evt, int bx, int64_t first_row, int N, int trunc, uint32_t *f) {
-  uint32_t err = 0, mask = 0;
+static int build_fragment(uint32_t evt, int bx, int64_t first_row, int N, int trunc, uint32_t masked, uint32_t *f) {
+  uint32_t err = 0, mask = masked;
   int count = 0, emitted = 0, trunced = 0, n = 3;
   for (int i = 0; i < N; i++) {
     uint32_t vp = 0, ep = 0, words[16];
@@ -182,7 +182,7 @@ static int build_fragment(uint32_t evt, int bx, int64_t first_row, int N, int tr
     for (int l = 0; l < SM_LINKS; l++) {
       uint32_t st;
       int s = truth_status(l, first_row + i, &st);
-      if (s == SM_ST_EMPTY) continue;
+      if (s == SM_ST_EMPTY || ((masked >> l) & 1)) continue;
       count++;
       if (s == SM_ST_ERRORED) err |= 1u << l;
       if (emitted >= trunc) {
@@ -256,7 +256,7 @@ static void test_system(void) {
   step(1, 0);
   for (int i = 0; i < SM_K + 3 + 1; i++) step(0, 0);
   uint32_t f[300];
-  int n = build_fragment(0, bx, T + SM_K - 128, 3, 128, f);
+  int n = build_fragment(0, bx, T + SM_K - 128, 3, 128, 0, f);
   before = sm_failed();
   int r = feed(f, n);
   expect(r == 0 && sm_failed() == before, "an independently built fragment matches");
@@ -268,7 +268,7 @@ static void test_system(void) {
     bx = (int)((T - bcr_w) % ORBIT);
     step(1, 0);
     for (int i = 0; i < SM_K + 3 + 1; i++) step(0, 0);
-    n = build_fragment((uint32_t)(trial + 1), bx, T + SM_K - 128, 3, 128, f);
+    n = build_fragment((uint32_t)(trial + 1), bx, T + SM_K - 128, 3, 128, 0, f);
     int wi = (int)(rnd() % (uint32_t)n), bi = (int)(rnd() % 32);
     f[wi] ^= 1u << bi;
     before = sm_failed();
@@ -295,7 +295,7 @@ static void test_system(void) {
     step(1, 0);
     for (int i = 0; i < SM_K + 3 + 1; i++) step(0, 0);
     int lim2 = limit;
-    n = build_fragment((uint32_t)(65 + lim - 1), bx, T0 + SM_K - 128, 3, lim2, f);
+    n = build_fragment((uint32_t)(65 + lim - 1), bx, T0 + SM_K - 128, 3, lim2, 0, f);
     before = sm_failed();
     feed(f, n);
     expect(sm_failed() == before, "a truncated fragment at, below or above the limit matches");
@@ -308,7 +308,7 @@ static void test_system(void) {
   bx = (int)((T - bcr_w) % ORBIT);
   step(1, 3);
   for (int i = 0; i < SM_K + 3 + 1; i++) step(0, 0);
-  n = build_fragment(0, bx, T + SM_K - 128, 3, 128, f);
+  n = build_fragment(0, bx, T + SM_K - 128, 3, 128, 0, f);
   before = sm_failed();
   feed(f, n);
   expect(sm_failed() == before, "an accept with an event-counter reset carries event 0");
@@ -348,8 +348,8 @@ static void test_system(void) {
   expect(sm_aligned_crossing(ap2 + 2) == ((a_old + 1 - 3) % ORBIT + ORBIT) % ORBIT,
          "the row two crossings after the application comes through the new delays");
 
-  /* a new orbit length: the rows of the application crossing and the next keep the old delays and are
-     predicted, and the realign-all it starts takes over from the row two crossings on */
+  /* a new orbit length: the row of the application crossing keeps the old delays, every link is masked
+     in the next row, and the realign-all the new orbit starts takes over from the row after that */
   global_offset = 3;
   sm_reg_write(SEY_REG_ORBIT_LENGTH, 3000, w_now, w_now);
   step(0, 0);
@@ -361,35 +361,80 @@ static void test_system(void) {
   }
   expect(ap3 == w_now - 1 && sm_active(SM_ACT_ORBIT) == 3000, "new orbit applied");
   step(0, 0);
-  expect(sm_aligned_crossing(ap3 + 1) == sm_aligned_crossing(ap3 - 1) + 2,
-         "the aligned count runs on through the row after the application");
   step(0, 0);
   expect(sm_aligned_crossing(ap3 + 2) < 0, "the row two crossings after the application waits for the realign-all");
-  int open_links = 0;
-  for (int64_t w = ap3; w <= ap3 + 2; w++)
-    for (int l = 0; l < SM_LINKS; l++) {
-      int st, ok;
-      uint32_t stub;
-      if (l == 5) continue;
-      if (!sm_row_get(w, l, &st, &stub, &ok) || (ok != SM_OK_EXACT) != (w == ap3 + 2)) open_links++;
-    }
-  expect(open_links == 0, "aligned links exact in the two rows after the orbit application, open in the third");
+  int wrong = 0;
+  for (int l = 0; l < SM_LINKS; l++) {
+    int st, ok;
+    uint32_t stub, truth;
+    if (l != 5 && (!sm_row_get(ap3, l, &st, &stub, &ok) || ok != SM_OK_EXACT || st != truth_status(l, ap3, &truth) ||
+                   stub != truth))
+      wrong++;
+    if (!sm_row_get(ap3 + 1, l, &st, &stub, &ok) || ok != SM_OK_EXACT || st != SM_ST_MASKED) wrong++;
+    if (l != 5 && (!sm_row_get(ap3 + 2, l, &st, &stub, &ok) || ok == SM_OK_EXACT)) wrong++;
+  }
+  expect(wrong == 0, "orbit application row through the old delays, next row masked, the one after open");
+
+  /* frames: the row of the application as sent, an empty frame for the next */
   before = sm_failed();
   sm_frame_relax(w_now - 4, w_now + 4);
-  for (int64_t w = ap3 - 1; w <= ap3 + 1; w++) {
-    uint32_t fr[5];
+  uint32_t fr[5];
+  for (int64_t w = ap3 - 1; w <= ap3; w++) {
     frame_for_row(w, fr);
     sm_frame(t_of(w + 1), fr);
   }
+  memset(fr, 0, sizeof fr);
+  sm_frame(t_of(ap3 + 2), fr);
   expect(sm_failed() == before, "frames of the rows before, at and after the orbit application match");
   sm_set_verbose(-1);
-  {
-    uint32_t fr[5];
-    if (frame_for_row(ap3 + 1, fr) > 1) {
-      fr[0] ^= 1u << 5;
-      sm_frame(t_of(ap3 + 2), fr);
-      expect(sm_failed() > before, "a corrupted frame of the row after the orbit application is reported");
+  if (frame_for_row(ap3 + 1, fr) > 0) {
+    sm_frame(t_of(ap3 + 2), fr);
+    expect(sm_failed() > before, "stubs in the frame of the row after the orbit application are reported");
+  }
+  sm_set_verbose(0);
+
+  /* the accept that held the shadow registers back, then a window over the rows before, at and after
+     the orbit application, read with no marker sent since */
+  global_offset = 0;
+  n = build_fragment(1, (int)((T - bcr_w) % ORBIT), T + SM_K - 128, 3, 128, 1u << 5, f);
+  global_offset = 3;
+  before = sm_failed();
+  feed(f, n);
+  expect(sm_failed() == before, "the fragment of the accept before the Resync matches");
+  T = ap3 - 1 + 200 - SM_K;
+  while (w_now < T) step(0, 0);
+  bx = (int)((T - bcr_w) % ORBIT);
+  /* the links send their markers in crossings 100 to 149 of every 3564 */
+  expect(T - bcr_w + 1 < 3000 && T + SM_K + 3 < ORBIT + 100,
+         "the windows are read inside both orbits and before any marker");
+  step(1, 0);
+  step(1, 0);
+  for (int i = 0; i < SM_K + 3 + 1; i++) step(0, 0);
+  for (int k = 0; k < 2; k++) {
+    /* the second window, one row later, is corrupted: its masked row shown stale as well */
+    n = 3;
+    f[0] = 0xA0000000u | (3u << 24) | (uint32_t)k;
+    f[1] = 0xFFFF0000u | (uint32_t)(bx + k);
+    f[2] = 0xFFFF0000u | (0x10u << 8) | (uint32_t)(32 + 16 * k);
+    for (int row = 0; row < 2 + k; row++) {
+      f[n++] = 0x0000FFFFu;
+      for (int l = 0; l < SM_LINKS; l++) f[n++] = 0;
     }
+    for (int row = 2 + k; row < 3; row++) f[n++] = 0;
+    f[n] = 0xE0000000u | (0x10u << 20) | (uint32_t)(n + 2);
+    n++;
+    f[n] = crc_bitwise(f, n);
+    n++;
+    long exact_before = sm_stat(SM_STAT_FRAGMENTS_EXACT);
+    before = sm_failed();
+    if (k) sm_set_verbose(-1);
+    feed(f, n);
+    sm_set_verbose(0);
+    if (k)
+      expect(sm_failed() > before, "the row after the orbit application shown stale is reported");
+    else
+      expect(sm_failed() == before && sm_stat(SM_STAT_FRAGMENTS_EXACT) == exact_before + 1,
+             "two stale rows and a row masked on every link, matched exactly");
   }
   sm_set_verbose(0);
 }

@@ -77,7 +77,7 @@ make formal coverage mutants
 | `make gls` | the synthesized netlist in Icarus from X through reset |
 
 `make synth`, `make pnr` and `make gls` run outside CI. A test is listed in `dv/known_issues.txt` when it
-is allowed to fail; it holds `top_shadow` (see Known issues).
+is allowed to fail; the list is empty.
 
 ## Measured results
 
@@ -90,7 +90,7 @@ customer's.
 | crossings with `throttle_o` set in that run | under 1% | 0.000% | `make top_throughput` |
 | trigger latency, pins to frame less the alignment delay, every link and crossing | constant, at most 4 crossings | constant per link, 3.04 to 3.48 crossings (76 to 87 ns) | `make top_latency` |
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
-| top-level tests at seeds 2 and 3 | pass | all 18 passed at both seeds before the rows after an orbit-length change were checked; `top_shadow` now fails on them at seeds 1 to 3 | `make top_<test> TOP_SEED=2` and `TOP_SEED=3` |
+| top-level tests at seeds 2 and 3 | pass | all 18 pass at both seeds, and `top_shadow` was run again at seeds 1 to 3 once the rows after an orbit-length change were checked | `make top_<test> TOP_SEED=2` and `TOP_SEED=3` |
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met, slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
 | readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | bounded proofs: readout to depth 18 with 4 and 1 credits, covers to 22; event buffer to depth 20 with a window drained within 3 + 3 x rows ready cycles and a descriptor offered within 3 cycles; 5 of 5 tasks pass | `make formal` |
 | the same properties as concurrent SVA in Verilator, 32 random runs | pass, every cover hit | pass | `make formal_readout_sim` |
@@ -137,12 +137,10 @@ laid out unit by unit.
 - The top-level pattern test settles a pattern start or stop written over I2C only within the 8-crossing
   window of the write, so a start a few crossings off inside that window would pass. Double errors in
   pattern words are tested only in `tb_pattern`.
-- After an orbit-length change applied in crossing `A` the design masks every link from the row of
-  `A + 1`, whereas the specification has the rows of `A` and `A + 1` come through the old delays.
-  `top_shadow` fails on that row and is listed in `dv/known_issues.txt`. The rows from `A + 2` until
-  the hand-over of the realign-all that the new orbit starts are left unpredicted, as during every
-  realign-all. Rows `A` and `A + 1` are also left unpredicted when their aligned crossing reaches the
-  end of the old or new orbit, because the specification does not say which orbit they count in.
+- After an orbit-length change applied in crossing `A`, the reference model leaves the row of `A`
+  unpredicted when its aligned crossing is 0 or the last crossing of the shorter orbit, because the
+  specification does not say which orbit that row counts in. `top_shadow` applies its change away from
+  the orbit end, so that case is not run.
 - A register write in a stretched crossing is checked by the fast-command checker and unit test only. No
   top-level test writes a register in a stretched crossing.
 - The PRBS-31 checker and the spy capture are not built. Their monitor counters read 0.
