@@ -138,8 +138,8 @@ laid out unit by unit.
   window of the write, so a start a few crossings off inside that window would pass. Double errors in
   pattern words are tested only in `tb_pattern`.
 - After an orbit-length change applied in crossing `A`, the reference model leaves the row of `A`
-  unpredicted when its aligned crossing is 0 or the last crossing of the shorter orbit, because the
-  specification does not say which orbit that row counts in. `top_shadow` applies its change away from
+  unpredicted when its aligned crossing is 0 or within two crossings of the end of the shorter orbit or
+  past it, because the specification does not say which orbit that row counts in. `top_shadow` applies its change away from
   the orbit end, so that case is not run.
 - A register write in a stretched crossing is checked by the fast-command checker and unit test only. No
   top-level test writes a register in a stretched crossing.
