@@ -32,6 +32,21 @@ module sey_link_rx_counters
   logic [NumGray-1:0][EventW-1:0] count_now;
   logic [NumGray-1:0][EventW-1:0] count_base_q;
   logic [NumGray-1:0][EventW-1:0] delta;
+  logic                           alive_q;
+  logic                           alive_seu;
+
+  // the first cycle of alive only loads the base, because after a core reset
+  // alive and the running counts leave the synchronizer together
+  sey_tmr_reg #(
+      .Width(1)
+  ) u_alive (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (alive_i),
+      .q_o       (alive_q),
+      .mismatch_o(alive_seu)
+  );
 
   always_comb begin
     for (int index = 0; index < RxCntFifoSlip; index++) begin
@@ -39,7 +54,7 @@ module sey_link_rx_counters
     end
     count_now[SeuIndex] = to_binary(seu_gray_i);
     for (int index = 0; index < NumGray; index++) begin
-      delta[index] = alive_i ? count_now[index] - count_base_q[index] : '0;
+      delta[index] = (alive_i && alive_q) ? count_now[index] - count_base_q[index] : '0;
     end
   end
 
@@ -47,7 +62,7 @@ module sey_link_rx_counters
     count_base_q <= count_now;
   end
 
-  assign seu_o = rst_ni && (delta[SeuIndex] != '0);
+  assign seu_o = rst_ni && ((delta[SeuIndex] != '0) || alive_seu);
 
   // saturating counters and latched bits
   logic [RxCountersPerLink-1:0][EventW-1:0] increment;

@@ -917,6 +917,29 @@ module tb_link_rx;
       note("core reset alone in mid-traffic");
     end
 
+    // core reset with events already in the receive-side counts
+    check_locked = 1'b0;
+    begin
+      word_spec_t spec;
+      spec = normal_spec();
+      spec.dv = 1'b0;
+      while (spec_q.size() != 0) @(posedge rx_clk);
+      repeat (3) spec_q.push_back(spec);
+    end
+    drain_specs();
+    inject_upset("second");
+    wait_running(60, "idle words before a core reset");
+    crossings_wait(10);
+    clear_all();
+    start_seu = seu_pulses;
+    core_reset(40);
+    core_cycles_wait(200);
+    check_counters('{default: 0}, "core reset after counted events");
+    if (seu_pulses != start_seu) error("core reset raised the upset alarm");
+    wait_running(60, "core reset after counted events");
+    check_locked = 1'b1;
+    note("core reset leaves earlier receive-side events uncounted");
+
     // core reset while the receive clock is stopped
     check_locked = 1'b0;
     rx_clock_stop();
