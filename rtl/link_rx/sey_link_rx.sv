@@ -61,7 +61,10 @@ module sey_link_rx
 
   // receive side reset and configuration
   logic                  rx_rst_n;
+  logic [OrderSlipW-1:0] rx_order_slip_sync;
+  logic [OrderSlipW-1:0] rx_order_slip_last_q;
   logic [OrderSlipW-1:0] rx_order_slip;
+  logic                  rx_order_slip_seu;
 
   sey_reset_sync u_rx_reset_sync (
       .clk_i (rx_clk_i),
@@ -69,7 +72,6 @@ module sey_link_rx
       .rst_no(rx_rst_n)
   );
 
-  // quasi-static: a write caught half-way moves the slip threshold for one cycle at most
   sey_sync #(
       .Width     (OrderSlipW),
       .ResetValue(OrderSlipW'(4))
@@ -77,7 +79,29 @@ module sey_link_rx
       .clk_i (rx_clk_i),
       .rst_ni(rx_rst_n),
       .d_i   (order_slip_i),
-      .q_o   (rx_order_slip)
+      .q_o   (rx_order_slip_sync)
+  );
+
+  // a write caught half-way can show a mixed value for one cycle, so the
+  // threshold only takes a value seen in two consecutive cycles
+  always_ff @(posedge rx_clk_i) begin
+    if (!rx_rst_n) begin
+      rx_order_slip_last_q <= OrderSlipW'(4);
+    end else begin
+      rx_order_slip_last_q <= rx_order_slip_sync;
+    end
+  end
+
+  sey_tmr_reg #(
+      .Width     (OrderSlipW),
+      .ResetValue(OrderSlipW'(4))
+  ) u_order_slip (
+      .clk_i     (rx_clk_i),
+      .rst_ni    (rx_rst_n),
+      .en_i      (rx_order_slip_sync == rx_order_slip_last_q),
+      .d_i       (rx_order_slip_sync),
+      .q_o       (rx_order_slip),
+      .mismatch_o(rx_order_slip_seu)
   );
 
   // status decode and word pairing
@@ -100,7 +124,7 @@ module sey_link_rx
       .er_i           (rx_er_i),
       .sd_i           (rx_sd_i),
       .order_slip_i   (rx_order_slip),
-      .fifo_seu_i     (fifo_wr_seu),
+      .seu_i          (fifo_wr_seu || rx_order_slip_seu),
       .entry_valid_o  (rx_entry_valid),
       .stub_o         (rx_entry.stub),
       .status_first_o (rx_entry.status_first),

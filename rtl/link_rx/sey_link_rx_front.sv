@@ -11,7 +11,7 @@ module sey_link_rx_front
     input  logic                                       er_i,
     input  logic                                       sd_i,
     input  logic       [   OrderSlipW-1:0]             order_slip_i,
-    input  logic                                       fifo_seu_i,
+    input  logic                                       seu_i,
     output logic                                       entry_valid_o,
     output stub_t                                      stub_o,
     output rx_status_e                                 status_first_o,
@@ -197,7 +197,7 @@ module sey_link_rx_front
       for (int index = 0; index < RxCntFifoSlip; index++) begin
         if (event_hit[index]) event_gray_q[index] <= gray_increment(event_gray_q[index]);
       end
-      if (|mismatch || fifo_seu_i) seu_gray_q <= gray_increment(seu_gray_q);
+      if (|mismatch || seu_i) seu_gray_q <= gray_increment(seu_gray_q);
     end
   end
 

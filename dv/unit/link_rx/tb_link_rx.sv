@@ -766,6 +766,35 @@ module tb_link_rx;
     if (restarts != start_restarts) error("restart below the slip threshold");
     note("both markers wrong below the threshold");
 
+    // one mixed sample of the threshold, in the cycle of a pair with both markers wrong
+    crossings_wait(4);
+    clear_all();
+    start_restarts = restarts;
+    start_rephases = m_rephases;
+    begin
+      word_spec_t spec;
+      spec = normal_spec();
+      spec.flip = 1'b1;
+      while (tx_first != 1'b1 || spec_q.size() != 0) @(posedge rx_clk);
+      spec_q.push_back(spec);
+      spec_q.push_back(spec);
+      queue_normal(20);
+    end
+    @(negedge rx_clk);
+    while (!(dut.u_front.second && dut.u_front.both_wrong)) @(negedge rx_clk);
+    force dut.u_order_slip_sync.q_o = '0;
+    @(posedge rx_clk);
+    #1;
+    release dut.u_order_slip_sync.q_o;
+    drain_specs();
+    crossings_wait(20);
+    expected = '{default: 0};
+    expected[RxCntOrderError] = 1;
+    check_counters(expected, "mixed threshold sample");
+    if (restarts != start_restarts) error("a mixed threshold sample restarted the FIFO");
+    if (m_rephases != start_rephases) error("model re-phased");
+    note("threshold write caught half-way by the receive clock");
+
     // real word slips at several thresholds
     for (int trial = 0; trial < 3; trial++) begin
       int threshold;
