@@ -582,7 +582,9 @@ Order markers are checked only on words with normal status, and an error-propaga
 non-data period. When the slip threshold is reached, the word that completes it (order marker 1) opens the
 next pair. A move of the word phase while the FIFO runs restarts the FIFO. Only an underflow or overflow
 counts as a FIFO slip; an rx reset, a word-phase move or a restart requested by the core restarts the FIFO
-without counting. A latched status bit stays set when a new event meets its clear in the same cycle,
+without counting. An empty FIFO is counted as an underflow only if the receive side is still seen writing
+in the first cycle of the crossing that reports it, because the end of writing can be sampled one cycle
+late. A latched status bit stays set when a new event meets its clear in the same cycle,
 whereas a counter cleared in the cycle of an increment reads 0.
 
 Alignment

@@ -15,7 +15,7 @@ module sey_link_rx_chk
     input logic     [PtrW-1:0] rd_ptr,
     input logic     [PtrW-1:0] rd_gray,
     input logic     [     1:0] rd_state,
-    input logic     [     1:0] wr_state_sync,
+    input logic     [     2:0] wr_state_sync,
 
     // receive side
     input logic            rx_clk_i,
@@ -24,22 +24,34 @@ module sey_link_rx_chk
     input logic            wr_write,
     input logic [PtrW-1:0] wr_ptr,
     input logic [PtrW-1:0] wr_gray,
-    input logic [     1:0] wr_state,
+    input logic [     2:0] wr_state,
     input logic            flush_req_sync
 );
 
-  localparam logic [1:0] WrIdle = 2'b00;
-  localparam logic [1:0] WrAck = 2'b01;
-  localparam logic [1:0] WrRun = 2'b11;
+  localparam logic [2:0] WrIdle = 3'b000;
+  localparam logic [2:0] WrAck = 3'b001;
+  localparam logic [2:0] WrRun = 3'b011;
+  localparam logic [2:0] WrStop = 3'b010;
+  localparam int OverflowBit = 2;
   localparam logic [1:0] RdRelease = 2'b00;
   localparam logic [1:0] RdOpen = 2'b01;
   localparam logic [1:0] RdFlush = 2'b10;
 
   logic [PtrW-1:0] occupancy;
   logic            rx_active;
+  logic [     2:0] rx_up_q;
+  logic            rx_known;
 
   // the synchronized reset is unknown until the raw pin has been sampled twice
   assign rx_active = rx_rst_ni && rx_rst_n;
+
+  // write state known: out of reset in one of the last three receive cycles, which
+  // covers both cycles of the reset walk
+  always_ff @(posedge rx_clk_i) begin
+    rx_up_q <= {rx_up_q[1:0], rx_rst_n};
+  end
+
+  assign rx_known  = rst_ni && (rx_up_q != '0);
 
   assign occupancy = wr_ptr - rd_ptr;
 
@@ -89,6 +101,31 @@ module sey_link_rx_chk
       wr_gray ^ $past(wr_gray)
   ) <= 1)
   else $error("link %0d: write Gray pointer changed more than one bit", LinkIndex);
+
+  // write state changes seen by the read side, also into a receive reset
+  wr_state_step_a :
+  assert property (@(posedge rx_clk_i) rx_known && !$past(
+      wr_state[OverflowBit]
+  ) |-> $countones(
+      wr_state ^ $past(wr_state)
+  ) <= 1)
+  else $error("link %0d: write state changed more than one bit", LinkIndex);
+
+  overflow_from_run_a :
+  assert property (@(posedge rx_clk_i) rx_known && $rose(
+      wr_state[OverflowBit]
+  ) |-> $past(
+      wr_state
+  ) == WrRun)
+  else $error("link %0d: overflow state entered other than from running", LinkIndex);
+
+  reset_holds_pointer_a :
+  assert property (@(posedge rx_clk_i) disable iff (!rst_ni) $past(
+      rx_rst_n
+  ) && !rx_rst_n && (wr_state == WrRun) |=> $stable(
+      wr_gray
+  ) && (wr_state == WrStop))
+  else $error("link %0d: first receive reset cycle moved the write pointer", LinkIndex);
 
   // flush handshake ordering
   ack_after_req_a :

@@ -27,18 +27,24 @@ module sey_async_fifo #(
 
   localparam int AddrW = $clog2(Depth);
   localparam int PtrW = AddrW + 1;
-  localparam int StateW = 2;
+  localparam int WrStateW = 3;
+  localparam int RdStateW = 2;
+  localparam int OverflowBit = 2;
 
-  // write side states, in a code where the transitions the read side relies on change one bit
-  typedef enum logic [StateW-1:0] {
-    WrIdle     = 2'b00,
-    WrAck      = 2'b01,
-    WrRun      = 2'b11,
-    WrOverflow = 2'b10
+  // write side states. Every change the read side can see while it reads moves one bit,
+  // and bit 2 is set only after a real overflow, so a sample caught half-way never reads
+  // as an overflow. Leaving Run always passes through a state with bit 0 clear.
+  typedef enum logic [WrStateW-1:0] {
+    WrIdle         = 3'b000,
+    WrAck          = 3'b001,
+    WrRun          = 3'b011,
+    WrStop         = 3'b010,
+    WrOverflow     = 3'b111,
+    WrOverflowStop = 3'b110
   } wr_state_e;
 
   // bit 1 is the flush request itself, so the synchronizer sees a single voted flop
-  typedef enum logic [StateW-1:0] {
+  typedef enum logic [RdStateW-1:0] {
     RdRelease = 2'b00,
     RdOpen    = 2'b01,
     RdFlush   = 2'b10
@@ -63,7 +69,9 @@ module sey_async_fifo #(
   // write side
   wr_state_e wr_state_q;
   wr_state_e wr_state_d;
-  logic [StateW-1:0] wr_state_raw;
+  logic [WrStateW-1:0] wr_state_raw;
+  logic wr_alive_q;
+  logic wr_clear_n;
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] wr_ptr_d;
   logic [PtrW-1:0] wr_gray_q;
@@ -78,13 +86,13 @@ module sey_async_fifo #(
   // read side
   rd_state_e rd_state_q;
   rd_state_e rd_state_d;
-  logic [StateW-1:0] rd_state_raw;
+  logic [RdStateW-1:0] rd_state_raw;
   logic [PtrW-1:0] rd_ptr_q;
   logic [PtrW-1:0] rd_ptr_d;
   logic [PtrW-1:0] rd_gray_q;
   logic [PtrW-1:0] wr_gray_sync;
   wr_state_e wr_state_sync;
-  logic [StateW-1:0] wr_state_sync_raw;
+  logic [WrStateW-1:0] wr_state_sync_raw;
   logic rd_pop;
   logic [2:0] rd_mismatch;
 
@@ -111,6 +119,15 @@ module sey_async_fifo #(
   assign wr_full = (wr_ptr_q[AddrW-1:0] == rd_ptr_sync[AddrW-1:0]) &&
                    (wr_ptr_q[AddrW] != rd_ptr_sync[AddrW]);
 
+  // a receive reset first leaves Run with the pointers held, and clears state and
+  // pointers only from its second cycle, so the read side sees the write side stop
+  // before the pointer jumps to zero
+  always_ff @(posedge wr_clk_i) begin
+    wr_alive_q <= wr_rst_ni;
+  end
+
+  assign wr_clear_n = wr_rst_ni || wr_alive_q;
+
   // write side handshake and pointer
   always_comb begin
     wr_state_d = wr_state_q;
@@ -119,7 +136,12 @@ module sey_async_fifo #(
     wr_write   = 1'b0;
 
     unique case (wr_state_q)
-      WrIdle, WrOverflow: begin
+      WrIdle: begin
+        if (flush_req_sync) wr_state_d = WrAck;
+      end
+
+      // the read side is flushing and waits for WrAck, so the two-bit step is not seen
+      WrOverflow: begin
         if (flush_req_sync) wr_state_d = WrAck;
       end
 
@@ -135,7 +157,7 @@ module sey_async_fifo #(
         if (flush_req_sync) begin
           wr_state_d = WrAck;
         end else if (wr_stop_i) begin
-          wr_state_d = WrIdle;
+          wr_state_d = WrStop;
         end else if (wr_valid_i && wr_full) begin
           wr_state_d = WrOverflow;
         end else if (wr_valid_i) begin
@@ -145,16 +167,28 @@ module sey_async_fifo #(
         end
       end
 
+      WrStop: wr_state_d = WrIdle;
+
+      WrOverflowStop: wr_state_d = WrStop;
+
       default: wr_state_d = WrIdle;
     endcase
+
+    // first reset cycle
+    if (!wr_rst_ni) begin
+      wr_state_d = wr_state_e'(wr_state_q & ~WrStateW'(1));
+      wr_ptr_d   = wr_ptr_q;
+      wr_gray_d  = wr_gray_q;
+      wr_write   = 1'b0;
+    end
   end
 
   sey_tmr_reg #(
-      .Width     (StateW),
+      .Width     (WrStateW),
       .ResetValue(WrIdle)
   ) u_wr_state (
       .clk_i     (wr_clk_i),
-      .rst_ni    (wr_rst_ni),
+      .rst_ni    (wr_clear_n),
       .en_i      (1'b1),
       .d_i       (wr_state_d),
       .q_o       (wr_state_raw),
@@ -167,7 +201,7 @@ module sey_async_fifo #(
       .Width(PtrW)
   ) u_wr_ptr (
       .clk_i     (wr_clk_i),
-      .rst_ni    (wr_rst_ni),
+      .rst_ni    (wr_clear_n),
       .en_i      (1'b1),
       .d_i       (wr_ptr_d),
       .q_o       (wr_ptr_q),
@@ -178,7 +212,7 @@ module sey_async_fifo #(
       .Width(PtrW)
   ) u_wr_gray (
       .clk_i     (wr_clk_i),
-      .rst_ni    (wr_rst_ni),
+      .rst_ni    (wr_clear_n),
       .en_i      (1'b1),
       .d_i       (wr_gray_d),
       .q_o       (wr_gray_q),
@@ -195,7 +229,7 @@ module sey_async_fifo #(
 
   // read side synchronizers
   sey_sync #(
-      .Width(StateW)
+      .Width(WrStateW)
   ) u_wr_state_sync (
       .clk_i (rd_clk_i),
       .rst_ni(rd_rst_ni),
@@ -244,7 +278,7 @@ module sey_async_fifo #(
   assign rd_ptr_d = rd_ptr_q + PtrW'(rd_pop);
 
   sey_tmr_reg #(
-      .Width     (StateW),
+      .Width     (RdStateW),
       .ResetValue(RdFlush)
   ) u_rd_state (
       .clk_i     (rd_clk_i),
@@ -289,7 +323,7 @@ module sey_async_fifo #(
   assign rd_open_o         = rd_state_q == RdOpen;
   assign rd_ready_o        = rd_open_o && (wr_state_sync == WrRun);
   assign rd_lost_o         = rd_open_o && (wr_state_sync != WrRun);
-  assign rd_overflow_o     = rd_open_o && (wr_state_sync == WrOverflow);
+  assign rd_overflow_o     = rd_open_o && wr_state_sync_raw[OverflowBit];
   assign rd_seu_o          = |rd_mismatch;
 
 endmodule

@@ -44,6 +44,7 @@ module sey_link_rx
   typedef struct packed {
     logic     pop;
     logic     flush;
+    logic     underflow;
     rx_stub_t word;
   } read_t;
 
@@ -57,7 +58,7 @@ module sey_link_rx
       stub: '0
   };
 
-  localparam read_t ReadIdle = '{pop: 1'b0, flush: 1'b0, word: RestartWord};
+  localparam read_t ReadIdle = '{pop: 1'b0, flush: 1'b0, underflow: 1'b0, word: RestartWord};
 
   // receive side reset and configuration
   logic                  rx_rst_n;
@@ -198,7 +199,7 @@ module sey_link_rx
       read_d.word.stub = fifo_entry.stub;
     end else if (fifo_ready && running_q) begin
       read_d.flush     = 1'b1;
-      read_d.word.slip = 1'b1;
+      read_d.underflow = 1'b1;
     end else if (fifo_ready && (fifo_level != '0)) begin
       // pointers further apart than the depth cannot be trusted
       read_d.flush = 1'b1;
@@ -240,10 +241,18 @@ module sey_link_rx
   );
 
   // delivered word, held for the whole crossing
+  rx_stub_t word_xing;
   rx_stub_t word_q;
   logic     error_event_q;
 
-  assign word_o = (rst_ni && xing_i) ? read_q.word : word_q;
+  // an underflow is a slip only if the write side still runs one cycle later,
+  // because a stop sampled one cycle late looks like an underflow for that cycle
+  always_comb begin
+    word_xing = read_q.word;
+    if (read_q.underflow && fifo_ready) word_xing.slip = 1'b1;
+  end
+
+  assign word_o = (rst_ni && xing_i) ? word_xing : word_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -282,7 +291,7 @@ module sey_link_rx
       .alive_i        (core_alive),
       .event_gray_i   (core_event_gray),
       .seu_gray_i     (core_seu_gray),
-      .slip_i         (xing_i && read_q.word.slip),
+      .slip_i         (xing_i && word_xing.slip),
       .counter_clear_i(counter_clear_i),
       .latched_clear_i(latched_clear_i),
       .counter_o      (counter_o),

@@ -534,6 +534,56 @@ module tb_link_rx;
     endcase
   endtask
 
+  // one sample of the write state, and of the write pointer when it moves in the same
+  // edge, caught half-way by the first synchronizer stage: the highest changed bit keeps
+  // its old value for one core edge. With late_state the whole state is taken late instead.
+  task automatic catch_half_way(int changes, bit late_state);
+    logic [2:0] state_before;
+    logic [2:0] state_after;
+    logic [2:0] state_mixed;
+    logic [3:0] gray_before;
+    logic [3:0] gray_after;
+    logic [3:0] gray_mixed;
+    int caught;
+    caught = 0;
+    @(posedge rx_clk);
+    #1;
+    state_before = 3'(dut.u_fifo.wr_state_raw);
+    gray_before  = dut.u_fifo.wr_gray_q;
+    while (caught < changes) begin
+      @(posedge rx_clk);
+      #1;
+      state_after = 3'(dut.u_fifo.wr_state_raw);
+      gray_after  = dut.u_fifo.wr_gray_q;
+      if (state_after != state_before) begin
+        state_mixed = state_after;
+        gray_mixed  = gray_after;
+        for (int bit_index = 2; bit_index >= 0; bit_index--) begin
+          if (state_before[bit_index] != state_after[bit_index]) begin
+            state_mixed[bit_index] = state_before[bit_index];
+            break;
+          end
+        end
+        for (int bit_index = 3; bit_index >= 0; bit_index--) begin
+          if (gray_before[bit_index] != gray_after[bit_index]) begin
+            gray_mixed[bit_index] = gray_before[bit_index];
+            break;
+          end
+        end
+        if (late_state) state_mixed = state_before;
+        force dut.u_fifo.u_wr_state_sync.d_i = state_mixed[$bits(dut.u_fifo.wr_state_raw)-1:0];
+        force dut.u_fifo.u_wr_ptr_sync.d_i = gray_mixed;
+        @(posedge clk);
+        #1;
+        release dut.u_fifo.u_wr_state_sync.d_i;
+        release dut.u_fifo.u_wr_ptr_sync.d_i;
+        caught++;
+      end
+      state_before = state_after;
+      gray_before  = gray_after;
+    end
+  endtask
+
   // flip the parity bit of the entry written last, before the core can read it
   task automatic inject_parity();
     logic [ 2:0] pointer;
@@ -919,10 +969,10 @@ module tb_link_rx;
     restart_req = 1'b1;
     @(negedge clk);
     restart_req = 1'b0;
-    for (int cycle = 0; cycle < 40 && dut.u_fifo.wr_state_raw != 2'b01; cycle++) begin
+    for (int cycle = 0; cycle < 40 && dut.u_fifo.wr_state_raw != 3'b001; cycle++) begin
       @(negedge rx_clk);
     end
-    if (dut.u_fifo.wr_state_raw != 2'b01) error("write side never acknowledged");
+    if (dut.u_fifo.wr_state_raw != 3'b001) error("write side never acknowledged");
     rx_rst_n = 1'b0;
     repeat (20) @(negedge rx_clk);
     rx_rst_n = 1'b1;
@@ -931,6 +981,48 @@ module tb_link_rx;
     if (slips_seen != start_slips) error("receive reset in the handshake counted as a slip");
     check_counters('{default: 0}, "receive reset in the handshake");
     note("receive reset during the flush handshake");
+
+    // receive reset and re-phase with the write state caught half-way
+    for (int trial = 0; trial < 3; trial++) begin
+      clear_all();
+      start_slips = slips_seen;
+      start_restarts = restarts;
+      check_locked = 1'b0;
+      if (trial < 2) begin
+        fork
+          catch_half_way(2, trial == 1);
+        join_none
+        @(negedge rx_clk);
+        rx_rst_n = 1'b0;
+        repeat (40) @(negedge rx_clk);
+        rx_rst_n = 1'b1;
+      end else begin
+        word_spec_t spec;
+        spec = normal_spec();
+        spec.dv = 1'b0;
+        while (tx_first != 1'b1 || spec_q.size() != 0) @(posedge rx_clk);
+        repeat (3) spec_q.push_back(spec);
+        spec.dv = 1'b1;
+        spec.extra = 1'b1;
+        spec_q.push_back(spec);
+        fork
+          catch_half_way(2, 1'b0);
+        join_none
+        drain_specs();
+      end
+      wait_running(60, "write state caught half-way");
+      check_locked = 1'b1;
+      crossings_wait(20);
+      if (slips_seen != start_slips) error("a half-way sample counted as a slip");
+      if (restarts == start_restarts) error("no restart");
+      expected = '{default: 0};
+      if (trial == 2) expected[RxCntIdle] = 3;
+      check_counters(expected, "write state caught half-way");
+      note($sformatf(
+           "write state caught half-way, %s",
+           (trial == 0) ? "receive reset" : ((trial == 1) ? "receive reset, pointer" : "re-phase")
+           ));
+    end
 
     // core reset alone in mid-traffic
     for (int trial = 0; trial < 2; trial++) begin
