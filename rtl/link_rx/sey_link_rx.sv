@@ -44,6 +44,7 @@ module sey_link_rx
   typedef struct packed {
     logic     pop;
     logic     flush;
+    logic     underflow;
     rx_stub_t word;
   } read_t;
 
@@ -57,11 +58,14 @@ module sey_link_rx
       stub: '0
   };
 
-  localparam read_t ReadIdle = '{pop: 1'b0, flush: 1'b0, word: RestartWord};
+  localparam read_t ReadIdle = '{pop: 1'b0, flush: 1'b0, underflow: 1'b0, word: RestartWord};
 
   // receive side reset and configuration
   logic                  rx_rst_n;
+  logic [OrderSlipW-1:0] rx_order_slip_sync;
+  logic [OrderSlipW-1:0] rx_order_slip_last_q;
   logic [OrderSlipW-1:0] rx_order_slip;
+  logic                  rx_order_slip_seu;
 
   sey_reset_sync u_rx_reset_sync (
       .clk_i (rx_clk_i),
@@ -69,7 +73,6 @@ module sey_link_rx
       .rst_no(rx_rst_n)
   );
 
-  // quasi-static: a write caught half-way moves the slip threshold for one cycle at most
   sey_sync #(
       .Width     (OrderSlipW),
       .ResetValue(OrderSlipW'(4))
@@ -77,7 +80,29 @@ module sey_link_rx
       .clk_i (rx_clk_i),
       .rst_ni(rx_rst_n),
       .d_i   (order_slip_i),
-      .q_o   (rx_order_slip)
+      .q_o   (rx_order_slip_sync)
+  );
+
+  // a write caught half-way can show a mixed value for one cycle, so the
+  // threshold only takes a value seen in two consecutive cycles
+  always_ff @(posedge rx_clk_i) begin
+    if (!rx_rst_n) begin
+      rx_order_slip_last_q <= OrderSlipW'(4);
+    end else begin
+      rx_order_slip_last_q <= rx_order_slip_sync;
+    end
+  end
+
+  sey_tmr_reg #(
+      .Width     (OrderSlipW),
+      .ResetValue(OrderSlipW'(4))
+  ) u_order_slip (
+      .clk_i     (rx_clk_i),
+      .rst_ni    (rx_rst_n),
+      .en_i      (rx_order_slip_sync == rx_order_slip_last_q),
+      .d_i       (rx_order_slip_sync),
+      .q_o       (rx_order_slip),
+      .mismatch_o(rx_order_slip_seu)
   );
 
   // status decode and word pairing
@@ -100,7 +125,7 @@ module sey_link_rx
       .er_i           (rx_er_i),
       .sd_i           (rx_sd_i),
       .order_slip_i   (rx_order_slip),
-      .fifo_seu_i     (fifo_wr_seu),
+      .seu_i          (fifo_wr_seu || rx_order_slip_seu),
       .entry_valid_o  (rx_entry_valid),
       .stub_o         (rx_entry.stub),
       .status_first_o (rx_entry.status_first),
@@ -174,7 +199,7 @@ module sey_link_rx
       read_d.word.stub = fifo_entry.stub;
     end else if (fifo_ready && running_q) begin
       read_d.flush     = 1'b1;
-      read_d.word.slip = 1'b1;
+      read_d.underflow = 1'b1;
     end else if (fifo_ready && (fifo_level != '0)) begin
       // pointers further apart than the depth cannot be trusted
       read_d.flush = 1'b1;
@@ -216,10 +241,18 @@ module sey_link_rx
   );
 
   // delivered word, held for the whole crossing
+  rx_stub_t word_xing;
   rx_stub_t word_q;
   logic     error_event_q;
 
-  assign word_o = (rst_ni && xing_i) ? read_q.word : word_q;
+  // an underflow is a slip only if the write side still runs one cycle later,
+  // because a stop sampled one cycle late looks like an underflow for that cycle
+  always_comb begin
+    word_xing = read_q.word;
+    if (read_q.underflow && fifo_ready) word_xing.slip = 1'b1;
+  end
+
+  assign word_o = (rst_ni && xing_i) ? word_xing : word_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -258,7 +291,7 @@ module sey_link_rx
       .alive_i        (core_alive),
       .event_gray_i   (core_event_gray),
       .seu_gray_i     (core_seu_gray),
-      .slip_i         (xing_i && read_q.word.slip),
+      .slip_i         (xing_i && word_xing.slip),
       .counter_clear_i(counter_clear_i),
       .latched_clear_i(latched_clear_i),
       .counter_o      (counter_o),
