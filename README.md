@@ -143,4 +143,9 @@ laid out unit by unit.
   the orbit end, so that case is not run.
 - A register write in a stretched crossing is checked by the fast-command checker and unit test only. No
   top-level test writes a register in a stretched crossing.
+- The receiver FIFO starts one entry deep to fit the latency budget. At a receive clock phase within
+  about 50 ps of a core edge each later entry becomes visible in the very cycle that reads it, so one
+  late synchronizer sample reads as an underflow and restarts the link. Starting on a level seen one
+  cycle earlier removes this but made the trigger latency 4.04 to 4.48 crossings in `make top_latency`,
+  over the four-crossing limit, so it was not kept.
 - The PRBS-31 checker and the spy capture are not built. Their monitor counters read 0.
