@@ -27,12 +27,15 @@ typedef struct {
   int addr;
   uint32_t ram[SM_LINKS][WORDS];
   uint8_t written[SM_LINKS][WORDS];
+  uint8_t errors[SM_LINKS][WORDS];
+  uint32_t flips[SM_LINKS][WORDS];
   int64_t count[SMP_STAT_SETTLED];
 } play_t;
 
 typedef struct {
   uint32_t mask;
   uint32_t unwritten;
+  uint32_t errored;
   uint32_t word[SM_LINKS];
 } overlay_t;
 
@@ -52,11 +55,24 @@ static struct {
   /* register path */
   uint32_t addr_reg;
   uint32_t data_reg;
+  int read_double;
   uint32_t reg_ram[SM_LINKS][WORDS];
+  uint8_t reg_written[SM_LINKS][WORDS];
+  uint8_t reg_errors[SM_LINKS][WORDS];
+  uint32_t reg_flips[SM_LINKS][WORDS];
   int64_t write_lo, write_hi;
+
+  /* crossing and phase of the core edge that first sees the SCL rise of a write's last data bit,
+     and the crossings from there to the take-effect crossing, once known */
+  int64_t edge_w;
+  int edge_phase;
+  int effect_delay[2];
 
   /* the write being settled */
   int pending;
+  int timed;
+  int64_t ev_edge_w;
+  int ev_phase;
   int ev_type;
   int ev_link, ev_word;
   uint32_t ev_value;
@@ -119,6 +135,8 @@ void smp_init(void) {
   config_reset(&p.cur);
   p.w_last = -1;
   p.write_lo = p.write_hi = -1;
+  p.edge_w = -1;
+  p.effect_delay[0] = p.effect_delay[1] = -1;
   for (int i = 0; i < HISTORY; i++) p.playing_w[i] = -1;
   for (int i = 0; i < AMBIGUOUS; i++) p.amb[i].w = -1;
 }
@@ -130,6 +148,7 @@ void smp_core_reset(void) {
   p.npulse = 0;
   p.addr_reg = SEY_PATTERN_ADDR_RESET;
   p.data_reg = SEY_PATTERN_DATA_RESET;
+  p.read_double = 0;
   for (int i = 0; i < AMBIGUOUS; i++) p.amb[i].open = 0;
 }
 
@@ -154,6 +173,8 @@ static void step(play_t *s, int event, int pulse) {
     case EV_RAM:
       s->ram[p.ev_link][p.ev_word] = p.ev_value;
       s->written[p.ev_link][p.ev_word] = 1;
+      s->errors[p.ev_link][p.ev_word] = 0;
+      s->flips[p.ev_link][p.ev_word] = 0;
       break;
     default:
       break;
@@ -187,6 +208,8 @@ static void step(play_t *s, int event, int pulse) {
       if ((s->enable >> n) & 1) {
         s->count[SMP_STAT_WORDS]++;
         if (!s->written[n][s->addr]) s->count[SMP_STAT_UNWRITTEN]++;
+        if (s->errors[n][s->addr] == 1) s->count[SMP_STAT_PLAY_CORRECTED]++;
+        if (s->errors[n][s->addr] >= 2) s->count[SMP_STAT_PLAY_UNCORRECTABLE]++;
       }
   }
 }
@@ -200,12 +223,16 @@ static overlay_t overlay(const play_t *s) {
     if ((o.mask >> n) & 1) {
       o.word[n] = s->ram[n][s->addr];
       if (!s->written[n][s->addr]) o.unwritten |= 1u << n;
+      if (s->errors[n][s->addr] >= 2) {
+        o.errored |= 1u << n;
+        o.word[n] ^= s->flips[n][s->addr];
+      }
     }
   return o;
 }
 
 static int same_overlay(const overlay_t *a, const overlay_t *b) {
-  if (a->mask != b->mask || a->unwritten != b->unwritten) return 0;
+  if (a->mask != b->mask || a->unwritten != b->unwritten || a->errored != b->errored) return 0;
   for (int n = 0; n < SM_LINKS; n++)
     if (((a->mask >> n) & 1) && a->word[n] != b->word[n]) return 0;
   return 1;
@@ -216,12 +243,15 @@ static int same_state(const play_t *a, const play_t *b) {
          (!a->running || a->addr == b->addr);
 }
 
-/* a replaced word is valid or empty by its stub valid bit; a word never written is unknown */
+/* a replaced word is valid or empty by its stub valid bit, and errored with its stored data bits
+   after a double error; a word never written is unknown */
 static void apply_overlay(int64_t w, const overlay_t *o) {
   for (int n = 0; n < SM_LINKS; n++) {
     if (!((o->mask >> n) & 1)) continue;
     if ((o->unwritten >> n) & 1)
       sm_row_set(w, n, SM_ST_MASKED, 0, SM_OK_ALL);
+    else if ((o->errored >> n) & 1)
+      sm_row_set(w, n, SM_ST_ERRORED, o->word[n], SM_OK_EXACT);
     else
       sm_row_set(w, n, ((o->word[n] >> 27) & 1) ? SM_ST_VALID : SM_ST_EMPTY, o->word[n], SM_OK_EXACT);
   }
@@ -260,6 +290,12 @@ static void commit(int c, int loose) {
   p.cur = p.cand[c];
   p.pending = 0;
   p.stat[SMP_STAT_SETTLED]++;
+  if (p.timed) {
+    p.stat[SMP_STAT_TIMED]++;
+    printf("[model] %s, last data bit seen in crossing %lld phase %d, took effect in crossing %lld as timed\n",
+           event_name(p.ev_type), (long long)p.ev_edge_w, p.ev_phase, (long long)(p.cand_row[c] - 2));
+    return;
+  }
   if (!p.open_rows) return;
   if (p.ev_type == EV_RAM)
     printf("[model] %s of word %d of link %d in crossings %lld..%lld first played in row %lld%s\n",
@@ -274,12 +310,27 @@ static void commit(int c, int loose) {
            (long long)p.cand_row[c], loose ? " (taken without a match)" : "");
 }
 
+/* the first start or stop settled by the frames and fragments alone fixes the delay from the edge
+   that sees the last data bit to the take-effect crossing, which the specification leaves open */
+static void learn_delay(int c) {
+  if (p.timed || p.ncand < 2 || p.ev_edge_w < 0) return;
+  if (p.ev_type != EV_START && p.ev_type != EV_STOP && p.ev_type != EV_START_STOP) return;
+  if (p.effect_delay[p.ev_phase] >= 0) return;
+  p.effect_delay[p.ev_phase] = (int)(p.cand_row[c] - 2 - p.ev_edge_w);
+  printf("[model] %s: last data bit seen in crossing %lld phase %d, took effect %d crossings later; "
+         "later starts, stops and pattern word writes seen in phase %d are held to that delay\n",
+         event_name(p.ev_type), (long long)p.ev_edge_w, p.ev_phase, p.effect_delay[p.ev_phase], p.ev_phase);
+}
+
 static void settle(void) {
   if (!p.pending) return;
   int f = first_alive();
   int alive = 0;
   for (int c = 0; c < p.ncand; c++) alive += p.alive[c];
   if (alive == 1) {
+    /* the timing left must have reached its row, or its event would be lost */
+    if (p.cand_row[f] > p.w_last) return;
+    learn_delay(f);
     commit(f, 0);
     return;
   }
@@ -313,6 +364,9 @@ static void open_band(int type, int64_t w_lo, int64_t w_hi, int64_t row_lo, int6
   if (row_hi < row_lo) row_hi = row_lo;
   if (row_hi - row_lo + 1 > CANDIDATES) row_hi = row_lo + CANDIDATES - 1;
   p.pending = 1;
+  p.timed = 0;
+  p.ev_edge_w = p.edge_w;
+  p.ev_phase = p.edge_phase;
   p.ev_type = type;
   p.ev_lo = w_lo;
   p.ev_hi = w_hi;
@@ -327,7 +381,42 @@ static void open_band(int type, int64_t w_lo, int64_t w_hi, int64_t row_lo, int6
   }
 }
 
-/* register path */
+/* a write whose delay is known changes exactly the row of S + 2, S being its take-effect crossing */
+static void open_timed(int type, int64_t w_lo, int64_t w_hi, int64_t row_lo, int64_t row_hi) {
+  int delay = p.edge_w >= 0 ? p.effect_delay[p.edge_phase] : -1;
+  if (delay < 0) {
+    open_band(type, w_lo, w_hi, row_lo, row_hi);
+    return;
+  }
+  int64_t row = p.edge_w + delay + 2;
+  open_band(type, w_lo, w_hi, row, row);
+  p.timed = 1;
+  if (p.cand_row[0] != row)
+    failp("%s timed for row %lld, which had already been played at crossing %lld", event_name(type), (long long)row,
+          (long long)p.w_last);
+}
+
+/* a register read of the pattern memory: data as stored, a double error flagged and counted */
+static void reg_read_word(void) {
+  int link = (int)((p.addr_reg & SEY_PATTERN_LINK_MASK) >> SEY_PATTERN_LINK_SHIFT);
+  int word = (int)(p.addr_reg & SEY_PATTERN_WORD_MASK);
+  int errors = p.reg_errors[link][word];
+  p.data_reg = p.reg_ram[link][word];
+  p.read_double = 0;
+  if (!p.reg_written[link][word]) return;
+  if (errors >= 2) {
+    p.data_reg ^= p.reg_flips[link][word];
+    p.read_double = 1;
+    p.stat[SMP_STAT_READ_UNCORRECTABLE]++;
+  } else if (errors == 1) {
+    p.stat[SMP_STAT_READ_CORRECTED]++;
+  }
+}
+
+void smp_i2c_edge(int64_t w, int phase) {
+  p.edge_w = w;
+  p.edge_phase = phase & 1;
+}
 
 void smp_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
   p.write_lo = w_lo;
@@ -338,7 +427,7 @@ void smp_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
       int start = (value & SEY_COMMAND_PATTERN_START) != 0;
       int stop = (value & SEY_COMMAND_PATTERN_STOP) != 0;
       int type = start && stop ? EV_START_STOP : start ? EV_START : EV_STOP;
-      if (start || stop) open_band(type, w_lo, w_hi, w_lo + 2, w_hi + 2);
+      if (start || stop) open_timed(type, w_lo, w_hi, w_lo + 2, w_hi + 2);
       break;
     }
     case SEY_REG_PATTERN_ENABLE:
@@ -349,19 +438,20 @@ void smp_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
       open_band(EV_CONTROL, w_lo, w_hi, w_lo, w_hi + 2);
       p.ev_value = value & (SEY_PATTERN_LAST_MASK | SEY_PATTERN_LOOP | SEY_PATTERN_ON_TEST_PULSE);
       break;
-    case SEY_REG_PATTERN_ADDR: {
+    case SEY_REG_PATTERN_ADDR:
       p.addr_reg = value & (SEY_PATTERN_AUTO_INCREMENT | SEY_PATTERN_LINK_MASK | SEY_PATTERN_WORD_MASK);
-      int link = (int)((p.addr_reg & SEY_PATTERN_LINK_MASK) >> SEY_PATTERN_LINK_SHIFT);
-      p.data_reg = p.reg_ram[link][p.addr_reg & SEY_PATTERN_WORD_MASK];
+      reg_read_word();
       break;
-    }
     case SEY_REG_PATTERN_DATA: {
       /* the word reaches playback between the band's first crossing and the row three after its last */
       int link = (int)((p.addr_reg & SEY_PATTERN_LINK_MASK) >> SEY_PATTERN_LINK_SHIFT);
       int word = (int)(p.addr_reg & SEY_PATTERN_WORD_MASK);
       p.reg_ram[link][word] = value;
+      p.reg_written[link][word] = 1;
+      p.reg_errors[link][word] = 0;
+      p.reg_flips[link][word] = 0;
       p.data_reg = value;
-      open_band(EV_RAM, w_lo, w_hi, w_lo, w_hi + 3);
+      open_timed(EV_RAM, w_lo, w_hi, w_lo, w_hi + 3);
       p.ev_link = link;
       p.ev_word = word;
       p.ev_value = value;
@@ -378,6 +468,22 @@ void smp_data_read(void) {
   if (!(p.addr_reg & SEY_PATTERN_AUTO_INCREMENT)) return;
   uint32_t index = (p.addr_reg + 1) & (SEY_PATTERN_LINK_MASK | SEY_PATTERN_WORD_MASK);
   p.addr_reg = SEY_PATTERN_AUTO_INCREMENT | index;
+  reg_read_word();
+}
+
+/* bits flipped in a stored word, seen by playback and by the register path from now on; a later
+   write of the word stores a fresh code word */
+void smp_upset(int link, int word, uint32_t data_flips, int errors) {
+  if (link < 0 || link >= SM_LINKS || word < 0 || word >= WORDS) return;
+  if (p.pending) failp("upset of word %d of link %d while the %s is unsettled", word, link, event_name(p.ev_type));
+  p.reg_errors[link][word] = (uint8_t)errors;
+  p.reg_flips[link][word] = data_flips;
+  p.cur.errors[link][word] = (uint8_t)errors;
+  p.cur.flips[link][word] = data_flips;
+  for (int c = 0; c < p.ncand; c++) {
+    p.cand[c].errors[link][word] = (uint8_t)errors;
+    p.cand[c].flips[link][word] = data_flips;
+  }
 }
 
 /* crossings */
@@ -464,7 +570,7 @@ static int predict(const ambiguous_t *a, const overlay_t *o, uint64_t *slot) {
     if ((o->mask >> n) & 1) {
       if ((o->unwritten >> n) & 1) return 0;
       stub[n] = o->word[n];
-      valid[n] = (o->word[n] >> 27) & 1;
+      valid[n] = !((o->errored >> n) & 1) && ((o->word[n] >> 27) & 1);
     } else if (a->ok[n] == SM_OK_MASKED) {
       stub[n] = 0;
       valid[n] = 0;
@@ -568,7 +674,7 @@ void smp_fragment_done(uint32_t evt) {
 
 /* queries */
 
-uint32_t smp_addr_reg(void) { return p.addr_reg; }
+uint32_t smp_addr_reg(void) { return p.addr_reg | (p.read_double ? SEY_PATTERN_READ_ERROR : 0); }
 uint32_t smp_data_reg(void) { return p.data_reg; }
 
 void smp_last_write(int64_t *w_lo, int64_t *w_hi) {
@@ -592,6 +698,8 @@ int smp_playing(int64_t w_lo, int64_t w_hi) {
   if (seen_on && seen_off) return -1;
   return seen_on ? 1 : 0;
 }
+
+int smp_effect_delay(int phase) { return p.effect_delay[phase & 1]; }
 
 int64_t smp_stat(int which) {
   if (which < 0 || which >= SMP_STAT_COUNT) return 0;

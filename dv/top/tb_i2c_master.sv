@@ -49,6 +49,18 @@ module tb_i2c_master
     #(LowPs);
   endtask
 
+  // the crossing and phase of the first core edge after an SCL rise now; the fast-command driver may
+  // or may not have moved to a new crossing in this time step, so the count is taken from the
+  // phase-0 edge of the crossing it last started
+  task automatic scl_rise_crossing(output longint w, output int phase);
+    longint edge_ps, since_ps;
+    edge_ps = (longint'($time) - CorePeriodPs / 2) / CorePeriodPs * CorePeriodPs + CorePeriodPs / 2;
+    if (edge_ps <= longint'($time)) edge_ps += CorePeriodPs;
+    since_ps = edge_ps - t_now_crossing;
+    w = w_now + since_ps / CrossingPs;
+    phase = int'((since_ps % CrossingPs) / CorePeriodPs);
+  endtask
+
   // one bit, SCL low on entry and on return; hook runs at the rising edge
   task automatic clock_bit(input bit value, output bit sampled);
     #(HoldPs);
@@ -71,6 +83,12 @@ module tb_i2c_master
         sda_low_o = !value[i];
         #(LowPs - HoldPs);
         scl_o = 1'b1;
+        begin
+          longint edge_w;
+          int phase;
+          scl_rise_crossing(edge_w, phase);
+          smp_i2c_edge(edge_w, phase);
+        end
         sm_reg_write(model_addr, model_value, w_now + 1, w_now + 8);
         #(HighPs);
         scl_o = 1'b0;

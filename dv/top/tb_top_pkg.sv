@@ -151,8 +151,13 @@ package tb_top_pkg;
   localparam int PatStatLoops = 5;
   localparam int PatStatEnds = 6;
   localparam int PatStatStops = 7;
-  localparam int PatStatSettled = 8;
-  localparam int PatStatPruned = 9;
+  localparam int PatStatPlayCorrected = 8;
+  localparam int PatStatPlayUncorrectable = 9;
+  localparam int PatStatSettled = 10;
+  localparam int PatStatPruned = 11;
+  localparam int PatStatTimed = 12;
+  localparam int PatStatReadCorrected = 13;
+  localparam int PatStatReadUncorrectable = 14;
 
   import "DPI-C" function int unsigned smp_addr_reg();
   import "DPI-C" function int unsigned smp_data_reg();
@@ -166,6 +171,17 @@ package tb_top_pkg;
     output longint w_hi
   );
   import "DPI-C" function longint smp_stat(input int which);
+  import "DPI-C" function int smp_effect_delay(input int phase);
+  import "DPI-C" function void smp_i2c_edge(
+    input longint w,
+    input int phase
+  );
+  import "DPI-C" function void smp_upset(
+    input int link,
+    input int word,
+    input int unsigned data_flips,
+    input int errors
+  );
 
   // crossing count of the testbench, advanced by the fast-command driver
   longint w_now = -1;
