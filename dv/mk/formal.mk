@@ -2,7 +2,7 @@
 
 FORMAL_FILES := $(sort $(wildcard formal/*/*.sby))
 FORMAL_JOBS ?= 2
-# a task takes under two minutes alone; the limit allows for a machine shared with coverage and mutants
+# the limit allows for a machine shared with coverage and mutants
 FORMAL_TIMEOUT ?= 1500
 
 .PHONY: formal
