@@ -2,7 +2,7 @@
 
 TOP_TESTS := top_smoke top_throughput top_latency top_word_errors top_consecutive top_lock_loss \
   top_backpressure top_overload top_truncation top_shadow top_mask_readmit top_orbit_wrap top_bc0_off \
-  top_frozen top_reset_core top_reset_rx top_rephase top_pattern
+  top_frozen top_reset_core top_reset_rx top_rephase top_rephase_write top_pattern
 TESTS += top_model $(TOP_TESTS)
 
 TOP_BUILD := $(BUILD)/top
@@ -18,7 +18,8 @@ TOP_CSOURCES := dv/model/sey_model.c dv/model/sey_model_pattern.c dv/model/sey_m
 TOP_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -O3 --threads 1 --timescale 1ps/1ps \
   --x-initial unique --x-assign unique -Irtl/pkg -Idv/top $(LINT_WAIVERS) dv/top/tb_top.vlt
 TOP_DEPS := $(wildcard $(shell cat $(FILELIST) $(CHKLIST) 2>/dev/null)) $(MODEL_FILES) $(TOP_TB) $(TOP_CSOURCES) \
-  dv/model/sey_model.h dv/model/sey_model_pattern.h dv/top/tb_top_pattern.svh sw/sey_roc_regs.h \
+  dv/model/sey_model.h dv/model/sey_model_pattern.h dv/top/tb_top_pattern.svh dv/top/tb_top_stretch.svh \
+  sw/sey_roc_regs.h \
   dv/top/tb_top.vlt $(FILELIST) $(CHKLIST)
 
 $(TOP_SIM): $(TOP_DEPS)

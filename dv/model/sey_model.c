@@ -10,6 +10,10 @@
 #include "sey_roc_regs.h"
 
 #define CROSSING_PS 25000
+#define CYCLE_PS (CROSSING_PS / 2)
+#define PHASES 256
+#define REPHASE_RUN 4
+#define SAMPLED 8
 #define HIST 8192
 #define ROWS 4096
 #define ACCEPTS 16384
@@ -95,6 +99,12 @@ typedef struct {
   int applied_lo;
 } regw_t;
 
+typedef struct {
+  int addr;
+  uint32_t value;
+  int64_t t;
+} sampled_t;
+
 static struct {
   int verbose;
   int passed, failed;
@@ -141,6 +151,17 @@ static struct {
   /* register writes waiting for their crossing */
   regw_t writes[64];
   int nwrites;
+  /* crossing phase of the timing unit's flywheel, per crossing */
+  int fw_known;
+  int64_t fw_next;
+  int fw_misplaced;
+  int64_t ph_w[PHASES];
+  int64_t ph_edge[PHASES];
+  int ph_cycles[PHASES];
+  /* register writes known by the edge that samples their last data bit */
+  sampled_t sampled[SAMPLED];
+  int nsampled;
+  int64_t sampled_crossing;
   int64_t last_frame_w;
   int frame_timing_errors;
   int64_t relax_from, relax_to;
@@ -326,6 +347,8 @@ void sm_init(void) {
   m.w_last = -1;
   m.last_frame_w = -1;
   m.last_apply = -1;
+  for (int i = 0; i < PHASES; i++) m.ph_w[i] = -1;
+  m.sampled_crossing = -1;
   m.debug_link = getenv("SM_DEBUG_LINK") ? atoi(getenv("SM_DEBUG_LINK")) : -1;
 }
 
@@ -333,6 +356,8 @@ void sm_core_reset(int64_t w, int64_t t_ps) {
   (void)t_ps;
   m.in_reset = 1;
   m.serve_from = NEVER;
+  m.fw_known = 0;
+  m.nsampled = 0;
   config_reset();
   smp_core_reset();
   m.evt = 0;
@@ -856,10 +881,102 @@ static void do_reads(int64_t w) {
   }
 }
 
+/* crossing phase */
+
+static int phase_index(int64_t w) { return (int)(((w % PHASES) + PHASES) % PHASES); }
+
+/* Only a strobe in phase 0 or one cycle late is followed. Any other offset leaves the phase unknown
+   until the next strobe sets it again, because the crossing count of the testbench would no longer
+   match the flywheel. */
+static void flywheel(int64_t w, int64_t t, int strobe) {
+  int cycles = 2;
+  int64_t edge = -1;
+  if (m.in_reset) {
+    m.fw_known = 0;
+  } else if (!m.fw_known && strobe) {
+    m.fw_known = 1;
+    m.fw_next = t;
+    m.fw_misplaced = 0;
+  }
+  if (m.fw_known) {
+    edge = m.fw_next;
+    if (!strobe || t == edge) {
+      m.fw_misplaced = 0;
+    } else if (t == edge + CYCLE_PS) {
+      if (++m.fw_misplaced == REPHASE_RUN) {
+        cycles = 3;
+        m.fw_misplaced = 0;
+      }
+    } else {
+      m.fw_known = 0;
+      edge = -1;
+    }
+  }
+  if (edge >= 0) m.fw_next = edge + cycles * CYCLE_PS;
+  int i = phase_index(w);
+  m.ph_w[i] = w;
+  m.ph_edge[i] = edge;
+  m.ph_cycles[i] = edge >= 0 ? cycles : 0;
+}
+
+int64_t sm_phase_edge(int64_t w) {
+  int i = phase_index(w);
+  return m.ph_w[i] == w ? m.ph_edge[i] : -1;
+}
+
+int sm_phase_cycles(int64_t w) {
+  int i = phase_index(w);
+  return m.ph_w[i] == w ? m.ph_cycles[i] : 0;
+}
+
+/* A write whose last data bit is sampled in the cycle that ends at t_edge_ps acts in the crossing
+   after the one holding that cycle. A flywheel crossing starts a cycle before the strobe that reports
+   it, so a sample beyond the last crossing reported waits for the next one. */
+static int resolve_sampled(const sampled_t *x) {
+  int64_t edge = sm_phase_edge(m.w_last);
+  if (edge < 0) {
+    failf("register %02x sampled at %lld ps while the crossing phase is unknown", x->addr, (long long)x->t);
+    return 1;
+  }
+  if (x->t >= edge + sm_phase_cycles(m.w_last) * CYCLE_PS) return 0;
+  if (x->t < edge) {
+    failf("register %02x sampled at %lld ps, reported after crossing %lld began", x->addr, (long long)x->t,
+          (long long)m.w_last);
+    return 1;
+  }
+  sm_reg_write(x->addr, x->value, m.w_last + 1, m.w_last + 1);
+  m.sampled_crossing = m.w_last + 1;
+  return 1;
+}
+
+void sm_reg_write_sampled(int addr, uint32_t value, int64_t t_edge_ps) {
+  if (m.nsampled >= SAMPLED) {
+    sm_fail("model queue of sampled register writes full");
+    return;
+  }
+  sampled_t *x = &m.sampled[m.nsampled];
+  x->addr = addr;
+  x->value = value;
+  x->t = t_edge_ps;
+  m.sampled_crossing = -1;
+  if (!resolve_sampled(x)) m.nsampled++;
+}
+
+static void resolve_pending_sampled(void) {
+  for (int i = 0; i < m.nsampled; i++)
+    if (resolve_sampled(&m.sampled[i])) {
+      m.sampled[i--] = m.sampled[--m.nsampled];
+    }
+}
+
+int64_t sm_sampled_write_crossing(void) { return m.sampled_crossing; }
+
 void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
   if (m.w_last >= 0 && w != m.w_last + 1) failf("model crossing %lld follows %lld", (long long)w, (long long)m.w_last);
   m.w_last = w;
   m.stat[SM_STAT_CROSSINGS]++;
+  flywheel(w, t_ps, strobe);
+  resolve_pending_sampled();
 
   apply_writes(w, t_ps);
   if (m.apply_at == w) apply_shadow(w);

@@ -279,8 +279,9 @@ static void settle(void) {
   int f = first_alive();
   int alive = 0;
   for (int c = 0; c < p.ncand; c++) alive += p.alive[c];
+  /* the one timing left is taken once its row has been played, so that its event is not lost */
   if (alive == 1) {
-    commit(f, 0);
+    if (p.w_last >= p.cand_row[f]) commit(f, 0);
     return;
   }
   if (p.w_last < p.band_hi) return;

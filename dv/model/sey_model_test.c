@@ -347,9 +347,57 @@ static void test_system(void) {
          "the row two crossings after the application comes through the new delays");
 }
 
+/* a strobe moved one cycle late: four misplaced crossings, the fourth stretched to three cycles */
+static void test_flywheel(void) {
+  const int64_t cycle = CROSSING_PS / 2;
+  const uint8_t idle = sm_fcmd_encode(0, 0);
+  int64_t t = cycle / 2, w = 0;
+  sm_init();
+  sm_set_verbose(-1);
+  sm_core_reset(0, 0);
+  for (int i = 0; i < 4; i++, t += 2 * cycle) sm_crossing(w++, t, 1, idle);
+  sm_core_release(w);
+  for (int i = 0; i < 10; i++, t += 2 * cycle) sm_crossing(w++, t, 1, idle);
+  int64_t w0 = w - 1, e0 = t - 2 * cycle;
+  expect(sm_phase_edge(w0) == e0 && sm_phase_cycles(w0) == 2, "phase 0 on the strobe in steady state");
+
+  t += cycle;
+  for (int k = 1; k <= 3; k++, t += 2 * cycle) sm_crossing(w++, t, 1, idle);
+  int before = sm_failed();
+  sm_reg_write_sampled(SEY_REG_ALIGN_TIMEOUT, 0x4000, e0 + 8 * cycle);
+  expect(sm_sampled_write_crossing() < 0, "a write sampled ahead of the last crossing reported waits");
+  sm_crossing(w++, t, 1, idle);
+  t += 2 * cycle;
+  int bad = 0;
+  for (int k = 1; k <= 4; k++)
+    if (sm_phase_edge(w0 + k) != e0 + 2 * k * cycle || sm_phase_cycles(w0 + k) != (k == 4 ? 3 : 2)) bad++;
+  expect(bad == 0, "the flywheel keeps its phase for four crossings and stretches the fourth");
+  expect(sm_sampled_write_crossing() == w0 + 5, "a write sampled in the first cycle of the stretched crossing acts in the next");
+  sm_reg_write_sampled(SEY_REG_ALIGN_TIMEOUT, 0x4000, e0 + 10 * cycle);
+  expect(sm_sampled_write_crossing() == w0 + 5, "a write sampled in the added cycle acts in the next crossing");
+  expect(sm_failed() == before, "writes in the stretched crossing accepted");
+  sm_reg_write_sampled(SEY_REG_ALIGN_TIMEOUT, 0x4000, e0 + 7 * cycle);
+  expect(sm_failed() == before + 1, "a write reported after its crossing has been followed is refused");
+  sm_reg_write_sampled(SEY_REG_ALIGN_TIMEOUT, 0x4000, e0 + 11 * cycle);
+
+  sm_crossing(w++, t, 1, idle);
+  expect(sm_phase_edge(w0 + 5) == e0 + 11 * cycle && sm_phase_cycles(w0 + 5) == 2, "phase 0 on the strobe again");
+  expect(sm_sampled_write_crossing() == w0 + 6, "a write sampled in the first cycle after the stretch acts a crossing later");
+  t += 2 * cycle;
+  sm_crossing(w++, t + cycle, 1, idle);
+  t += 2 * cycle;
+  sm_crossing(w++, t, 0, idle);
+  t += 2 * cycle;
+  for (int k = 0; k < 3; k++, t += 2 * cycle) sm_crossing(w++, t + cycle, 1, idle);
+  bad = 0;
+  for (int64_t v = w0 + 6; v < w; v++) bad += sm_phase_cycles(v) != 2;
+  expect(bad == 0, "a crossing without a strobe ends a run of misplaced strobes");
+}
+
 int main(void) {
   test_fcmd();
   test_crc();
+  test_flywheel();
   test_system();
   sm_report();
   printf("%d passed, %d failed\n", passed, failed + 0);

@@ -14,6 +14,11 @@ module tb_i2c_master
 
   bit busy = 0;
 
+  // a held write parks with SCL low before its last data bit until release_at
+  bit parked = 0;
+  longint release_at = 0;
+  longint last_rise_ps = 0;
+
   initial begin
     scl_o = 1'b1;
     sda_low_o = 1'b0;
@@ -62,16 +67,30 @@ module tb_i2c_master
   endtask
 
   task automatic write_byte(input logic [7:0] value, output bit ack, input int model_addr = -1,
-                            input int unsigned model_value = 0);
+                            input int unsigned model_value = 0, input bit hold = 1'b0);
     bit s;
     for (int i = 7; i >= 0; i--) begin
-      if (i == 0 && model_addr >= 0) begin
-        // the last data bit of a register: tell the model when it takes effect
+      if (i == 0 && (model_addr >= 0 || hold)) begin
+        // last data bit of a register: held, or reported to the model
         #(HoldPs);
         sda_low_o = !value[i];
-        #(LowPs - HoldPs);
+        if (hold) begin
+          longint parked_at;
+          parked_at = $time;
+          parked = 1;
+          wait (release_at != 0);
+          check(release_at >= parked_at + LowPs - HoldPs, $sformatf(
+                "held SCL low for %0d ps before the last data bit", release_at - parked_at + HoldPs
+                ));
+          if (release_at > $time) #(release_at - $time);
+          release_at = 0;
+          parked = 0;
+        end else begin
+          #(LowPs - HoldPs);
+        end
         scl_o = 1'b1;
-        sm_reg_write(model_addr, model_value, w_now + 1, w_now + 8);
+        last_rise_ps = $time;
+        if (model_addr >= 0) sm_reg_write(model_addr, model_value, w_now + 1, w_now + 8);
         #(HighPs);
         scl_o = 1'b0;
       end else begin
@@ -103,6 +122,7 @@ module tb_i2c_master
   logic     [ 7:0] req_addr;
   logic     [31:0] req_data;
   bit              req_to_model;
+  bit              req_hold;
   int              req_count;
   longint          req_t_fall;
   bit              req_pending = 0;
@@ -127,7 +147,8 @@ module tb_i2c_master
     write_byte({device_i, 1'b0}, a0);
     write_byte(req_addr, a1);
     for (int b = 0; b < 4; b++)
-      write_byte(req_data[8*b+:8], ad[b], (b == 3 && req_to_model) ? int'(req_addr) : -1, req_data);
+      write_byte(req_data[8*b+:8], ad[b], (b == 3 && req_to_model) ? int'(req_addr) : -1, req_data,
+                 b == 3 && req_hold);
     stop_condition();
     a2 = ad[0] && ad[1] && ad[2] && ad[3];
     rsp_ok = a0 && a1 && a2;
@@ -190,13 +211,15 @@ module tb_i2c_master
     end
   end
 
+  // with hold set, SCL stays low before the last data bit until release_at is given a time
   task automatic reg_write(input logic [7:0] addr, input logic [31:0] data, output bit ok,
-                           input bit to_model = 1'b1);
+                           input bit to_model = 1'b1, input bit hold = 1'b0);
     acquire();
     req_kind = ReqWrite;
     req_addr = addr;
     req_data = data;
     req_to_model = to_model;
+    req_hold = hold;
     transact();
     ok   = rsp_ok;
     busy = 0;

@@ -968,6 +968,7 @@ module tb_top;
   endtask
 
   `include "tb_top_pattern.svh"
+  `include "tb_top_stretch.svh"
 
   // The reset synchronizers have no reset of their own, so the design is reset only from the third
   // core edge at power-up and its state before that edge is undefined.
@@ -1024,6 +1025,7 @@ module tb_top;
       "reset_core": test_reset_core();
       "reset_rx": test_reset_rx();
       "rephase": test_rephase();
+      "rephase_write": test_rephase_write();
       "pattern": test_pattern();
       default: check(0, $sformatf("unknown test %s", test));
     endcase

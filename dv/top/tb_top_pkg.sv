@@ -74,6 +74,14 @@ package tb_top_pkg;
     input longint w_lo,
     input longint w_hi
   );
+  import "DPI-C" function void sm_reg_write_sampled(
+    input int addr,
+    input int unsigned value,
+    input longint t_edge_ps
+  );
+  import "DPI-C" function longint sm_phase_edge(input longint w);
+  import "DPI-C" function int sm_phase_cycles(input longint w);
+  import "DPI-C" function longint sm_sampled_write_crossing();
   import "DPI-C" function void sm_crossing(
     input longint w,
     input longint t_ps,
