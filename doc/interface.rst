@@ -773,9 +773,10 @@ I2C
 
 The device address is ``{4'b0101, i2c_addr_i}``. The target supports standard, fast and fast-mode-plus
 rates, filters spikes shorter than 50 ns, and stretches no clock. SCL and SDA each pass a two-flop
-synchronizer and a filter that takes a new level after five equal samples, so a bit is sampled in the
-core cycle that starts seven cycles after the first core edge at which the SCL pin is seen high. That cycle
-fixes the crossing in which a write's last data bit is sampled (see `Configuration timing`_).
+synchronizer and a filter that takes a new level after five equal samples. A bit is therefore taken at
+the seventh core edge after the first core edge at which the SCL pin is seen high. It is sampled in the
+cycle that this seventh edge ends, and the crossing and phase of that cycle (see `Clocks and crossings`_)
+are those in which a write's last data bit is sampled (see `Configuration timing`_).
 
 A write is ``S, device+W, register address, data bytes..., P``. Data bytes go least significant first.
 The register is written when its fourth byte is received, and the address then moves to the next
