@@ -33,6 +33,7 @@ module sey_latency_buffer
 
   address_t                     depth;
   address_t                     depth_q;
+  logic                         depth_seu;
   address_t                     read_address;
 
   logic          [    RowW-1:0] code;
@@ -46,6 +47,7 @@ module sey_latency_buffer
   logic                         stale;
   aligned_row_t                 row_q;
   logic                         stale_q;
+  logic                         stale_seu;
   logic                         ecc_single_q;
   logic                         ecc_double_q;
 
@@ -147,27 +149,39 @@ module sey_latency_buffer
 
   // The depth of the read decides the stale test too. It resets to the largest depth, so rows
   // presented before the first read after reset are stale.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      depth_q <= '1;
-    end else if (read) begin
-      depth_q <= depth;
-    end
-  end
+  sey_tmr_reg #(
+      .Width     (LatencyAddrW),
+      .ResetValue('1)
+  ) u_depth (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (read),
+      .d_i       (depth),
+      .q_o       (depth_q),
+      .mismatch_o(depth_seu)
+  );
 
   assign stale = written_d < depth_q;
 
+  sey_tmr_reg #(
+      .Width     (1),
+      .ResetValue(1'b1)
+  ) u_stale (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (write),
+      .d_i       (stale),
+      .q_o       (stale_q),
+      .mismatch_o(stale_seu)
+  );
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      stale_q      <= 1'b1;
       ecc_single_q <= 1'b0;
       ecc_double_q <= 1'b0;
     end else begin
       ecc_single_q <= write & ~stale & |single;
       ecc_double_q <= write & ~stale & |double;
-      if (write) begin
-        stale_q <= stale;
-      end
     end
   end
 
@@ -190,6 +204,6 @@ module sey_latency_buffer
   assign ecc_single_o = ecc_single_q;
   assign ecc_double_o = ecc_double_q;
 
-  assign seu_o        = read_seu | write_address_seu | written_seu;
+  assign seu_o        = read_seu | write_address_seu | written_seu | depth_seu | stale_seu;
 
 endmodule

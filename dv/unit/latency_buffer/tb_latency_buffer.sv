@@ -271,11 +271,15 @@ module tb_latency_buffer;
     @(negedge clk);
     upset_value = ~dut.write_address;
     if (which == 1) upset_value = ~dut.written;
+    if (which == 3) upset_value = ~dut.depth_q;
     upset_bit = ~dut.read;
+    if (which == 4) upset_bit = ~dut.stale_q;
     case (which)
       0: force dut.u_write_address.copy_q[0] = upset_value;
       1: force dut.u_written.copy_q[1] = upset_value;
-      default: force dut.u_read.copy_q[2] = upset_bit;
+      2: force dut.u_read.copy_q[2] = upset_bit;
+      3: force dut.u_depth.copy_q[1] = upset_value;
+      default: force dut.u_stale.copy_q[0] = upset_bit;
     endcase
     @(posedge clk);
     seu_cycles += int'(seu);
@@ -283,7 +287,9 @@ module tb_latency_buffer;
     case (which)
       0: release dut.u_write_address.copy_q[0];
       1: release dut.u_written.copy_q[1];
-      default: release dut.u_read.copy_q[2];
+      2: release dut.u_read.copy_q[2];
+      3: release dut.u_depth.copy_q[1];
+      default: release dut.u_stale.copy_q[0];
     endcase
     repeat (3) begin
       @(posedge clk);
@@ -358,7 +364,7 @@ module tb_latency_buffer;
     run(300, 5);
 
     // single upsets of triplicated control state leave the data untouched
-    for (int which = 0; which < 3; which++) begin
+    for (int which = 0; which < 5; which++) begin
       fork
         run(20, 5);
         begin
