@@ -3,7 +3,6 @@ bind sey_aligner sey_aligner_chk u_aligner_chk (
     .rst_ni         (rst_ni),
     .tick_i         (tick),
     .settle_i       (settle),
-    .started_i      (control.started),
     .strobe_i       (aligned.strobe),
     .discontinuity_i(aligned.discontinuity),
     .row_i          (aligned.row),
@@ -11,6 +10,7 @@ bind sey_aligner sey_aligner_chk u_aligner_chk (
     .state_i        (stat.state),
     .reference_i    (stat.reference_arrival),
     .offset_i       (control.offset),
+    .cfg_offset_i   (cfg.global_offset),
     .link_state_i   (stat.link_state),
     .delay_i        (stat.delay)
 );

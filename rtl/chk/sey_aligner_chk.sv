@@ -5,7 +5,6 @@ module sey_aligner_chk
     input logic                                         rst_ni,
     input logic                                         tick_i,
     input logic                                         settle_i,
-    input logic                                         started_i,
     input logic                                         strobe_i,
     input logic                                         discontinuity_i,
     input aligned_row_t                                 row_i,
@@ -13,6 +12,7 @@ module sey_aligner_chk
     input logic         [              1:0]             state_i,
     input logic         [          BxW-1:0]             reference_i,
     input logic         [GlobalOffsetW-1:0]             offset_i,
+    input logic         [GlobalOffsetW-1:0]             cfg_offset_i,
     input logic         [     NumLinks-1:0][       1:0] link_state_i,
     input logic         [     NumLinks-1:0][DelayW-1:0] delay_i
 );
@@ -21,18 +21,54 @@ module sey_aligner_chk
   localparam logic [1:0] LinkAligned = 2'd1;
   localparam int TotalDelayMax = AutoDelayMax + (1 << GlobalOffsetW) - 1;
 
-  // one strobe per crossing, in the cycle after the xing cycle
+  // crossings and row strobes as the checker counts them
+  logic                     xing_q;
+  logic                     crossing_seen_q;
+  logic [              1:0] strobes_q;
+  logic [GlobalOffsetW-1:0] offset_seen_q;
+  logic [              2:0] offset_moved_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      xing_q          <= 1'b0;
+      crossing_seen_q <= 1'b0;
+      strobes_q       <= '0;
+      offset_seen_q   <= '0;
+      offset_moved_q  <= '0;
+    end else begin
+      xing_q <= tick_i;
+      if (tick_i) begin
+        crossing_seen_q <= 1'b1;
+        strobes_q       <= '0;
+        offset_seen_q   <= cfg_offset_i;
+        offset_moved_q  <= {offset_moved_q[1:0], cfg_offset_i != offset_seen_q};
+      end else if (strobe_i && strobes_q != '1) begin
+        strobes_q <= strobes_q + 1'b1;
+      end
+    end
+  end
+
+  // one row strobe per crossing, in the cycle after the crossing pulse
   strobe_after_xing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) strobe_i |-> settle_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) strobe_i |-> xing_q);
 
   strobe_every_crossing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) settle_i && started_i |-> strobe_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tick_i && crossing_seen_q |-> strobes_q == 2'd1);
 
   strobe_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) strobe_i |=> !strobe_i);
 
-  discontinuity_with_strobe :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) discontinuity_i |-> strobe_i);
+  discontinuity_after_xing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) discontinuity_i |-> xing_q);
+
+  // a new global offset in crossing A marks the row of A + 2
+  offset_discontinuity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      xing_q && offset_moved_q[2] |-> discontinuity_i);
+
+  offset_discontinuity_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) xing_q && offset_moved_q[2]);
 
   // the row changes only after a tick
   row_held :

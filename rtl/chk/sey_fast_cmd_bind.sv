@@ -4,6 +4,7 @@ bind sey_fast_cmd sey_fast_cmd_chk u_fast_cmd_chk (
     .strobe_i      (fcmd_strobe_i),
     .phase_i       (timing.phase),
     .xing_i        (timing.xing),
+    .orbit_i       (cfg.orbit),
     .bx_i          (timing.bx),
     .evt_i         (timing.evt),
     .l1a_i         (timing.l1a),

@@ -6,6 +6,7 @@ module sey_fast_cmd_chk
     input logic            strobe_i,
     input logic            phase_i,
     input logic            xing_i,
+    input logic [ BxW-1:0] orbit_i,
     input logic [ BxW-1:0] bx_i,
     input logic [EvtW-1:0] evt_i,
     input logic            l1a_i,
@@ -106,8 +107,55 @@ module sey_fast_cmd_chk
   a_reset_clears_evt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ecr_i || resync_i |-> evt_i == '0);
 
+  // own crossing counter, wrapping with the orbit length of the crossing that ends
+  // A crossing lasts two or three cycles. A longer gap means an upset beyond the voters lost the
+  // phase, so the count is left unchecked until the next counter reset.
+  logic [BxW-1:0] orbit_last_q;
+  logic [BxW-1:0] count_q;
+  logic [BxW-1:0] count;
+  logic           counting_q;
+  logic           known_q;
+  logic           known;
+  logic [    1:0] gap_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      orbit_last_q <= BxW'(OrbitMin - 1);
+      count_q      <= '0;
+      counting_q   <= 1'b0;
+      known_q      <= 1'b1;
+      gap_q        <= '0;
+    end else begin
+      orbit_last_q <= (orbit_i < BxW'(OrbitMin)) ? BxW'(OrbitMin - 1) : orbit_i - 1'b1;
+      if (xing_i) begin
+        counting_q <= 1'b1;
+        count_q    <= (!counting_q || count_q >= orbit_last_q) ? '0 : count_q + 1'b1;
+        gap_q      <= '0;
+      end else begin
+        if (bcr_i) begin
+          count_q <= '0;
+          known_q <= 1'b1;
+        end
+        if (gap_q != '1) begin
+          gap_q <= gap_q + 1'b1;
+        end
+        if (gap_q == 2'd2 && counting_q) begin
+          known_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // the counter reset acts in the command cycle of its own crossing
+  assign count = bcr_i ? '0 : count_q;
+  assign known = known_q || bcr_i;
+
+  a_bx_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(xing_i) && known |-> bx_i == count);
+
   a_bc0_mismatch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bc0_mismatch_i == (bc0_i && bx_i != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      known |-> bc0_mismatch_i == (bc0_i && count != '0));
 
   // shadow apply in the last cycle of a crossing
   a_apply_last_cycle :

@@ -8,6 +8,7 @@ bind sey_link_rx sey_link_rx_chk #(
     .xing_i        (xing_i),
     .word_o        (word_o),
     .restart_req_i (restart_req_i),
+    .rd_flush      (u_fifo.rd_flush_i),
     .rd_pop        (u_fifo.rd_pop),
     .rd_ptr        (u_fifo.rd_ptr_q),
     .rd_gray       (u_fifo.rd_gray_q),

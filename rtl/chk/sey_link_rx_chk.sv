@@ -11,6 +11,7 @@ module sey_link_rx_chk
     input logic                xing_i,
     input rx_stub_t            word_o,
     input logic                restart_req_i,
+    input logic                rd_flush,
     input logic                rd_pop,
     input logic     [PtrW-1:0] rd_ptr,
     input logic     [PtrW-1:0] rd_gray,
@@ -75,9 +76,31 @@ module sey_link_rx_chk
       rd_pop && (wr_state == WrRun) |-> (occupancy != '0) && (occupancy <= PtrW'(Depth)))
   else $error("link %0d: read of an empty entry", LinkIndex);
 
+  // flush handshake seen from the read side since the last flush request: acknowledged,
+  // then the write side running again
+  logic acked_q;
+  logic resumed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || rd_flush) begin
+      acked_q   <= 1'b0;
+      resumed_q <= 1'b0;
+    end else begin
+      if (wr_state_sync == WrAck) begin
+        acked_q <= 1'b1;
+      end
+      if (acked_q && wr_state_sync == WrRun) begin
+        resumed_q <= 1'b1;
+      end
+    end
+  end
+
   read_open_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_pop |-> rd_state == RdOpen)
-  else $error("link %0d: read outside the open state", LinkIndex);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_pop |-> resumed_q)
+  else $error("link %0d: read before the flush acknowledge and refill", LinkIndex);
+
+  read_first_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rd_pop && !$past(resumed_q));
 
   // no write to a full entry
   write_not_full_a :
