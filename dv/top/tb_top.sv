@@ -628,6 +628,84 @@ module tb_top;
     check(smd_stat(StatTruncated) > 0, "fragments truncated");
   endtask
 
+  // TRUNC_LIMIT written while fragments accepted under the old limit wait behind a stall
+  task automatic test_trunc_change();
+    longint frag0, exact0, trunc0, queued, exact;
+    bring_up();
+    for (int n = 0; n < NumLinks; n++) link_valid_pct[n] = 100;
+    wait_x(sm_active(ActDepth) + 16);
+    check(sm_active(ActTrunc) > 3 * NumLinks, "the limit before the write keeps every stub");
+    frag0 = smd_stat(StatFragments);
+    exact0 = smd_stat(StatFragmentsExact);
+    trunc0 = smd_stat(StatTruncated);
+    tready_stall = 1;
+    accept_ppm = 50000;
+    wait_x(400);
+    accept_ppm = 0;
+    wait_x(40);
+    queued = sm_outstanding();
+    $display("[tb] %0d fragments outstanding at the TRUNC_LIMIT write", queued);
+    check(queued >= 8 && queued < WindowCredits, $sformatf(
+          "%0d fragments outstanding at the write, none lost", queued));
+    check(smd_stat(StatFragments) == frag0, "no fragment left during the stall");
+    wr(RegTruncLimit, 4);
+    wait_x(20);
+    tready_stall = 0;
+    drain();
+    check(smd_stat(StatFragments) - frag0 == queued, $sformatf(
+          "%0d fragments after the stall, %0d queued", smd_stat(StatFragments) - frag0, queued));
+    exact = smd_stat(StatFragmentsExact) - exact0;
+    check(exact == queued, $sformatf(
+          "%0d of the %0d queued fragments compared word for word", exact, queued));
+    check(smd_stat(StatTruncated) == trunc0, "no queued fragment truncated");
+
+    // the new limit applies to later accepts
+    accept_ppm = 20000;
+    wait_x(400);
+    accept_ppm = 0;
+    drain();
+    check(smd_stat(StatTruncated) > trunc0, "fragments accepted after the write truncated");
+  endtask
+
+  // WINDOW_SIZE applied by a Resync while lost-event descriptors wait behind a stall
+  task automatic test_lost_window();
+    longint frag0, lost0, queued, release_at;
+    bring_up();
+    wait_x(sm_active(ActDepth) + 16);
+    check(sm_active(ActWindow) != 5, "window size before the change differs from 5");
+    frag0 = smd_stat(StatFragments);
+    lost0 = smd_stat(StatLost);
+    tready_stall = 1;
+    accept_ppm = 200000;
+    wait_x(800);
+    accept_ppm = 0;
+    wait_x(40);
+    queued = sm_outstanding();
+    $display("[tb] %0d fragments outstanding before the window change", queued);
+    check(queued > WindowCredits, $sformatf(
+          "%0d fragments outstanding, more than the %0d credits", queued, WindowCredits));
+    shadow_apply(-1, 5, -1, -1);
+    check(sm_active(ActWindow) == 5, "window size 5 active in the model");
+    wait_x(20);
+    check(smd_stat(StatFragments) == frag0, "no fragment left before the window change");
+    release_at = w_now;
+    check(smd_last_shadow_apply() < release_at, "window change applied during the stall");
+    tready_stall = 0;
+    drain();
+    $display("[tb] %0d lost-event fragments among %0d", smd_stat(StatLost) - lost0, smd_stat(
+             StatFragments) - frag0);
+    check(smd_stat(StatFragments) - frag0 == queued, $sformatf(
+          "%0d fragments after the stall, %0d queued", smd_stat(StatFragments) - frag0, queued));
+    check(smd_stat(StatLost) - lost0 > 0, "lost-event fragments among the queued ones");
+
+    // accepts after the change open five-row windows
+    tready_low_pct = 10;
+    accept_ppm = 20000;
+    wait_x(400);
+    accept_ppm = 0;
+    drain();
+  endtask
+
   // D, N, orbit and offset changed with windows open, then a Resync with accepts around it
   task automatic test_shadow();
     longint r, a, lo, hi, cap;
@@ -1027,6 +1105,8 @@ module tb_top;
       "overload": test_overload();
       "truncation": test_truncation();
       "shadow": test_shadow();
+      "trunc_change": test_trunc_change();
+      "lost_window": test_lost_window();
       "mask_readmit": test_mask_readmit();
       "orbit_wrap": test_orbit_wrap();
       "bc0_off": test_bc0_off();
