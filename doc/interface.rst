@@ -732,7 +732,8 @@ Truncation
 
 The stub words of a fragment stop at ``trunc_limit`` (1 to 128). The crossing words are still sent for
 every crossing, and mark each dropped word with both pattern bits set. The truncated flag is set in header
-2 and trailer 0, and the word count and CRC describe what was sent.
+2 and trailer 0, and the word count and CRC describe what was sent. A fragment uses the limit in force in
+the crossing of its accept, even when it is built after a later write to ``TRUNC_LIMIT``.
 
 Stale rows
 ~~~~~~~~~~

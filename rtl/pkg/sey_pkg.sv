@@ -203,6 +203,7 @@ package sey_pkg;
     logic [NumLinks-1:0]   link_mask;
     logic [StubCountW-1:0] stub_count;
     logic                  stale;
+    logic [StubCountW-1:0] trunc_limit;    // limit in force at the accept
   } window_desc_t;
 
   localparam int WindowDescW = $bits(window_desc_t);

@@ -74,6 +74,7 @@ module tb_event_builder;
 
   int          model_own;
   int          restart_value = -1;
+  int          window_limit = -1;
   int          expect_fragments;
   int          expect_truncated;
   int          expect_desc_errors;
@@ -158,6 +159,8 @@ module tb_event_builder;
     window.start = RingAddrW'($urandom());
     window.rows = WindowW'(rows);
     window.stale = stale;
+    limit = (window_limit > 0) ? window_limit : limit_active();
+    window.trunc_limit = StubCountW'(limit);
     stubs = 0;
     for (int row = 0; row < rows; row++) begin
       for (int link = 0; link < NumLinks; link++) begin
@@ -203,7 +206,6 @@ module tb_event_builder;
     item_q[item_q.size()-1].last = 1;
 
     // expected fragment
-    limit = limit_active();
     flags = '0;
     flags[FlagTruncated] = stubs > limit;
     flags[FlagEvtMismatch] = mismatch;
@@ -298,8 +300,10 @@ module tb_event_builder;
       if (roll < 75) begin
         int rows;
         rows = $urandom_range(1, WindowMax);
+        window_limit = ($urandom_range(0, 1) == 0) ? $urandom_range(1, TruncMax) : -1;
         add_window(rows, ($urandom_range(0, 3) == 0) ? $urandom_range(0, rows * NumLinks) : -1,
                    $urandom_range(0, 9) == 0, evt_mode);
+        window_limit = -1;
       end else if (roll < 92) begin
         add_run($urandom_range(1, 6), evt_mode);
       end else begin
@@ -517,6 +521,30 @@ module tb_event_builder;
                 ));
   endtask
 
+  // the limit comes from each descriptor, whatever TRUNC_LIMIT says while it is built
+  task automatic case_descriptor_limit();
+    int limits[6] = '{1, 128, 4, 2, 127, 40};
+    set_flow(10, 10, 30);
+    driver_run = 0;
+    @(posedge clk);
+    foreach (limits[index]) begin
+      window_limit = limits[index];
+      add_window(WindowMax,
+                 (limits[index] < WindowMax * NumLinks) ? limits[index] + 1 : limits[index], 1'b0,
+                 0);
+      add_window(2, limits[index] > 32 ? 32 : limits[index], 1'b0, 0);
+    end
+    window_limit = -1;
+    @(negedge clk);
+    driver_run = 1;
+    repeat (30) begin
+      repeat ($urandom_range(5, 40)) @(posedge clk);
+      cfg.trunc_limit <= StubCountW'($urandom_range(0, 255));
+    end
+    finish_case("truncation limit of each descriptor, TRUNC_LIMIT changed while building");
+    configure(int'(cfg.window), 128);
+  endtask
+
   task automatic case_runs();
     set_flow(20, 20, 30);
     add_run(1, 0);
@@ -675,6 +703,7 @@ module tb_event_builder;
     case_desc_errors();
     configure(5, 128);
     case_mismatch();
+    case_descriptor_limit();
     case_truncation(128, 10);
     case_truncation(127, 10);
     case_truncation(64, 50);

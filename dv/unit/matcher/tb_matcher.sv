@@ -89,6 +89,7 @@ module tb_matcher;
   int window_shadow = 3;
   bit shadow_armed = 0;
   int window_next = -1;
+  int trunc_change_percent = 0;
 
   // crossing state
   cycle_e cycle_kind;
@@ -102,6 +103,7 @@ module tb_matcher;
   bit command_reset[int];
   int command_evt[int];
   int command_bx[int];
+  int trunc_in[int];
   bit credit_returned[int];
 
   // sink state
@@ -130,6 +132,12 @@ module tb_matcher;
   bit item_ready_q = 0;
   bit hold_last_q = 0;
   int accept_requests = 0;
+
+  function automatic int clamp_trunc(int value);
+    if (value == 0) return 1;
+    if (value > TruncMax) return TruncMax;
+    return value;
+  endfunction
 
   function automatic int clamp_window(int value);
     if (value == 0) return 1;
@@ -203,6 +211,12 @@ module tb_matcher;
               "stub count of evt %0d: got %0d want %0d", want.evt, body.stub_count, want.stub_count
               ));
         check(body.stale == want.stale, $sformatf("stale of evt %0d", want.evt));
+        check(body.trunc_limit == StubCountW'(want.trunc_limit), $sformatf(
+              "truncation limit of evt %0d: got %0d want %0d",
+              want.evt,
+              body.trunc_limit,
+              want.trunc_limit
+              ));
       end
     end
     // after a run that went on through a reset, the count restarts without a restart mark
@@ -276,7 +290,7 @@ module tb_matcher;
         if (model.in_use() > max_in_use) max_in_use = model.in_use();
         model.step(crossing - 1, command_l1a[crossing-1], command_reset[crossing-1],
                    command_evt[crossing-1], command_bx[crossing-1], clamp_window(int'(cfg.window)),
-                   credit_returned.exists(crossing - 1));
+                   trunc_in[crossing-1], credit_returned.exists(crossing - 1));
       end
 
       // throttle follows the entries in use of the cycle before, with hysteresis
@@ -329,9 +343,17 @@ module tb_matcher;
       endcase
       cycle_kind <= cycle_next;
 
+      // a TRUNC_LIMIT write acts from the phase-0 cycle of a crossing, as the register file applies it
       if (cycle_next == CycleXing) begin
+        int trunc_written;
+        trunc_written = int'(cfg.trunc_limit);
+        if ($urandom_range(99) < trunc_change_percent) begin
+          trunc_written = $urandom_range(0, 255);
+          cfg.trunc_limit <= StubCountW'(trunc_written);
+        end
         timing.xing <= 1'b1;
         crossing = crossing + 1;
+        trunc_in[crossing] = clamp_trunc(trunc_written);
         crossings_total++;
         bx_counter = (bx_counter + 1) % OrbitLength;
         if (window_next >= 0) begin
@@ -479,8 +501,10 @@ module tb_matcher;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     cfg.window = WindowW'(3);
+    cfg.trunc_limit = StubCountW'(TruncMax);
     cfg.throttle_high = 7'h30;
     cfg.throttle_low = 7'h20;
+    trunc_change_percent = 5;
     apply_reset();
     run_test(test_name);
     drain();

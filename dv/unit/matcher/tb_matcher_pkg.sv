@@ -14,6 +14,7 @@ package tb_matcher_pkg;
     int link_mask;
     int stub_count;
     bit stale;
+    int trunc_limit;
     bit both_copies_bad;
     bit after_continued_run;
   } expect_desc_t;
@@ -36,6 +37,7 @@ package tb_matcher_pkg;
     int link_mask;
     int stub_count;
     bit stale;
+    int trunc_limit;
   } window_t;
 
   typedef struct {
@@ -138,7 +140,7 @@ package tb_matcher_pkg;
 
     // one crossing: rows and closes, then the coded command, then the accept
     function void step(int crossing, bit accept, bit reset_command, int evt, int bx,
-                       int window_rows, bit credit_returned);
+                       int window_rows, int trunc_limit, bit credit_returned);
       aligned_row_t row;
       bit stale;
       int keep[$];
@@ -186,6 +188,7 @@ package tb_matcher_pkg;
         desc.link_mask = done.link_mask;
         desc.stub_count = done.stub_count;
         desc.stale = done.stale;
+        desc.trunc_limit = done.trunc_limit;
         write_desc(crossing, desc);
         if (credit_returned && run_active) cover_credit_return_at_close++;
       end
@@ -247,6 +250,7 @@ package tb_matcher_pkg;
           opened.evt = evt;
           opened.bx = bx;
           opened.restart = restart;
+          opened.trunc_limit = trunc_limit;
           open_windows.push_back(opened);
           credits_used++;
         end else begin

@@ -141,8 +141,7 @@ module sey_event_builder
   assign desc_take = ebuf.desc_valid && ebuf.desc_ready;
   assign mismatch = !ebuf.desc_error && !ebuf.desc.evt_restart && ebuf.desc.evt != own_evt_q;
 
-  assign limit_active = (cfg.trunc_limit == '0) ? LimitW'(1) :
-      (cfg.trunc_limit > LimitW'(TruncMax)) ? LimitW'(TruncMax) : cfg.trunc_limit;
+  assign limit_active = window_desc.trunc_limit;
   assign window_active = (cfg.window == '0) ? WindowW'(1) :
       (cfg.window > WindowW'(WindowMax)) ? WindowW'(WindowMax) : cfg.window;
 
@@ -324,7 +323,7 @@ module sey_event_builder
       .mismatch_o(seu[3])
   );
 
-  // truncation limit, held for the whole descriptor
+  // truncation limit of the accept, held for the whole descriptor
   assign limit_d = limit_active;
 
   sey_tmr_reg #(

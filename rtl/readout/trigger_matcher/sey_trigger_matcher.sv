@@ -43,6 +43,7 @@ module sey_trigger_matcher
     logic [NumLinks-1:0]   link_mask;
     logic [StubCountW-1:0] stub_count;
     logic                  stale;
+    logic [StubCountW-1:0] trunc_limit;
   } slot_data_t;
 
   typedef struct packed {
@@ -53,17 +54,19 @@ module sey_trigger_matcher
 
   localparam int SeuW = Slots + 6;
 
-  logic     [SeuW-1:0] seu;
-  logic                step;
+  logic     [      SeuW-1:0] seu;
+  logic                      step;
 
   // command of the crossing
-  command_t            command_q;
-  command_t            command_d;
-  logic     [EvtW-1:0] command_evt_q;
-  logic     [ BxW-1:0] command_bx_q;
-  logic                restart_q;
-  logic                restart_d;
-  logic                restart_now;
+  command_t                  command_q;
+  command_t                  command_d;
+  logic     [      EvtW-1:0] command_evt_q;
+  logic     [       BxW-1:0] command_bx_q;
+  logic     [StubCountW-1:0] command_limit_q;
+  logic     [StubCountW-1:0] limit_now;
+  logic                      restart_q;
+  logic                      restart_d;
+  logic                      restart_now;
 
   assign step = timing.xing;
 
@@ -91,10 +94,16 @@ module sey_trigger_matcher
       .mismatch_o(seu[0])
   );
 
+  // The truncation limit is taken with the accept, in its own crossing. A write that takes effect
+  // in the next crossing is already visible at the step that opens the window.
+  assign limit_now = (cfg.trunc_limit == '0) ? StubCountW'(1) :
+      (cfg.trunc_limit > StubCountW'(TruncMax)) ? StubCountW'(TruncMax) : cfg.trunc_limit;
+
   always_ff @(posedge clk_i) begin
     if (timing.l1a) begin
-      command_evt_q <= timing.evt;
-      command_bx_q  <= timing.bx;
+      command_evt_q   <= timing.evt;
+      command_bx_q    <= timing.bx;
+      command_limit_q <= limit_now;
     end
   end
 
@@ -256,7 +265,8 @@ module sey_trigger_matcher
             error_summary: '0,
             link_mask: '0,
             stub_count: '0,
-            stale: 1'b0
+            stale: 1'b0,
+            trunc_limit: command_limit_q
         };
       end
     end
@@ -366,7 +376,8 @@ module sey_trigger_matcher
         error_summary: close_data.error_summary,
         link_mask: close_data.link_mask,
         stub_count: close_data.stub_count,
-        stale: close_data.stale
+        stale: close_data.stale,
+        trunc_limit: close_data.trunc_limit
     };
     desc_d = '{
         is_run: 1'b0,
