@@ -508,10 +508,10 @@ The CRC is the IEEE 802.3 CRC-32 of every word of the fragment before the CRC wo
 each word taken in the order bits 7:0, 15:8, 23:16, 31:24. It equals zlib's ``crc32(0, bytes, len)`` over
 that byte sequence.
 
-A lost-event fragment has five words: the three header words with window size N, crossing counter 0xFFF,
-error summary 0, link mask 0, stub count 0 and the lost flag, then the trailer. A fragment whose
-descriptor could not be decoded has the same five-word form with the descriptor-error flag set and the
-builder's own event counter in header 0.
+A lost-event fragment has five words: the three header words with the window size N in force at the
+accept, crossing counter 0xFFF, error summary 0, link mask 0, stub count 0 and the lost flag, then the
+trailer. A fragment whose descriptor could not be decoded has the same five-word form with the
+descriptor-error flag set and the builder's own event counter in header 0.
 
 Trigger path
 ------------

@@ -209,10 +209,17 @@ package sey_pkg;
   localparam int WindowDescW = $bits(window_desc_t);
 
   typedef struct packed {
+    logic [WindowW-1:0]   rows;   // window size in force at the first accept
+    logic [RunCountW-1:0] count;
+  } run_desc_t;
+
+  localparam int RunDescW = $bits(run_desc_t);
+
+  typedef struct packed {
     logic                   is_run;
     logic                   evt_restart;  // first accept after an event-counter reset or Resync
     logic [EvtW-1:0]        evt;
-    logic [WindowDescW-1:0] body;         // window_desc_t, or run length in the low RunCountW bits
+    logic [WindowDescW-1:0] body;         // window_desc_t, or run_desc_t in the low RunDescW bits
   } desc_t;
 
   localparam int DescW = $bits(desc_t);

@@ -243,6 +243,7 @@ module tb_event_builder;
     desc_entry_t entry;
     logic [FlagsW-1:0] flags;
     int evt;
+    int rows;
     bit mismatch;
     evt = model_own;
     mismatch = 0;
@@ -256,16 +257,17 @@ module tb_event_builder;
     entry.desc.is_run = 1'b1;
     entry.desc.evt_restart = evt_mode == 2;
     entry.desc.evt = EvtW'(evt);
-    // the bits above the run length carry nothing
+    // the window size of the run comes from the descriptor, and the bits above it carry nothing
+    rows = $urandom_range(1, WindowMax);
     entry.desc.body = {$urandom(), $urandom(), $urandom()};
-    entry.desc.body[RunCountW-1:0] = RunCountW'(count);
+    entry.desc.body[RunDescW-1:0] = run_desc_t'{rows: WindowW'(rows), count: RunCountW'(count)};
     desc_q.push_back(entry);
     for (int event_index = 0; event_index < count; event_index++) begin
       logic [StreamW-1:0] words[$];
       flags = '0;
       flags[FlagLost] = 1'b1;
       flags[FlagEvtMismatch] = mismatch && event_index == 0;
-      words.push_back({HeaderTag, WindowW'(window_active()), EvtW'(evt + event_index)});
+      words.push_back({HeaderTag, WindowW'(rows), EvtW'(evt + event_index)});
       words.push_back({16'h0000, 4'h0, BxUnknown});
       words.push_back({16'h0000, flags, 8'h00});
       expect_fragment(words, flags);

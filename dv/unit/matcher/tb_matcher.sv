@@ -170,6 +170,7 @@ module tb_matcher;
   task automatic take_desc();
     expect_desc_t want;
     desc_t got;
+    run_desc_t run_want;
     // the ring start address is the design's own choice and is checked through the items
     /* verilator lint_off UNUSEDSIGNAL */
     window_desc_t body;
@@ -194,8 +195,14 @@ module tb_matcher;
       check(got.evt_restart == want.restart, $sformatf(
             "restart of evt %0d: got %0d want %0d", want.evt, got.evt_restart, want.restart));
       if (want.is_run) begin
-        check(got.body == WindowDescW'(want.count), $sformatf(
-              "run at evt %0d: count %0d want %0d", want.evt, got.body, want.count));
+        run_want = '{rows: WindowW'(want.rows), count: RunCountW'(want.count)};
+        check(got.body == WindowDescW'(run_want), $sformatf(
+              "run at evt %0d: %h, want count %0d window %0d",
+              want.evt,
+              got.body,
+              want.count,
+              want.rows
+              ));
       end else begin
         check(body.bx == BxW'(want.bx), $sformatf("bx of evt %0d", want.evt));
         check(body.rows == WindowW'(want.rows), $sformatf("rows of evt %0d", want.evt));

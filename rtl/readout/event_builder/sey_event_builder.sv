@@ -124,6 +124,7 @@ module sey_event_builder
   /* verilator lint_off UNUSEDSIGNAL */
   window_desc_t                  window_desc;
   /* verilator lint_on UNUSEDSIGNAL */
+  run_desc_t                     run_desc;
   logic                          run_empty;
   logic                          fragment_done;
   logic                          desc_take;
@@ -133,7 +134,8 @@ module sey_event_builder
   logic         [    FlagsW-1:0] flags_new;
 
   assign window_desc = window_desc_t'(ebuf.desc.body);
-  assign run_empty = ebuf.desc.body[RunCountW-1:0] == '0;
+  assign run_desc = run_desc_t'(ebuf.desc.body[RunDescW-1:0]);
+  assign run_empty = run_desc.count == '0;
   assign fragment_done = control_q.state == StTrail1 && push && remaining_q == RunCountW'(1);
   // no descriptor is taken while the builder is held in reset
   assign ebuf.desc_ready = rst_ni && (control_q.state == StIdle ||
@@ -309,7 +311,7 @@ module sey_event_builder
   // events left in the descriptor
   assign remaining_en = desc_take || (control_q.state == StTrail1 && push);
   assign remaining_d = !desc_take ? remaining_q - 1'b1 :
-      (!ebuf.desc_error && ebuf.desc.is_run) ? ebuf.desc.body[RunCountW-1:0] : RunCountW'(1);
+      (!ebuf.desc_error && ebuf.desc.is_run) ? run_desc.count : RunCountW'(1);
 
   sey_tmr_reg #(
       .Width     (RunCountW),
@@ -378,7 +380,7 @@ module sey_event_builder
         link_mask_q <= window_desc.link_mask;
         stub_count_q <= window_desc.stub_count;
       end else begin
-        window_q <= window_active;
+        window_q <= ebuf.desc_error ? window_active : run_desc.rows;
         bx_q <= BxUnknown;
         error_summary_q <= '0;
         link_mask_q <= '0;

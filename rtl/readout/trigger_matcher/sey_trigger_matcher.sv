@@ -315,6 +315,7 @@ module sey_trigger_matcher
   logic [     EvtW-1:0] run_evt;
   logic                 run_restart;
   logic [RunCountW-1:0] run_count;
+  logic [  WindowW-1:0] run_rows;
   logic                 run_busy;
   logic [    WaitW-1:0] run_wait;
 
@@ -340,16 +341,19 @@ module sey_trigger_matcher
       .evt_i          (command_evt_q),
       .restart_i      (restart_now),
       .wait_i         (run_wait),
+      .rows_i         (window_rows),
       .write_o        (run_write),
       .write_evt_o    (run_evt),
       .write_restart_o(run_restart),
       .write_count_o  (run_count),
+      .write_rows_o   (run_rows),
       .busy_o         (run_busy),
       .seu_o          (seu[Slots+4])
   );
 
   // descriptor of the closing window or of the due run
   window_desc_t window_desc;
+  run_desc_t    run_desc;
   slot_ctrl_t   close_ctrl;
   slot_data_t   close_data;
   desc_t        desc_d;
@@ -379,6 +383,7 @@ module sey_trigger_matcher
         stale: close_data.stale,
         trunc_limit: close_data.trunc_limit
     };
+    run_desc = '{rows: run_rows, count: run_count};
     desc_d = '{
         is_run: 1'b0,
         evt_restart: close_ctrl.restart,
@@ -390,7 +395,7 @@ module sey_trigger_matcher
           is_run: 1'b1,
           evt_restart: run_restart,
           evt: run_evt,
-          body: WindowDescW'(run_count)
+          body: WindowDescW'(run_desc)
       };
     end
   end

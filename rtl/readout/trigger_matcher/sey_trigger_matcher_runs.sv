@@ -16,10 +16,12 @@ module sey_trigger_matcher_runs
     input  logic [     EvtW-1:0] evt_i,
     input  logic                 restart_i,
     input  logic [    WaitW-1:0] wait_i,
+    input  logic [  WindowW-1:0] rows_i,
     output logic                 write_o,
     output logic [     EvtW-1:0] write_evt_o,
     output logic                 write_restart_o,
     output logic [RunCountW-1:0] write_count_o,
+    output logic [  WindowW-1:0] write_rows_o,
     output logic                 busy_o,
     output logic                 seu_o
 );
@@ -31,12 +33,14 @@ module sey_trigger_matcher_runs
     logic                 active;
     logic                 restart;
     logic [WaitW-1:0]     wait_left;
+    logic [WindowW-1:0]   rows;
     logic [RunCountW-1:0] count;
   } run_t;
 
   typedef struct packed {
     logic                 restart;
     logic [WaitW-1:0]     wait_left;
+    logic [WindowW-1:0]   rows;
     logic [RunCountW-1:0] count;
   } ended_t;
 
@@ -97,6 +101,7 @@ module sey_trigger_matcher_runs
         run_d.active = 1'b1;
         run_d.restart = restart_i;
         run_d.wait_left = wait_i;
+        run_d.rows = rows_i;
         run_d.count = RunCountW'(1);
       end
     end
@@ -140,7 +145,12 @@ module sey_trigger_matcher_runs
       if (push) begin
         for (int entry = 0; entry < Runs; entry++) begin
           if (FillW'(entry) == fill_d) begin
-            ended_d[entry] = '{restart: run_q.restart, wait_left: run_wait, count: run_q.count};
+            ended_d[entry] = '{
+                restart: run_q.restart,
+                wait_left: run_wait,
+                rows: run_q.rows,
+                count: run_q.count
+            };
             ended_evt_d[entry] = run_evt_q;
           end
         end
@@ -183,11 +193,13 @@ module sey_trigger_matcher_runs
     write_evt_o = run_evt_q;
     write_restart_o = run_q.restart;
     write_count_o = run_q.count;
+    write_rows_o = run_q.rows;
     if (step_i && head_due) begin
       write_o = 1'b1;
       write_evt_o = ended_evt_q[0];
       write_restart_o = ended_q[0].restart;
       write_count_o = ended_q[0].count;
+      write_rows_o = ended_q[0].rows;
     end else if (end_direct) begin
       write_o = 1'b1;
     end
