@@ -722,7 +722,8 @@ entry it held is still returned, because the kind of every entry is also kept in
 If a reset arrives while no run entry is free, the run cannot end and continues through the reset. This
 needs at least two resets while the output is stalled with every credit taken. Its fragments are all
 flagged lost, and the event counters of those accepted after the reset continue the run's count instead of
-restarting at 0.
+restarting at 0. The first fragment after the run carries the restarted count without the event-mismatch
+flag.
 
 ``throttle_o`` is set when the number of descriptor entries in use (credits taken plus run entries
 taken) reaches ``throttle_high`` and cleared when it falls to ``throttle_low``.

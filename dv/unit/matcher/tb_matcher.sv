@@ -226,8 +226,7 @@ module tb_matcher;
               ));
       end
     end
-    // after a run that went on through a reset, the count restarts without a restart mark
-    if (!want.restart && !want.both_copies_bad && !want.after_continued_run) begin
+    if (!want.restart && !want.both_copies_bad) begin
       check(want.evt == expected_next_evt, $sformatf(
             "event counter %0d follows %0d", want.evt, expected_next_evt));
     end

@@ -16,7 +16,6 @@ package tb_matcher_pkg;
     bit stale;
     int trunc_limit;
     bit both_copies_bad;
-    bit after_continued_run;
   } expect_desc_t;
 
   typedef struct {
@@ -47,7 +46,6 @@ package tb_matcher_pkg;
     bit restart;
     int count;
     int due;
-    bit continued;
   } run_t;
 
   // Transaction-level model of the matcher and event buffer, written from the readout rules of
@@ -67,8 +65,6 @@ package tb_matcher_pkg;
     aligned_row_t rows[int];
     bit stale_rows[int];
     int written_in[int];
-    bit continued_before;
-    bit continued_run_written;
     int model_errors;
     string error_text[$];
 
@@ -96,8 +92,6 @@ package tb_matcher_pkg;
       ended.delete();
       expected.delete();
       written_in.delete();
-      continued_before = 0;
-      continued_run_written = 0;
     endfunction
 
     function void fail(string text);
@@ -119,14 +113,11 @@ package tb_matcher_pkg;
         fail($sformatf("two descriptors written in crossing %0d", crossing));
       end
       written_in[crossing] = 1;
-      desc.after_continued_run = continued_before;
-      continued_before = desc.is_run && continued_run_written;
       expected.push_back(desc);
     endfunction
 
     function void write_run(int crossing, run_t done);
       expect_desc_t desc;
-      continued_run_written = done.continued;
       desc = '{default: 0};
       desc.is_run = 1;
       desc.restart = done.restart;
@@ -215,7 +206,6 @@ package tb_matcher_pkg;
           cover_run_end_reset++;
         end else begin
           cover_run_continues++;
-          run.continued = 1;
         end
       end else if (run_active && credit_free && runs_free >= 2) begin
         end_run = 1;
@@ -241,6 +231,7 @@ package tb_matcher_pkg;
         if (!credit_free) cover_full++;
         if (run_active) begin
           run.count++;
+          restart_pending = restart;
           cover_lost++;
         end else if (credit_free) begin
           window_t opened;

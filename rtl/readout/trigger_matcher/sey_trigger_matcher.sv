@@ -109,7 +109,6 @@ module sey_trigger_matcher
 
   // the first accept after a reset of the event counter restarts the count
   assign restart_now = restart_q || command_q.reset;
-  assign restart_d   = (step && command_q.l1a) ? 1'b0 : (step ? restart_now : restart_q);
 
   sey_tmr_reg #(
       .Width(1),
@@ -323,6 +322,10 @@ module sey_trigger_matcher
   assign join_run = command_q.l1a && run_continue;
   assign take_credit = command_q.l1a && !run_continue && credit_free;
   assign start_run = command_q.l1a && !run_continue && !credit_free;
+
+  // An accept that joins a run continuing through a reset keeps its count, so the restart mark
+  // waits for the next window or run.
+  assign restart_d = (step && (take_credit || start_run)) ? 1'b0 : (step ? restart_now : restart_q);
   assign run_wait = WaitW'(MatchOffsetK) + window_rows - 1'b1;
 
   sey_trigger_matcher_runs #(
