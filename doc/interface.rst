@@ -725,6 +725,10 @@ flagged lost, and the event counters of those accepted after the reset continue 
 restarting at 0. The first fragment after the run carries the restarted count without the event-mismatch
 flag.
 
+A run holds at most 16,777,215 events. A run that reaches that count ends as it would at a reset. If no
+run entry is free it stays open, and its further accepts are counted as lost but produce no fragment. The
+next fragment after such a run has the event-mismatch flag set, unless a reset restarted the count.
+
 ``throttle_o`` is set when the number of descriptor entries in use (credits taken plus run entries
 taken) reaches ``throttle_high`` and cleared when it falls to ``throttle_low``.
 

@@ -18,6 +18,7 @@ MATCHER_RUNS := \
   matcher_shadow:shadow:16 \
   matcher_ecc:ecc:17 \
   matcher_seu:seu:18 \
+  matcher_run_full:run_full:19 \
   matcher_random_1:random:1 \
   matcher_random_2:random:2 \
   matcher_random_3:random:3

@@ -80,7 +80,7 @@ module sey_trigger_matcher_chk
       if (push) begin
         group_q[tail_q] <= '{evt: accept_evt_i, count: RunCountW'(1), crossing: step_crossing_q};
         tail_q <= tail_q + 1'b1;
-      end else if (join_i) begin
+      end else if (join_i && group_q[tail_q-1'b1].count != '1) begin
         group_q[tail_q-1'b1].count <= group_q[tail_q-1'b1].count + 1'b1;
       end
       if (pop) begin

@@ -99,6 +99,7 @@ module tb_matcher;
   int evt_counter = 0;
   int bx_counter = 0;
   int accepts_total = 0;
+  int accepts_added = 0;
   bit command_l1a[int];
   bit command_reset[int];
   int command_evt[int];
@@ -230,7 +231,7 @@ module tb_matcher;
       check(want.evt == expected_next_evt, $sformatf(
             "event counter %0d follows %0d", want.evt, expected_next_evt));
     end
-    expected_next_evt = want.evt + (want.is_run ? want.count : 1);
+    expected_next_evt = (want.evt + (want.is_run ? want.count : 1)) % (1 << EvtW);
     events_received += want.is_run ? want.count : 1;
     if (want.is_run) begin
       model.runs_used--;
@@ -516,8 +517,13 @@ module tb_matcher;
     drain();
 
     // every accept yields exactly one descriptor or run event
-    check(events_received == accepts_total, $sformatf(
-          "events received %0d, accepts %0d", events_received, accepts_total));
+    check(events_received + model.unsent == accepts_total + accepts_added, $sformatf(
+          "events received %0d, not sent %0d, accepts %0d and %0d added",
+          events_received,
+          model.unsent,
+          accepts_total,
+          accepts_added
+          ));
     check(accept_pulses == accepts_total, $sformatf("accept pulses %0d", accept_pulses));
     check(lost_pulses == model.cover_lost, $sformatf(
           "lost pulses %0d, want %0d", lost_pulses, model.cover_lost));
@@ -527,9 +533,10 @@ module tb_matcher;
     foreach (model.error_text[index]) $display("model: %s", model.error_text[index]);
     $display("%s: %0d crossings, %0d accepts, %0d descriptors, max in use %0d", test_name,
              crossings_total, accepts_total, descriptors_received, max_in_use);
-    $display("cover: lost %0d, run end by credit %0d, by reset %0d, continued %0d, waited %0d",
-             model.cover_lost, model.cover_run_end_credit, model.cover_run_end_reset,
-             model.cover_run_continues, model.cover_run_waits);
+    $display(
+        "cover: lost %0d, run end by credit %0d, by reset %0d, when full %0d, continued %0d, waited %0d",
+        model.cover_lost, model.cover_run_end_credit, model.cover_run_end_reset,
+        model.cover_run_end_full, model.cover_run_continues, model.cover_run_waits);
     $display("items in %0d of %0d cycles with the sink always ready", item_beats, item_cycles);
     $display("cover: credit returned at a close during a run %0d, throttle crossings %0d",
              model.cover_credit_return_at_close, throttle_crossings);

@@ -1,6 +1,9 @@
 package tb_matcher_pkg;
   import sey_pkg::*;
 
+  // largest count a run descriptor holds
+  localparam int RunFull = (1 << RunCountW) - 1;
+
   // one descriptor as the builder must receive it
   typedef struct {
     bit is_run;
@@ -71,6 +74,8 @@ package tb_matcher_pkg;
     // coverage of the corner cases
     int cover_run_end_credit;
     int cover_run_end_reset;
+    int cover_run_end_full;
+    int unsent;
     int cover_run_continues;
     int cover_run_waits;
     int cover_credit_return_at_close;
@@ -211,6 +216,10 @@ package tb_matcher_pkg;
         end_run = 1;
         cover_run_end_credit++;
       end
+      if (!end_run && run_active && run.count == RunFull && runs_free >= 1) begin
+        end_run = 1;
+        cover_run_end_full++;
+      end
       if (end_run) begin
         int close;
         close = run.first + MatchOffsetK + run.rows - 1;
@@ -230,7 +239,8 @@ package tb_matcher_pkg;
         restart_pending = 0;
         if (!credit_free) cover_full++;
         if (run_active) begin
-          run.count++;
+          if (run.count < RunFull) run.count++;
+          else unsent++;
           restart_pending = restart;
           cover_lost++;
         end else if (credit_free) begin

@@ -270,6 +270,61 @@ task automatic test_random();
   end
 endtask
 
+// The count of the open run is moved to just below its largest value, in the design, its checker
+// and the model, in a phase-1 cycle where all three agree. The event counter moves on with it.
+task automatic move_run_count(int target);
+  logic [127:0] value[3];
+  int moved;
+  do @(negedge clk); while (cycle_kind != CycleFirst);
+  check(model.run_active && int'(u_matcher.u_runs.run_q.count) == model.run.count,
+        "open run before the count is moved");
+  moved = target - model.run.count;
+  for (int copy = 0; copy < 3; copy++) begin
+    value[copy] = 128'(u_matcher.u_runs.u_run.copy_q[copy]);
+    value[copy][RunCountW-1:0] = RunCountW'(target);
+  end
+  force u_matcher.u_runs.u_run.copy_q[0] = value[0][$bits(u_matcher.u_runs.u_run.copy_q[0])-1:0];
+  force u_matcher.u_runs.u_run.copy_q[1] = value[1][$bits(u_matcher.u_runs.u_run.copy_q[1])-1:0];
+  force u_matcher.u_runs.u_run.copy_q[2] = value[2][$bits(u_matcher.u_runs.u_run.copy_q[2])-1:0];
+  u_matcher.u_trigger_matcher_chk.group_q[u_matcher.u_trigger_matcher_chk.tail_q-1'b1].count =
+      RunCountW'(target);
+  model.run.count = target;
+  evt_counter = (evt_counter + moved) % (1 << EvtW);
+  accepts_added += moved;
+  @(posedge clk);
+  #1;
+  release u_matcher.u_runs.u_run.copy_q[0];
+  release u_matcher.u_runs.u_run.copy_q[1];
+  release u_matcher.u_runs.u_run.copy_q[2];
+endtask
+
+// a run that reaches the largest count ends by itself, with and without a free run entry
+task automatic test_run_full();
+  change_window(2, 0);
+  sink_stop = 1;
+  accept_every = 1;
+  wait_run(1000);
+  wait_crossings(5);
+  move_run_count(RunFull - 3);
+  wait_crossings(20);
+  check(model.cover_run_end_full == 1, "a full run ended with run entries free");
+
+  // resets take every run entry, so the next full run stays open and stops counting
+  repeat (3) begin
+    pending_command = 1;
+    wait_crossings(2);
+  end
+  wait_crossings(10);
+  move_run_count(RunFull - 2);
+  wait_crossings(20);
+  check(model.unsent > 0, "accepts of a full run without a free entry not counted");
+  accept_every = 0;
+  sink_stop = 0;
+  wait_crossings(200);
+  accept_percent = 30;
+  wait_crossings(400);
+endtask
+
 // one copy of a triplicated register upset for a cycle now and then, under traffic
 `define TB_UPSET(path) \
   begin \
@@ -317,6 +372,7 @@ task automatic run_test(string name);
     "ecc": test_ecc();
     "random": test_random();
     "seu": test_seu();
+    "run_full": test_run_full();
     default: check(0, {"unknown test ", name});
   endcase
 endtask

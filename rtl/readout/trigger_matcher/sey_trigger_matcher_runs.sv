@@ -60,6 +60,8 @@ module sey_trigger_matcher_runs
   logic               head_due;
   logic               end_reset;
   logic               end_credit;
+  logic               count_full;
+  logic               end_full;
   logic               run_end;
   logic               end_direct;
   logic               push;
@@ -82,10 +84,15 @@ module sey_trigger_matcher_runs
   assign end_reset = run_q.active && reset_i && runs_free > (FillW + 1)'(fill_q);
   assign end_credit = run_q.active && !reset_i && credit_free_i &&
       runs_free >= (FillW + 1)'(fill_q) + (FillW + 1)'(2);
-  assign run_end = step_i && (end_reset || end_credit);
+
+  // A run whose count is all ones ends as at a reset, so the count never wraps to a run of zero.
+  // Without a free entry it stays open and further accepts are not counted.
+  assign count_full = run_q.count == '1;
+  assign end_full = run_q.active && count_full && runs_free > (FillW + 1)'(fill_q);
+  assign run_end = step_i && (end_reset || end_credit || end_full);
   assign end_direct = run_end && run_wait == '0;
   assign push = run_end && !end_direct;
-  assign continue_o = run_q.active && !(end_reset || end_credit);
+  assign continue_o = run_q.active && !(end_reset || end_credit || end_full);
 
   // active run
   always_comb begin
@@ -95,7 +102,7 @@ module sey_trigger_matcher_runs
       if (run_end) begin
         run_d.active = 1'b0;
       end
-      if (join_i) begin
+      if (join_i && !count_full) begin
         run_d.count = run_q.count + 1'b1;
       end else if (start_i) begin
         run_d.active = 1'b1;
