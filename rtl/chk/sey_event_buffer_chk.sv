@@ -44,13 +44,17 @@ module sey_event_buffer_chk
   assign desc_take = desc_valid_i && desc_ready_i;
   assign item_take = item_valid_i && item_ready_i;
 
-  // reset and handshakes
-  always_comb begin
-    if (!rst_ni) begin
-      assert (!desc_valid_i && !item_valid_i && !throttle_i);
-    end
+  // nothing offered and no throttle in the first cycle after a reset
+  logic in_reset_q;
+
+  always_ff @(posedge clk_i) begin
+    in_reset_q <= !rst_ni;
   end
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_reset_q |->
+                   !desc_valid_i && !item_valid_i && !throttle_i);
+
+  // handshakes
   assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_i && !desc_ready_i |=>
                    desc_valid_i && $stable(
       desc_i
@@ -78,7 +82,20 @@ module sey_event_buffer_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    in_use_i == 7'(Credits) - credits_free_i + 7'(Runs) - 7'(runs_free_i));
 
-  // throttle with hysteresis
+  // throttle with hysteresis, against the entries in use of the cycle before
+  logic throttle_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      throttle_q <= 1'b0;
+    end else if (in_use_i >= throttle_high_i) begin
+      throttle_q <= 1'b1;
+    end else if (in_use_i <= throttle_low_i) begin
+      throttle_q <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) throttle_i == throttle_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       rst_ni
   ) && $rose(
@@ -116,7 +133,7 @@ module sey_event_buffer_chk
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) desc_we_i |->
                    (DescAddrW + 1)'(write_count_q - read_count_q) < (DescAddrW + 1)'(DescDepth));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_take |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_i |->
                    write_count_q != read_count_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) desc_take && !desc_error_i |->
                    desc_i == written_q[read_count_q[DescAddrW-1:0]]);

@@ -12,6 +12,8 @@ bind sey_trigger_matcher sey_trigger_matcher_chk u_trigger_matcher_chk (
     .close_i       (step && |closing),
     .run_write_i   (run_write),
     .accept_evt_i  (command_evt_q),
+    .window_i      (cfg.window),
+    .trunc_limit_i (cfg.trunc_limit),
     .row_we_i      (ring.row_we),
     .row_addr_i    (ring.row_addr),
     .desc_we_i     (ring.desc_we),

@@ -1,30 +1,32 @@
 module sey_trigger_matcher_chk
   import sey_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic                  xing_i,
-    input logic                  l1a_i,
-    input logic                  quiet_i,
-    input logic                  row_strobe_i,
-    input logic                  row_seen_i,
-    input logic                  row_hit_i,
-    input logic                  accept_i,
-    input logic                  join_i,
-    input logic                  close_i,
-    input logic                  run_write_i,
-    input logic  [     EvtW-1:0] accept_evt_i,
-    input logic                  row_we_i,
-    input logic  [RingAddrW-1:0] row_addr_i,
-    input logic                  desc_we_i,
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   xing_i,
+    input logic                   l1a_i,
+    input logic                   quiet_i,
+    input logic                   row_strobe_i,
+    input logic                   row_seen_i,
+    input logic                   row_hit_i,
+    input logic                   accept_i,
+    input logic                   join_i,
+    input logic                   close_i,
+    input logic                   run_write_i,
+    input logic  [      EvtW-1:0] accept_evt_i,
+    input logic  [   WindowW-1:0] window_i,
+    input logic  [StubCountW-1:0] trunc_limit_i,
+    input logic                   row_we_i,
+    input logic  [ RingAddrW-1:0] row_addr_i,
+    input logic                   desc_we_i,
     // the restart mark is the builder's concern and is checked against the model
     /* verilator lint_off UNUSEDSIGNAL */
-    input desc_t                 desc_i,
+    input desc_t                  desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                  credit_take_i,
-    input logic                  run_take_i,
-    input logic  [          6:0] credits_free_i,
-    input logic  [          2:0] runs_free_i
+    input logic                   credit_take_i,
+    input logic                   run_take_i,
+    input logic  [           6:0] credits_free_i,
+    input logic  [           2:0] runs_free_i
 );
 
   localparam int Depth = 16;
@@ -34,9 +36,11 @@ module sey_trigger_matcher_chk
   typedef logic [CrossingW-1:0] crossing_t;
 
   typedef struct packed {
-    logic [EvtW-1:0]      evt;
-    logic [RunCountW-1:0] count;
-    crossing_t            crossing;
+    logic [EvtW-1:0]       evt;
+    logic [RunCountW-1:0]  count;
+    logic [WindowW-1:0]    rows;
+    logic [StubCountW-1:0] trunc_limit;
+    crossing_t             crossing;
   } group_t;
 
   // crossing of each step, and the ring address of each written row
@@ -55,6 +59,28 @@ module sey_trigger_matcher_chk
       last_step_q <= step_crossing_q;
       written_q[step_crossing_q[IndexW-1:0]] <= row_we_i;
       address_q[step_crossing_q[IndexW-1:0]] <= row_addr_i;
+    end
+  end
+
+  // window size at the step of each accept, truncation limit in the accept's own crossing
+  logic [   WindowW-1:0] rows_now;
+  logic [StubCountW-1:0] limit_now;
+  logic [StubCountW-1:0] limit_q;
+  logic                  l1a_seen_q;
+
+  assign rows_now = (window_i == '0) ? WindowW'(1) :
+      (window_i > WindowW'(WindowMax)) ? WindowW'(WindowMax) : window_i;
+  assign limit_now = (trunc_limit_i == '0) ? StubCountW'(1) :
+      (trunc_limit_i > StubCountW'(TruncMax)) ? StubCountW'(TruncMax) : trunc_limit_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      l1a_seen_q <= 1'b0;
+    end else begin
+      l1a_seen_q <= l1a_i || (l1a_seen_q && !xing_i);
+    end
+    if (l1a_i) begin
+      limit_q <= limit_now;
     end
   end
 
@@ -78,7 +104,13 @@ module sey_trigger_matcher_chk
       fill_q <= '0;
     end else begin
       if (push) begin
-        group_q[tail_q] <= '{evt: accept_evt_i, count: RunCountW'(1), crossing: step_crossing_q};
+        group_q[tail_q] <= '{
+            evt: accept_evt_i,
+            count: RunCountW'(1),
+            rows: rows_now,
+            trunc_limit: limit_q,
+            crossing: step_crossing_q
+        };
         tail_q <= tail_q + 1'b1;
       end else if (join_i && group_q[tail_q-1'b1].count != '1) begin
         group_q[tail_q-1'b1].count <= group_q[tail_q-1'b1].count + 1'b1;
@@ -94,12 +126,14 @@ module sey_trigger_matcher_chk
   // the row summaries are checked against the model, only the ring position is needed here
   /* verilator lint_off UNUSEDSIGNAL */
   window_desc_t window;
+  run_desc_t    run;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         rows_ok;
   crossing_t    close;
 
   assign window = window_desc_t'(desc_i.body);
-  assign close  = head.crossing + crossing_t'(MatchOffsetK) + crossing_t'(window.rows) - 1'b1;
+  assign run    = run_desc_t'(desc_i.body[RunDescW-1:0]);
+  assign close  = head.crossing + crossing_t'(MatchOffsetK) + crossing_t'(head.rows) - 1'b1;
 
   always_comb begin
     rows_ok = window.rows != '0 && window.rows <= WindowW'(WindowMax);
@@ -118,7 +152,10 @@ module sey_trigger_matcher_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_we_i |-> xing_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_hit_i |-> row_seen_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_strobe_i && row_seen_i |-> xing_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_i |-> !l1a_i);
+
+  // quiet exactly while no accept is pending and every window and run has its descriptor
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   quiet_i == (!l1a_i && !l1a_seen_q && (fill_q - (IndexW + 1)'(pop)) == '0));
 
   // at most one descriptor per crossing, and run entries and credits only when free
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(close_i && run_write_i));
@@ -134,8 +171,13 @@ module sey_trigger_matcher_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> fill_q < (IndexW + 1)'(Depth));
   assert property (@(posedge clk_i) disable iff (!rst_ni) desc_we_i |-> desc_i.evt == head.evt);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   desc_we_i |-> (desc_i.is_run ? desc_i.body[RunCountW-1:0] : RunCountW'(1)) ==
-                   head.count);
+                   desc_we_i |-> (desc_i.is_run ? run.count : RunCountW'(1)) == head.count);
+
+  // window size and truncation limit of the first accept
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   desc_we_i |-> (desc_i.is_run ? run.rows : window.rows) == head.rows);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_we_i && !desc_i.is_run |->
+                   window.trunc_limit == head.trunc_limit);
 
   // each window closes K + N - 1 crossings after its accept, with every row written once
   assert property (@(posedge clk_i) disable iff (!rst_ni) desc_we_i && !desc_i.is_run |->
@@ -144,6 +186,7 @@ module sey_trigger_matcher_chk
 
   // a run is never written before its first event's window would have closed
   assert property (@(posedge clk_i) disable iff (!rst_ni) desc_we_i && desc_i.is_run |->
-                   crossing_t'(last_step_q - head.crossing) >= crossing_t'(MatchOffsetK));
+                   crossing_t'(last_step_q - head.crossing) >= crossing_t'(MatchOffsetK) +
+                   crossing_t'(head.rows) - 1'b1);
 
 endmodule
