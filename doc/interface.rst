@@ -446,7 +446,7 @@ trailer.
      - 0xE
    * -
      - 27:20
-     - flags (same as header 2)
+     - flags (as header 2, except bits 0 and 5)
    * -
      - 19:12
      - 0
@@ -487,7 +487,7 @@ word in that crossing.
      - Set when
    * - 0
      - truncated
-     - stub words were dropped at the limit
+     - stub words were dropped at the limit (in header 2, the stub count exceeds the limit)
    * - 1
      - lost
      - the accept found no window credit; the fragment has no crossing or stub words
@@ -500,7 +500,10 @@ word in that crossing.
    * - 4
      - stale
      - a row of the window was written before the last core reset or aligned-stream discontinuity
-   * - 7:5
+   * - 5
+     - ring error
+     - a word of the window failed to decode in the event buffer (trailer 0 only)
+   * - 7:6
      - reserved, 0
      -
 
@@ -738,7 +741,8 @@ Truncation
 The stub words of a fragment stop at ``trunc_limit`` (1 to 128). The crossing words are still sent for
 every crossing, and mark each dropped word with both pattern bits set. The truncated flag is set in header
 2 and trailer 0, and the word count and CRC describe what was sent. A fragment uses the limit in force in
-the crossing of its accept, even when it is built after a later write to ``TRUNC_LIMIT``.
+the crossing of its accept, even when it is built after a later write to ``TRUNC_LIMIT``. The truncation
+counter and alarm follow the flag in trailer 0.
 
 Stale rows
 ~~~~~~~~~~
@@ -765,6 +769,12 @@ the check width that has three set bits, in ascending order, then those with fiv
 correct single errors and count them. A double error makes the affected link word errored, or the
 affected pattern word errored, and is counted. The descriptor queue keeps two copies in separate macros.
 The builder uses a copy that decodes and sets the descriptor-error flag only when both fail.
+
+A word of the event buffer ring with a double error is sent as an errored stub word. Header 1 and header
+2 are sent before the rows are read, so they describe the rows as written and do not show the change.
+Trailer 0 then has the ring-error flag set. The limit counts the words present in the crossing words as
+sent, and the truncated flag in trailer 0 is set when words were dropped, even if the stub count in header
+2 does not exceed the limit.
 
 All state machines and all control state are triplicated with majority voters, and the voted value is
 written back into all three copies every cycle. The SEU counter counts the core cycles in which any voter

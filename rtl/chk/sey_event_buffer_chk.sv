@@ -29,6 +29,7 @@ module sey_event_buffer_chk
     input logic         [  StreamW-1:0] item_data_i,
     input logic                         item_errored_i,
     input logic         [ LinkIdxW-1:0] item_link_i,
+    input logic                         item_ring_error_i,
     input logic                         throttle_i,
     input logic         [          6:0] throttle_high_i,
     input logic         [          6:0] throttle_low_i
@@ -211,7 +212,8 @@ module sey_event_buffer_chk
   end
 
   // A crossing word announces the row after the one under check. A valid word is as written,
-  // and a word that was there never vanishes unless it is flagged errored.
+  // a word that was there never vanishes unless it is flagged errored, and a word errored in the
+  // ring only is marked by the ring-error flag of its crossing word.
 
   assign next_address = address_q + 1'b1;
   assign next_row = shadow_q[next_address];
@@ -224,11 +226,15 @@ module sey_event_buffer_chk
       end else if (!error_bits[link]) begin
         next_pattern_ok &= next_row[link].status == StatusEmpty ||
             next_row[link].status == StatusMasked;
+      end else begin
+        next_pattern_ok &= next_row[link].status == StatusErrored || item_ring_error_i;
       end
     end
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) item_valid_i |-> open_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) item_valid_i && !item_is_xing_i |->
+                   !item_ring_error_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) desc_valid_i |-> !open_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) item_take && item_is_xing_i |->
                    announced_q == '0 && rows_left_q != '0 && next_pattern_ok);

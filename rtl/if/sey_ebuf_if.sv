@@ -15,6 +15,7 @@ interface sey_ebuf_if;
   logic  [ StreamW-1:0] item_data;
   logic                 item_errored;
   logic  [LinkIdxW-1:0] item_link;
+  logic                 item_ring_error;  // crossing word: a word of the row failed to decode
 
   modport buffer(
       output desc_valid,
@@ -27,7 +28,8 @@ interface sey_ebuf_if;
       output item_last,
       output item_data,
       output item_errored,
-      output item_link
+      output item_link,
+      output item_ring_error
   );
 
   modport builder(
@@ -41,6 +43,7 @@ interface sey_ebuf_if;
       input item_last,
       input item_data,
       input item_errored,
-      input item_link
+      input item_link,
+      input item_ring_error
   );
 endinterface

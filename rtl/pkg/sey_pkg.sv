@@ -177,6 +177,7 @@ package sey_pkg;
   localparam int FlagDescError = 2;
   localparam int FlagEvtMismatch = 3;
   localparam int FlagStale = 4;
+  localparam int FlagRingError = 5;
 
   // Hsiao check-bit column: weight-3 columns in ascending order, then weight 5, then weight 7
   function automatic logic [7:0] hsiao_column(int check_w, int index);

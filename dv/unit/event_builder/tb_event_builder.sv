@@ -59,6 +59,7 @@ module tb_event_builder;
     logic [StreamW-1:0]  data;
     bit                  errored;
     logic [LinkIdxW-1:0] link;
+    bit                  ring_error;
   } item_t;
 
   typedef struct {
@@ -66,15 +67,16 @@ module tb_event_builder;
     bit                 last;
   } beat_t;
 
-  desc_entry_t desc_q             [$];
-  item_t       item_q             [$];
-  beat_t       expect_q           [$];
+  desc_entry_t desc_q                 [$];
+  item_t       item_q                 [$];
+  beat_t       expect_q               [$];
 
   // reference model of the fragment format
 
   int          model_own;
   int          restart_value = -1;
   int          window_limit = -1;
+  int          window_ring_errors = 0;
   int          expect_fragments;
   int          expect_truncated;
   int          expect_desc_errors;
@@ -114,11 +116,14 @@ module tb_event_builder;
 
   function automatic void add_window(int rows, int stubs_wanted, bit stale, int evt_mode);
     row_status_t status[WindowMax];
+    row_status_t sent_status[WindowMax];
+    bit ring_row[WindowMax];
     logic [StubW-1:0] stub[WindowMax][NumLinks];
     window_desc_t window;
     desc_entry_t entry;
     logic [StreamW-1:0] words[$];
     logic [FlagsW-1:0] flags;
+    logic [FlagsW-1:0] trailer_flags;
     int stubs;
     int sent;
     int limit;
@@ -187,19 +192,30 @@ module tb_event_builder;
     entry.desc.body = window;
     desc_q.push_back(entry);
 
+    // words that fail to decode in the ring arrive errored, after the descriptor was written
+    sent_status = status;
+    ring_row = '{default: 0};
+    repeat (window_ring_errors) begin
+      int row;
+      row = $urandom_range(0, rows - 1);
+      sent_status[row][$urandom_range(0, NumLinks-1)] = 2'd2;
+      ring_row[row] = 1;
+    end
+
     // items
     for (int row = 0; row < rows; row++) begin
       logic [NumLinks-1:0] valid;
       logic [NumLinks-1:0] errored;
       for (int link = 0; link < NumLinks; link++) begin
-        valid[link]   = status[row][link] == 2'd1;
-        errored[link] = status[row][link] == 2'd2;
+        valid[link]   = sent_status[row][link] == 2'd1;
+        errored[link] = sent_status[row][link] == 2'd2;
       end
-      item_q.push_back('{is_xing: 1, last: 0, data: {valid, errored}, errored: 0, link: 0});
+      item_q.push_back('{is_xing: 1, last: 0, data: {valid, errored}, errored: 0, link: 0,
+                       ring_error: ring_row[row]});
       for (int link = 0; link < NumLinks; link++) begin
         if (valid[link] || errored[link]) begin
           item_q.push_back('{is_xing: 0, last: 0, data: stub[row][link], errored: errored[link],
-                           link: LinkIdxW'(link)});
+                           link: LinkIdxW'(link), ring_error: 0});
         end
       end
     end
@@ -213,28 +229,31 @@ module tb_event_builder;
     words.push_back({HeaderTag, WindowW'(rows), EvtW'(evt)});
     words.push_back({window.error_summary, 4'h0, window.bx});
     words.push_back({window.link_mask, flags, window.stub_count});
+    trailer_flags = flags;
     sent = 0;
     for (int row = 0; row < rows; row++) begin
       logic [NumLinks-1:0] valid;
       logic [NumLinks-1:0] errored;
       logic [StubW-1:0] kept[$];
       for (int link = 0; link < NumLinks; link++) begin
-        valid[link]   = status[row][link] == 2'd1;
-        errored[link] = status[row][link] == 2'd2;
+        valid[link]   = sent_status[row][link] == 2'd1;
+        errored[link] = sent_status[row][link] == 2'd2;
         if (valid[link] || errored[link]) begin
           if (sent < limit) begin
             kept.push_back(stub[row][link]);
             sent++;
           end else begin
-            valid[link]   = 1'b1;
+            valid[link] = 1'b1;
             errored[link] = 1'b1;
+            trailer_flags[FlagTruncated] = 1'b1;
           end
         end
       end
       words.push_back({valid, errored});
       foreach (kept[index]) words.push_back(kept[index]);
+      if (ring_row[row]) trailer_flags[FlagRingError] = 1'b1;
     end
-    expect_fragment(words, flags);
+    expect_fragment(words, trailer_flags);
     if (mismatch) expect_mismatches++;
     model_own = (evt + 1) & EvtMask;
   endfunction
@@ -356,6 +375,7 @@ module tb_event_builder;
         ebuf.item_data <= item_q[0].data;
         ebuf.item_errored <= item_q[0].errored;
         ebuf.item_link <= item_q[0].link;
+        ebuf.item_ring_error <= item_q[0].ring_error;
       end else begin
         ebuf.item_valid <= 1'b0;
         ebuf.item_data  <= $urandom();
@@ -547,6 +567,28 @@ module tb_event_builder;
     configure(int'(cfg.window), 128);
   endtask
 
+  // Ring words that fail to decode turn up errored after the header was sent. The header describes
+  // the rows as written, and trailer 0 reports the ring error and the drops actually made.
+  task automatic case_ring_errors();
+    set_flow(10, 10, 30);
+    window_ring_errors = 1;
+    window_limit = 2;
+    add_window(1, 2, 1'b0, 0);
+    add_window(1, 1, 1'b0, 0);
+    window_limit = 3;
+    add_window(2, 3, 1'b0, 0);
+    window_limit = 128;
+    add_window(4, -1, 1'b0, 0);
+    window_ring_errors = 3;
+    repeat (20) begin
+      window_limit = $urandom_range(1, 40);
+      add_window($urandom_range(1, WindowMax), -1, 1'b0, 0);
+    end
+    window_ring_errors = 0;
+    window_limit = -1;
+    finish_case("ring words that fail to decode");
+  endtask
+
   task automatic case_runs();
     set_flow(20, 20, 30);
     add_run(1, 0);
@@ -690,6 +732,7 @@ module tb_event_builder;
     ebuf.item_data = '0;
     ebuf.item_errored = 1'b0;
     ebuf.item_link = '0;
+    ebuf.item_ring_error = 1'b0;
     cfg_reset_values();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -706,6 +749,7 @@ module tb_event_builder;
     configure(5, 128);
     case_mismatch();
     case_descriptor_limit();
+    case_ring_errors();
     case_truncation(128, 10);
     case_truncation(127, 10);
     case_truncation(64, 50);

@@ -253,6 +253,7 @@ module tb_matcher;
     check(
         ebuf.item_is_xing == want.is_xing && ebuf.item_last == want.last &&
               ebuf.item_data == want.data && ebuf.item_errored == want.errored &&
+              ebuf.item_ring_error == want.ring_error &&
               (want.is_xing || ebuf.item_link == LinkIdxW'(want.link)),
         $sformatf(
         "item of evt %0d: got xing %0d last %0d data %h err %0d link %0d, want %0d %0d %h %0d %0d",

@@ -27,6 +27,7 @@ package tb_matcher_pkg;
     int data;
     bit errored;
     int link;
+    bit ring_error;
   } expect_item_t;
 
   typedef struct {
@@ -297,6 +298,7 @@ package tb_matcher_pkg;
         item = '{default: 0};
         item.is_xing = 1;
         item.data = (valid_bits << 16) | error_bits;
+        item.ring_error = hit != 0;
         items.push_back(item);
         for (int link = 0; link < NumLinks; link++) begin
           if (valid_bits[link] || error_bits[link]) begin

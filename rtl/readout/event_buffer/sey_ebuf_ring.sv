@@ -21,6 +21,7 @@ module sey_ebuf_ring
     output logic         [  StreamW-1:0] item_data_o,
     output logic                         item_errored_o,
     output logic         [ LinkIdxW-1:0] item_link_o,
+    output logic                         item_ring_error_o,
     output logic                         ecc_single_o,
     output logic                         ecc_double_o,
     output logic                         seu_o
@@ -50,6 +51,7 @@ module sey_ebuf_ring
     logic [StreamW-1:0]  data;
     logic                errored;
     logic [LinkIdxW-1:0] link;
+    logic                ring_error;
   } item_t;
 
   typedef struct packed {
@@ -124,6 +126,7 @@ module sey_ebuf_ring
   stub_t [Links-1:0] row_stub_q;
   logic  [Links-1:0] row_valid_bits_q;
   logic  [Links-1:0] row_error_bits_q;
+  logic              row_double_q;
   logic  [Links-1:0] lowest;
   logic  [Links-1:0] remaining;
   logic              push;
@@ -141,6 +144,7 @@ module sey_ebuf_ring
       item.is_xing = 1'b1;
       item.last = read_q.row_last && read_q.pending == '0;
       item.data = {NumLinks'(row_valid_bits_q), NumLinks'(row_error_bits_q)};
+      item.ring_error = row_double_q;
     end else begin
       item.last = read_q.row_last && remaining == '0;
       for (int link = 0; link < Links; link++) begin
@@ -219,6 +223,7 @@ module sey_ebuf_ring
       end
       row_valid_bits_q <= held_valid_bits;
       row_error_bits_q <= held_error_bits;
+      row_double_q <= |double;
     end
   end
 
@@ -273,14 +278,15 @@ module sey_ebuf_ring
     end
   end
 
-  assign item_valid_o   = skid_q.head_valid;
-  assign item_is_xing_o = head_q.is_xing;
-  assign item_last_o    = head_q.last;
-  assign item_data_o    = head_q.data;
-  assign item_errored_o = head_q.errored;
-  assign item_link_o    = head_q.link;
-  assign done_o         = pop && head_q.last;
-  assign busy_o         = read_q.busy;
-  assign seu_o          = |seu;
+  assign item_valid_o      = skid_q.head_valid;
+  assign item_is_xing_o    = head_q.is_xing;
+  assign item_last_o       = head_q.last;
+  assign item_data_o       = head_q.data;
+  assign item_errored_o    = head_q.errored;
+  assign item_link_o       = head_q.link;
+  assign item_ring_error_o = head_q.ring_error;
+  assign done_o            = pop && head_q.last;
+  assign busy_o            = read_q.busy;
+  assign seu_o             = |seu;
 
 endmodule

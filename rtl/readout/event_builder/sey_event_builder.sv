@@ -115,6 +115,9 @@ module sey_event_builder
   logic         [  NumLinks-1:0] link_mask_q;
   logic         [StubCountW-1:0] stub_count_q;
   logic         [    FlagsW-1:0] flags_q;
+  logic         [    FlagsW-1:0] trailer_flags;
+  logic                          dropped_q;
+  logic                          ring_error_q;
   logic         [      CrcW-1:0] crc_q;
   logic         [      CrcW-1:0] crc_base;
   logic         [      CrcW-1:0] crc_next;
@@ -210,7 +213,7 @@ module sey_event_builder
       end
       StTrail0: begin
         push = in_ready;
-        push_beat.data = {TrailerTag, flags_q, 8'h00, words_q + WordCountW'(TrailerWords)};
+        push_beat.data = {TrailerTag, trailer_flags, 8'h00, words_q + WordCountW'(TrailerWords)};
       end
       StTrail1: begin
         push = in_ready;
@@ -392,6 +395,24 @@ module sey_event_builder
     end
   end
 
+  // Header 2 goes out before the rows are read, so its flags come from the descriptor. Trailer 0
+  // adds the drops actually made and any ring word that failed to decode.
+  always_ff @(posedge clk_i) begin
+    if (desc_take) begin
+      dropped_q <= 1'b0;
+      ring_error_q <= 1'b0;
+    end else if (control_q.state == StBody && push && ebuf.item_is_xing) begin
+      dropped_q <= dropped_q || dropped != '0;
+      ring_error_q <= ring_error_q || ebuf.item_ring_error;
+    end
+  end
+
+  always_comb begin
+    trailer_flags = flags_q;
+    trailer_flags[FlagTruncated] = flags_q[FlagTruncated] || dropped_q;
+    trailer_flags[FlagRingError] = ring_error_q;
+  end
+
   // CRC over every word before the CRC word
   assign crc_base = (control_q.state == StHead0) ? CrcInit : crc_q;
 
@@ -416,7 +437,7 @@ module sey_event_builder
       evt_mismatch_o <= 1'b0;
     end else begin
       fragment_o <= m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o;
-      truncated_o <= control_q.state == StHead2 && push && flags_q[FlagTruncated];
+      truncated_o <= control_q.state == StTrail0 && push && trailer_flags[FlagTruncated];
       desc_error_o <= desc_take && ebuf.desc_error;
       evt_mismatch_o <= desc_take && mismatch;
     end
