@@ -22,8 +22,8 @@ event_builder_VFLAGS := -Wall -Irtl/pkg -Idv/unit/common
 .PHONY: lint_builder_fcmd
 lint_builder_fcmd:
 	$(VERILATOR) --lint-only --timing -Wall -Irtl/pkg --top-module tb_fast_cmd $(fast_cmd_SOURCES)
-	$(VERILATOR) --lint-only --timing -Wall -Irtl/pkg --top-module tb_event_builder $(event_builder_SOURCES)
+	$(VERILATOR) --lint-only --timing -Wall -Irtl/pkg -Idv/unit/common --top-module tb_event_builder $(event_builder_SOURCES)
 	$(SLANG) --quiet -Irtl/pkg -Wno-bad-procedural-force --top tb_fast_cmd \
 	  $(filter %.sv,$(fast_cmd_SOURCES))
-	$(SLANG) --quiet -Irtl/pkg -Wno-bad-procedural-force --top tb_event_builder \
+	$(SLANG) --quiet -Irtl/pkg -Idv/unit/common -Wno-bad-procedural-force --top tb_event_builder \
 	  $(filter %.sv,$(event_builder_SOURCES))
