@@ -62,17 +62,15 @@ static struct {
   uint32_t reg_flips[SM_LINKS][WORDS];
   int64_t write_lo, write_hi;
 
-  /* crossing and phase of the core edge that first sees the SCL rise of a write's last data bit,
-     and the crossings from there to the take-effect crossing, once known */
-  int64_t edge_w;
-  int edge_phase;
-  int effect_delay[2];
+  /* crossing and phase of the cycle that samples the last data bit of the write now on the bus */
+  int64_t sampled_w;
+  int sampled_phase;
 
   /* the write being settled */
   int pending;
   int timed;
-  int64_t ev_edge_w;
-  int ev_phase;
+  int64_t ev_sampled_w;
+  int ev_sampled_phase;
   int ev_type;
   int ev_link, ev_word;
   uint32_t ev_value;
@@ -135,8 +133,7 @@ void smp_init(void) {
   config_reset(&p.cur);
   p.w_last = -1;
   p.write_lo = p.write_hi = -1;
-  p.edge_w = -1;
-  p.effect_delay[0] = p.effect_delay[1] = -1;
+  p.sampled_w = -1;
   for (int i = 0; i < HISTORY; i++) p.playing_w[i] = -1;
   for (int i = 0; i < AMBIGUOUS; i++) p.amb[i].w = -1;
 }
@@ -292,8 +289,8 @@ static void commit(int c, int loose) {
   p.stat[SMP_STAT_SETTLED]++;
   if (p.timed) {
     p.stat[SMP_STAT_TIMED]++;
-    printf("[model] %s, last data bit seen in crossing %lld phase %d, took effect in crossing %lld as timed\n",
-           event_name(p.ev_type), (long long)p.ev_edge_w, p.ev_phase, (long long)(p.cand_row[c] - 2));
+    printf("[model] %s, last data bit sampled in the phase-%d cycle of crossing %lld, took effect in crossing %lld\n",
+           event_name(p.ev_type), p.ev_sampled_phase, (long long)p.ev_sampled_w, (long long)(p.cand_row[c] - 2));
     return;
   }
   if (!p.open_rows) return;
@@ -310,18 +307,6 @@ static void commit(int c, int loose) {
            (long long)p.cand_row[c], loose ? " (taken without a match)" : "");
 }
 
-/* the first start or stop settled by the frames and fragments alone fixes the delay from the edge
-   that sees the last data bit to the take-effect crossing, which the specification leaves open */
-static void learn_delay(int c) {
-  if (p.timed || p.ncand < 2 || p.ev_edge_w < 0) return;
-  if (p.ev_type != EV_START && p.ev_type != EV_STOP && p.ev_type != EV_START_STOP) return;
-  if (p.effect_delay[p.ev_phase] >= 0) return;
-  p.effect_delay[p.ev_phase] = (int)(p.cand_row[c] - 2 - p.ev_edge_w);
-  printf("[model] %s: last data bit seen in crossing %lld phase %d, took effect %d crossings later; "
-         "later starts, stops and pattern word writes seen in phase %d are held to that delay\n",
-         event_name(p.ev_type), (long long)p.ev_edge_w, p.ev_phase, p.effect_delay[p.ev_phase], p.ev_phase);
-}
-
 static void settle(void) {
   if (!p.pending) return;
   int f = first_alive();
@@ -330,7 +315,6 @@ static void settle(void) {
   if (alive == 1) {
     /* the timing left must have reached its row, or its event would be lost */
     if (p.cand_row[f] > p.w_last) return;
-    learn_delay(f);
     commit(f, 0);
     return;
   }
@@ -365,8 +349,8 @@ static void open_band(int type, int64_t w_lo, int64_t w_hi, int64_t row_lo, int6
   if (row_hi - row_lo + 1 > CANDIDATES) row_hi = row_lo + CANDIDATES - 1;
   p.pending = 1;
   p.timed = 0;
-  p.ev_edge_w = p.edge_w;
-  p.ev_phase = p.edge_phase;
+  p.ev_sampled_w = p.sampled_w;
+  p.ev_sampled_phase = p.sampled_phase;
   p.ev_type = type;
   p.ev_lo = w_lo;
   p.ev_hi = w_hi;
@@ -381,14 +365,16 @@ static void open_band(int type, int64_t w_lo, int64_t w_hi, int64_t row_lo, int6
   }
 }
 
-/* a write whose delay is known changes exactly the row of S + 2, S being its take-effect crossing */
+/* a start, a stop or a pattern word takes effect in the crossing S after the one that samples its
+   last data bit and changes exactly the row of S + 2 */
 static void open_timed(int type, int64_t w_lo, int64_t w_hi, int64_t row_lo, int64_t row_hi) {
-  int delay = p.edge_w >= 0 ? p.effect_delay[p.edge_phase] : -1;
-  if (delay < 0) {
+  if (p.sampled_w < 0) {
+    failp("%s in crossings %lld..%lld without the crossing that samples its last data bit", event_name(type),
+          (long long)w_lo, (long long)w_hi);
     open_band(type, w_lo, w_hi, row_lo, row_hi);
     return;
   }
-  int64_t row = p.edge_w + delay + 2;
+  int64_t row = p.sampled_w + 1 + 2;
   open_band(type, w_lo, w_hi, row, row);
   p.timed = 1;
   if (p.cand_row[0] != row)
@@ -413,9 +399,9 @@ static void reg_read_word(void) {
   }
 }
 
-void smp_i2c_edge(int64_t w, int phase) {
-  p.edge_w = w;
-  p.edge_phase = phase & 1;
+void smp_i2c_sampled(int64_t w, int phase) {
+  p.sampled_w = w;
+  p.sampled_phase = phase & 1;
 }
 
 void smp_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
@@ -461,6 +447,7 @@ void smp_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
     default:
       break;
   }
+  p.sampled_w = -1;
 }
 
 /* a data access moves an auto-incrementing address on, from word 255 into the next link */
@@ -698,8 +685,6 @@ int smp_playing(int64_t w_lo, int64_t w_hi) {
   if (seen_on && seen_off) return -1;
   return seen_on ? 1 : 0;
 }
-
-int smp_effect_delay(int phase) { return p.effect_delay[phase & 1]; }
 
 int64_t smp_stat(int which) {
   if (which < 0 || which >= SMP_STAT_COUNT) return 0;

@@ -27,12 +27,11 @@ void sm_row_set(int64_t w, int link, int status, uint32_t stub, int ok);
 uint32_t smp_addr_reg(void);
 uint32_t smp_data_reg(void);
 void smp_data_read(void);
-void smp_i2c_edge(int64_t w, int phase);
+void smp_i2c_sampled(int64_t w, int phase);
 void smp_upset(int link, int word, uint32_t data_flips, int errors);
 int smp_playing(int64_t w_lo, int64_t w_hi);
 void smp_last_write(int64_t *w_lo, int64_t *w_hi);
 int64_t smp_stat(int which);
-int smp_effect_delay(int phase);
 
 enum {
   SMP_STAT_ROWS = 0,

@@ -49,16 +49,19 @@ module tb_i2c_master
     #(LowPs);
   endtask
 
-  // the crossing and phase of the first core edge after an SCL rise now; the fast-command driver may
-  // or may not have moved to a new crossing in this time step, so the count is taken from the
-  // phase-0 edge of the crossing it last started
-  task automatic scl_rise_crossing(output longint w, output int phase);
-    longint edge_ps, since_ps;
+  // the crossing and phase of the cycle that samples a bit whose SCL rise is now, the cycle that
+  // starts seven cycles after the first edge that sees SCL high. A cycle counts in the crossing and
+  // phase of the edge that closes it, as the strobe edge closes the phase-0 cycle and a frame launched
+  // there is in the phase-1 cycle. The fast-command driver may or may not have moved to a new crossing
+  // in this time step, so the count is taken from the strobe edge of the crossing it last started.
+  task automatic scl_sample_crossing(output longint w, output int phase);
+    longint edge_ps, close_ps;
     edge_ps = (longint'($time) - CorePeriodPs / 2) / CorePeriodPs * CorePeriodPs + CorePeriodPs / 2;
+    check(edge_ps != longint'($time), "SCL rise of a last data bit away from a core edge");
     if (edge_ps <= longint'($time)) edge_ps += CorePeriodPs;
-    since_ps = edge_ps - t_now_crossing;
-    w = w_now + since_ps / CrossingPs;
-    phase = int'((since_ps % CrossingPs) / CorePeriodPs);
+    close_ps = edge_ps + 8 * CorePeriodPs;
+    w = w_now + (close_ps - t_now_crossing) / CrossingPs;
+    phase = int'(((close_ps - t_now_crossing) % CrossingPs) / CorePeriodPs);
   endtask
 
   // one bit, SCL low on entry and on return; hook runs at the rising edge
@@ -84,10 +87,10 @@ module tb_i2c_master
         #(LowPs - HoldPs);
         scl_o = 1'b1;
         begin
-          longint edge_w;
+          longint sampled_w;
           int phase;
-          scl_rise_crossing(edge_w, phase);
-          smp_i2c_edge(edge_w, phase);
+          scl_sample_crossing(sampled_w, phase);
+          smp_i2c_sampled(sampled_w, phase);
         end
         sm_reg_write(model_addr, model_value, w_now + 1, w_now + 8);
         #(HighPs);

@@ -237,15 +237,12 @@
     pattern_accepts_after_write(2 * PatternUpsetWords);
     wait_x(20);
 
-    // a start and a stop seen in phase 0: the start fixes the delay of that phase, the stop is held
-    // to it
+    // a start whose SCL edges the core first sees in phase 0 and a stop seen in phase 1
     pattern_i2c_phase(0);
     wr(RegCommand, 32'(1 << CmdBitPatternStart));
     pattern_accepts_after_write(2 * PatternUpsetWords);
     wait_x(sm_active(ActDepth) + 40);
-    check(smp_effect_delay(0) >= 0,
-          "a start over I2C seen in phase 0 settled its take-effect crossing");
-    pattern_i2c_phase(0);
+    pattern_i2c_phase(1);
     wr(RegCommand, 32'(1 << CmdBitPatternStop));
     pattern_accepts_after_write(2 * PatternUpsetWords);
     wait_x(20);
@@ -315,8 +312,6 @@
     pattern_command_at(pulse, int'(CmdTestPulse));
     pattern_accepts_over(pulse, pulse + 6);
     wait_until(pulse + 4);
-    check(smp_effect_delay(0) >= 0 || smp_effect_delay(1) >= 0,
-          "the first stop over I2C settled its take-effect crossing");
     wr(RegCommand, 32'(1 << CmdBitPatternStart));
     pattern_accepts_after_write(6);
     wait_x(200);
@@ -353,17 +348,14 @@
         "[tb] pattern ECC: played corrected %0d, uncorrectable %0d, read corrected %0d, uncorrectable %0d",
         smp_stat(PatStatPlayCorrected), smp_stat(PatStatPlayUncorrectable), smp_stat(
         PatStatReadCorrected), smp_stat(PatStatReadUncorrectable));
-    $display(
-        "[tb] take-effect delay after the crossing that sees the last data bit: %0d in phase 0, %0d in phase 1",
-        smp_effect_delay(0), smp_effect_delay(1));
     check(smp_stat(PatStatStarts) == 6 && smp_stat(PatStatPulseStarts) == 3,
           "three starts by test pulse and three by COMMAND");
     check(smp_stat(PatStatLoops) > 4 && smp_stat(PatStatEnds) == 1 && smp_stat(PatStatStops) == 4,
           "looping, one-shot end and four stops played");
-    // every start, stop and pattern word written over I2C after the first of its phase: two starts,
-    // the word rewritten during playback, the start with the stop, the four words of the upset link,
-    // its stop, and the stop seen in phase 0
-    timed = 6 + PatternUpsetWords;
+    // every start, stop and pattern word written over I2C: the fourteen words loaded, the word
+    // rewritten during playback, the four words of the upset link, three starts, three stops and the
+    // start with the stop
+    timed = 14 + 1 + PatternUpsetWords + 7;
     check(smp_stat(PatStatTimed) == timed, $sformatf(
           "%0d writes held to an exact take-effect crossing, expected %0d",
           smp_stat(

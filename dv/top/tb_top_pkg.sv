@@ -171,8 +171,7 @@ package tb_top_pkg;
     output longint w_hi
   );
   import "DPI-C" function longint smp_stat(input int which);
-  import "DPI-C" function int smp_effect_delay(input int phase);
-  import "DPI-C" function void smp_i2c_edge(
+  import "DPI-C" function void smp_i2c_sampled(
     input longint w,
     input int phase
   );
