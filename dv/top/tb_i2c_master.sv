@@ -54,8 +54,8 @@ module tb_i2c_master
     #(LowPs);
   endtask
 
-  // the crossing and phase of the cycle that samples a bit whose SCL rise is now, the cycle that
-  // starts seven cycles after the first edge that sees SCL high. A cycle counts in the crossing and
+  // the crossing and phase of the cycle that samples a bit whose SCL rise is now, the cycle that the
+  // seventh edge after the first edge that sees SCL high ends. A cycle counts in the crossing and
   // phase of the edge that closes it, as the strobe edge closes the phase-0 cycle and a frame launched
   // there is in the phase-1 cycle. The fast-command driver may or may not have moved to a new crossing
   // in this time step, so the count is taken from the strobe edge of the crossing it last started.
@@ -64,7 +64,7 @@ module tb_i2c_master
     edge_ps = (longint'($time) - CorePeriodPs / 2) / CorePeriodPs * CorePeriodPs + CorePeriodPs / 2;
     check(edge_ps != longint'($time), "SCL rise of a last data bit away from a core edge");
     if (edge_ps <= longint'($time)) edge_ps += CorePeriodPs;
-    close_ps = edge_ps + 8 * CorePeriodPs;
+    close_ps = edge_ps + I2cSampleEdges * CorePeriodPs;
     w = w_now + (close_ps - t_now_crossing) / CrossingPs;
     phase = int'(((close_ps - t_now_crossing) % CrossingPs) / CorePeriodPs);
   endtask
