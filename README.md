@@ -77,7 +77,7 @@ make formal coverage mutants
 | `make gls` | the synthesized netlist in Icarus from X through reset |
 
 `make synth`, `make pnr` and `make gls` run outside CI. A test is listed in `dv/known_issues.txt` when it
-is allowed to fail; it lists `top_pattern`.
+is allowed to fail; the list is empty.
 
 ## Measured results
 
@@ -135,10 +135,10 @@ laid out unit by unit.
 - The flywheel outputs reach about 3,500 loads across the die. Their slack is large before placement, but
   a placed top may need them registered and replicated.
 - The top-level pattern test holds every pattern start, stop and pattern word written over I2C to the
-  crossing given by the I2C input latency in the specification. A start whose last SCL rise the core
-  first sees at a phase-0 edge takes effect one crossing early, so `top_pattern` fails. Writes of
-  `PATTERN_ENABLE` and `PATTERN_CONTROL` are settled only within the 8-crossing window of the write,
-  because the specification does not say which row such a change first affects.
+  crossing given by the I2C input latency in the specification. Writes of `PATTERN_ENABLE` and
+  `PATTERN_CONTROL` are settled only within the 8-crossing window of the write, because the
+  specification does not say which row such a change first affects, and the test writes them only while
+  playback is stopped.
 - After an orbit-length change applied in crossing `A`, the reference model leaves the row of `A`
   unpredicted when its aligned crossing is 0 or within two crossings of the end of the shorter orbit or
   past it, because the specification does not say which orbit that row counts in. `top_shadow` applies its change away from
