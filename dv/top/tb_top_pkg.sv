@@ -4,6 +4,9 @@ package tb_top_pkg;
   localparam longint CorePeriodPs = 12500;
   localparam longint CrossingPs = 25000;
 
+  // an I2C bit is taken at the seventh core edge after the first edge that sees the SCL rise
+  localparam longint I2cSampleEdges = 7;
+
   // receiver word status as the model counts it
   localparam int RxNormal = 0;
   localparam int RxLossOfSignal = 1;
@@ -179,8 +182,7 @@ package tb_top_pkg;
     output longint w_hi
   );
   import "DPI-C" function longint smp_stat(input int which);
-  import "DPI-C" function int smp_effect_delay(input int phase);
-  import "DPI-C" function void smp_i2c_edge(
+  import "DPI-C" function void smp_i2c_sampled(
     input longint w,
     input int phase
   );
