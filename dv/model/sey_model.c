@@ -20,6 +20,14 @@
 #define MAX_ORBIT 4096
 #define NEVER INT64_MAX
 
+/* fragment flags */
+#define FLAG_TRUNCATED 0x01
+#define FLAG_DESCRIPTOR 0x04
+#define FLAG_MISMATCH 0x08
+#define FLAG_RING 0x20
+#define FLAGS_RESERVED 0xC0
+#define FLAGS_TRAILER_OWN (FLAG_TRUNCATED | FLAG_RING)
+
 
 typedef struct {
   int present;
@@ -90,6 +98,7 @@ typedef struct {
   int row_stale[8];
   int nrows;
   int closed;
+  uint16_t ring_error[8]; /* links whose ring word of that row has a double error */
 } accept_t;
 
 typedef struct {
@@ -1484,7 +1493,7 @@ static int row_stale(int64_t rw) {
 static int build_exact(const accept_t *a, uint32_t *out, int *exact) {
   *exact = 1;
   uint32_t err = 0, mask = 0;
-  int count = 0, emitted = 0, truncated = 0, stale = 0;
+  int count = 0, emitted = 0, truncated = 0, stale = 0, ring = 0;
   uint32_t body[SM_MAX_FRAGMENT];
   int nb = 0;
   for (int i = 0; i < a->nrows; i++) {
@@ -1518,8 +1527,14 @@ static int build_exact(const accept_t *a, uint32_t *out, int *exact) {
       }
       if (status == SM_ST_MASKED) mask |= 1u << n;
       if (status == SM_ST_ERRORED) err |= 1u << n;
+      if (status == SM_ST_VALID || status == SM_ST_ERRORED) count++;
+
+      /* the headers keep the word as written, the body sends it errored */
+      if ((a->ring_error[i] >> n) & 1) {
+        ring = 1;
+        status = SM_ST_ERRORED;
+      }
       if (status == SM_ST_VALID || status == SM_ST_ERRORED) {
-        count++;
         if (emitted < a->trunc) {
           emitted++;
           if (status == SM_ST_VALID)
@@ -1537,13 +1552,14 @@ static int build_exact(const accept_t *a, uint32_t *out, int *exact) {
     body[nb++] = (vp << 16) | ep;
     for (int j = 0; j < nw; j++) body[nb++] = words[j];
   }
-  uint32_t flags = (uint32_t)(truncated ? 1 : 0) | (uint32_t)(stale ? 0x10 : 0);
+  uint32_t head_flags = (uint32_t)(count > a->trunc ? 1 : 0) | (uint32_t)(stale ? 0x10 : 0);
+  uint32_t tail_flags = (uint32_t)(truncated ? 1 : 0) | (uint32_t)(stale ? 0x10 : 0) | (uint32_t)(ring ? 0x20 : 0);
   int len = 0;
   out[len++] = (0xAu << 28) | ((uint32_t)a->N << 24) | a->evt;
   out[len++] = (err << 16) | (uint32_t)(a->bx & 0xFFF);
-  out[len++] = (mask << 16) | (flags << 8) | (uint32_t)(count & 0xFF);
+  out[len++] = (mask << 16) | (head_flags << 8) | (uint32_t)(count & 0xFF);
   for (int j = 0; j < nb; j++) out[len++] = body[j];
-  out[len] = (0xEu << 28) | (flags << 20) | (uint32_t)(len + 2);
+  out[len] = (0xEu << 28) | (tail_flags << 20) | (uint32_t)(len + 2);
   len++;
   out[len] = sm_crc32_words(out, len);
   len++;
@@ -1563,7 +1579,8 @@ static int build_lost(const accept_t *a, uint32_t *out) {
 static int check_loose(const accept_t *a, const uint32_t *f, int n) {
   int fails = 0;
   int idx = 3;
-  int emitted = 0, present = 0, any_drop = 0, any_stale = 0;
+  int emitted = 0, present = 0, any_drop = 0, any_stale = 0, ring = 0;
+  int written_min = 0, written_max = 0;
   uint32_t err_cert = 0, err_poss = 0, mask_cert = 0, mask_poss = 0;
   for (int i = 0; i < a->nrows; i++) {
     int64_t rw = a->rows[i];
@@ -1592,6 +1609,12 @@ static int check_loose(const accept_t *a, const uint32_t *f, int n) {
     if (st == 1) any_stale = 1;
     for (int l = 0; l < SM_LINKS; l++) {
       int pr = pairs[l];
+      int ring_word = (a->ring_error[i] >> l) & 1;
+      if (ring_word) ring = 1;
+      if (pr && (!ring_word || st == 1)) {
+        written_min++;
+        written_max++;
+      }
       if (pr) {
         present++;
         if (pr == 3) {
@@ -1621,6 +1644,21 @@ static int check_loose(const accept_t *a, const uint32_t *f, int n) {
       int can_err = (ex && pst == SM_ST_ERRORED) || (ok & (SM_OK_ERR_RCVD | SM_OK_ERR_ANY));
       int can_mask = (ex && pst == SM_ST_MASKED) || (ok & SM_OK_MASKED);
       int can_empty = (ex && pst == SM_ST_EMPTY) || (ok & SM_OK_VALID_ANY);
+      if (ring_word) {
+        /* sent errored, summarized in the headers as written */
+        uint32_t stored = pst == SM_ST_MASKED ? 0 : pstub;
+        if (pr != 1 && pr != 3)
+          fails += failf("evt %u row %d link %d: ring double error not sent errored (pair %d)", a->evt, i, l, pr);
+        if (pr == 1 && ok == SM_OK_EXACT && stubs[l] != stored)
+          fails += failf("evt %u row %d link %d: ring word %08x, stored %08x", a->evt, i, l, stubs[l], stored);
+        if (can_valid || can_err) written_max++;
+        if ((can_valid || can_err) && !can_mask && !can_empty) written_min++;
+        if (can_err) err_poss |= 1u << l;
+        if (can_err && !can_valid && !can_mask && !can_empty) err_cert |= 1u << l;
+        if (can_mask) mask_poss |= 1u << l;
+        if (can_mask && !can_valid && !can_err && !can_empty) mask_cert |= 1u << l;
+        continue;
+      }
       switch (pr) {
         case 0:
           if (!can_mask && !can_empty)
@@ -1656,14 +1694,21 @@ static int check_loose(const accept_t *a, const uint32_t *f, int n) {
   if (idx != n - 2) fails += failf("evt %u: %d words between the last row and the trailer", a->evt, n - 2 - idx);
   uint32_t err = f[1] >> 16, mask = f[2] >> 16;
   int count = (int)(f[2] & 0xFF);
-  uint32_t flags = (f[2] >> 8) & 0xFF;
+  uint32_t head_flags = (f[2] >> 8) & 0xFF, tail_flags = (f[n - 2] >> 20) & 0xFF;
   if ((err & err_cert) != err_cert || (err & ~err_poss))
     fails += failf("evt %u error summary %04x, must hold %04x and lie within %04x", a->evt, err, err_cert, err_poss);
   if ((mask & mask_cert) != mask_cert || (mask & ~mask_poss))
     fails += failf("evt %u link mask %04x, must hold %04x and lie within %04x", a->evt, mask, mask_cert, mask_poss);
-  if (count != present) fails += failf("evt %u stub count %d, crossing words show %d", a->evt, count, present);
-  uint32_t fexp = (uint32_t)(any_drop ? 1 : 0) | (uint32_t)(any_stale ? 0x10 : 0);
-  if (flags != fexp) fails += failf("evt %u flags %02x, expected %02x", a->evt, flags, fexp);
+  if (count < written_min || count > written_max) {
+    if (written_min == written_max)
+      fails += failf("evt %u stub count %d, crossing words show %d", a->evt, count, written_min);
+    else
+      fails += failf("evt %u stub count %d, rows as written hold %d to %d", a->evt, count, written_min, written_max);
+  }
+  uint32_t head_exp = (uint32_t)(count > a->trunc ? 1 : 0) | (uint32_t)(any_stale ? 0x10 : 0);
+  uint32_t tail_exp = (uint32_t)(any_drop ? 1 : 0) | (uint32_t)(any_stale ? 0x10 : 0) | (uint32_t)(ring ? 0x20 : 0);
+  if (head_flags != head_exp) fails += failf("evt %u header flags %02x, expected %02x", a->evt, head_flags, head_exp);
+  if (tail_flags != tail_exp) fails += failf("evt %u trailer flags %02x, expected %02x", a->evt, tail_flags, tail_exp);
   if (any_drop && emitted != a->trunc) fails += failf("evt %u truncated after %d words, limit %d", a->evt, emitted, a->trunc);
   return fails;
 }
@@ -1676,6 +1721,12 @@ static void dump_words(const char *tag, const uint32_t *f, int n) {
 }
 
 static int pattern_settle(const accept_t *a, const uint32_t *f, int n);
+
+static int ring_expected(const accept_t *a) {
+  for (int i = 0; i < a->nrows; i++)
+    if (a->ring_error[i]) return 1;
+  return 0;
+}
 
 static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
   int fails = 0;
@@ -1693,15 +1744,20 @@ static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
   if ((int)(f[n - 2] & 0xFFF) != n) fails += failf("evt %u: word count %u, %d words sent", a->evt, f[n - 2] & 0xFFF, n);
   uint32_t crc = sm_crc32_words(f, n - 1);
   if (crc != f[n - 1]) fails += failf("evt %u: CRC %08x, zlib gives %08x", a->evt, f[n - 1], crc);
-  if (((f[2] >> 8) & 0xFF) != ((f[n - 2] >> 20) & 0xFF))
-    fails += failf("evt %u: header flags %02x, trailer flags %02x", a->evt, (f[2] >> 8) & 0xFF, (f[n - 2] >> 20) & 0xFF);
+  uint32_t head_flags = (f[2] >> 8) & 0xFF, tail_flags = (f[n - 2] >> 20) & 0xFF;
+  if ((head_flags ^ tail_flags) & ~(uint32_t)FLAGS_TRAILER_OWN)
+    fails += failf("evt %u: header flags %02x, trailer flags %02x", a->evt, head_flags, tail_flags);
+  if (head_flags & FLAG_RING) fails += failf("evt %u: ring-error flag in header 2", a->evt);
+  if (!(tail_flags & FLAG_RING) != !ring_expected(a))
+    fails += failf("evt %u: ring-error flag %d in trailer 0, model %d", a->evt, (tail_flags >> 5) & 1, ring_expected(a));
   if (f[1] & 0xF000) fails += failf("evt %u: header 1 bits 15:12 set", a->evt);
   if (f[n - 2] & 0xFF000) fails += failf("evt %u: trailer bits 19:12 set", a->evt);
   if ((f[0] & 0xFFFFFF) != a->evt) fails += failf("fragment evt %u, expected %u", f[0] & 0xFFFFFF, a->evt);
   if ((int)((f[0] >> 24) & 0xF) != a->N) fails += failf("evt %u: N %u, expected %d", a->evt, (f[0] >> 24) & 0xF, a->N);
   if (!a->closed) fails += failf("evt %u: fragment complete before its window closed", a->evt);
-  uint32_t flags = (f[2] >> 8) & 0xFF;
-  if (flags & 0xEC) fails += failf("evt %u: flags %02x (descriptor, mismatch or reserved)", a->evt, flags);
+  uint32_t flags = head_flags;
+  if ((head_flags | tail_flags) & (FLAG_DESCRIPTOR | FLAG_MISMATCH | FLAGS_RESERVED))
+    fails += failf("evt %u: flags %02x %02x (descriptor, mismatch or reserved)", a->evt, head_flags, tail_flags);
 
   if (flags & 0x02) {
     m.stat[SM_STAT_LOST]++;
@@ -1724,7 +1780,7 @@ static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
     int pattern_open = pattern_settle(a, f, n);
     int ne = build_exact(a, exp, &exact);
     if (a->bx < 0) exact = 0;
-    if (flags & 0x01) m.stat[SM_STAT_TRUNCATED]++;
+    if (tail_flags & FLAG_TRUNCATED) m.stat[SM_STAT_TRUNCATED]++;
     int cnt = (int)(f[2] & 0xFF);
     if (cnt == a->trunc - 1) m.stat[SM_STAT_TRUNC_BELOW]++;
     if (cnt == a->trunc) m.stat[SM_STAT_TRUNC_AT]++;
@@ -1788,6 +1844,28 @@ int sm_throttle(int64_t w, int throttle) {
     m.thr_run = 0;
   }
   return 0;
+}
+
+/* a ring word read with a double error: every fragment still to come whose window holds the row */
+int sm_ring_error(int64_t w, int link) {
+  if (link < 0 || link >= SM_LINKS) return 0;
+  int hit = 0;
+  for (int64_t i = m.acc_head; i < m.acc_tail; i++) {
+    accept_t *a = &m.acc[i % ACCEPTS];
+    for (int j = 0; j < a->nrows; j++)
+      if (a->rows[j] == w) {
+        a->ring_error[j] |= (uint16_t)(1u << link);
+        hit++;
+      }
+  }
+  return hit;
+}
+
+int sm_row_status(int64_t w, int link, uint32_t *stub) {
+  const row_t *r = row_at(w);
+  if (r->w != w || !r->valid || link < 0 || link >= SM_LINKS || eff_ok(r, link) != SM_OK_EXACT) return -1;
+  *stub = r->stub[link];
+  return r->status[link];
 }
 
 /* queries */

@@ -65,6 +65,7 @@ void sm_link_unknown(int link);
 void sm_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi);
 void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte);
 void sm_reg_write_sampled(int addr, uint32_t value, int64_t t_edge_ps);
+int sm_ring_error(int64_t w, int link);
 
 /* hand-over of the alignment read through I2C; returns the number of failed checks */
 int sm_align(int64_t w, uint32_t align_reference, const uint32_t *link_status, uint32_t link_masked,
@@ -94,6 +95,7 @@ int sm_phase_cycles(int64_t w);
 int64_t sm_sampled_write_crossing(void);
 int sm_active(int which);
 int sm_last_shadow_apply(int64_t *w);
+int sm_row_status(int64_t w, int link, uint32_t *stub);
 
 /* results */
 int sm_passed(void);

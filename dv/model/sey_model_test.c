@@ -173,18 +173,29 @@ static int frame_for_row(int64_t w, uint32_t *fr) {
   return nslots;
 }
 
-static int build_fragment(uint32_t evt, int bx, int64_t first_row, int N, int trunc, uint32_t masked, uint32_t *f) {
+/* ring: per row, links whose ring word is read with a double error */
+static int build_ring_fragment(uint32_t evt, int bx, int64_t first_row, int N, int trunc, uint32_t masked,
+                               const uint16_t *ring, uint32_t *f) {
   uint32_t err = 0, mask = masked;
-  int count = 0, emitted = 0, trunced = 0, n = 3;
+  int count = 0, emitted = 0, trunced = 0, hit = 0, n = 3;
   for (int i = 0; i < N; i++) {
     uint32_t vp = 0, ep = 0, words[16];
     int nw = 0;
     for (int l = 0; l < SM_LINKS; l++) {
       uint32_t st;
       int s = truth_status(l, first_row + i, &st);
-      if (s == SM_ST_EMPTY || ((masked >> l) & 1)) continue;
-      count++;
+      if ((masked >> l) & 1) {
+        s = SM_ST_MASKED;
+        st = 0;
+      }
+      if (s == SM_ST_MASKED) mask |= 1u << l;
       if (s == SM_ST_ERRORED) err |= 1u << l;
+      if (s == SM_ST_VALID || s == SM_ST_ERRORED) count++;
+      if (ring && ((ring[i] >> l) & 1)) {
+        s = SM_ST_ERRORED;
+        hit = 1;
+      }
+      if (s == SM_ST_EMPTY || s == SM_ST_MASKED) continue;
       if (emitted >= trunc) {
         trunced = 1;
         vp |= 1u << l;
@@ -199,15 +210,22 @@ static int build_fragment(uint32_t evt, int bx, int64_t first_row, int N, int tr
     f[n++] = (vp << 16) | ep;
     for (int j = 0; j < nw; j++) f[n++] = words[j];
   }
-  uint32_t flags = trunced ? 1 : 0;
+  uint32_t head_flags = count > trunc ? 1 : 0;
+  uint32_t tail_flags = (trunced ? 1u : 0u) | (hit ? 0x20u : 0u);
   f[0] = 0xA0000000u | ((uint32_t)N << 24) | evt;
   f[1] = (err << 16) | (uint32_t)bx;
-  f[2] = (mask << 16) | (flags << 8) | (uint32_t)count;
-  f[n] = 0xE0000000u | (flags << 20) | (uint32_t)(n + 2);
+  f[2] = (mask << 16) | (head_flags << 8) | (uint32_t)count;
+  f[n] = 0xE0000000u | (tail_flags << 20) | (uint32_t)(n + 2);
   n++;
   f[n] = crc_bitwise(f, n);
   return n + 1;
 }
+
+static int build_fragment(uint32_t evt, int bx, int64_t first_row, int N, int trunc, uint32_t masked, uint32_t *f) {
+  return build_ring_fragment(evt, bx, first_row, N, trunc, masked, NULL, f);
+}
+
+static void reseal(uint32_t *f, int n) { f[n - 1] = crc_bitwise(f, n - 1); }
 
 static int feed(const uint32_t *f, int n) {
   int fails = 0;
@@ -215,7 +233,7 @@ static int feed(const uint32_t *f, int n) {
   return fails;
 }
 
-static void test_system(void) {
+static void start_system(void) {
   sm_init();
   for (int n = 0; n < SM_LINKS; n++) off[n] = 100 + (int)(rnd() % 50);
   w_now = 0;
@@ -226,6 +244,10 @@ static void test_system(void) {
   step(0, 2);
   for (int i = 0; i < 600; i++) step(0, 0);
   handover();
+}
+
+static void test_system(void) {
+  start_system();
 
   /* frame of row w is due at the strobe edge of crossing w + 1 */
   int before = sm_failed();
@@ -486,11 +508,146 @@ static void test_flywheel(void) {
   expect(bad == 0, "a crossing without a strobe ends a run of misplaced strobes");
 }
 
+static int64_t ring_accept(int limit, uint32_t *evt, int *bx) {
+  sm_reg_write(SEY_REG_TRUNC_LIMIT, (uint32_t)limit, w_now, w_now);
+  step(0, 0);
+  int64_t T = w_now;
+  *bx = (int)((T - bcr_w) % ORBIT);
+  *evt = (uint32_t)sm_event_counter();
+  step(1, 0);
+  for (int i = 0; i < SM_K + 3 + 1; i++) step(0, 0);
+  return T + SM_K - 128;
+}
+
+static int find_link(int64_t w, int status) {
+  for (int l = 0; l < SM_LINKS; l++) {
+    uint32_t st;
+    if (truth_status(l, w, &st) == status) return l;
+  }
+  return -1;
+}
+
+static int feed_quiet(const uint32_t *f, int n) {
+  int before = sm_failed();
+  sm_set_verbose(-1);
+  feed(f, n);
+  sm_set_verbose(0);
+  return sm_failed() > before;
+}
+
+/* ring double errors: headers 1 and 2 describe the rows as written, trailer 0 what was sent */
+static void ring_cases(void) {
+  uint32_t f[300], evt;
+  uint16_t ring[3];
+  int bx;
+
+  /* a valid word read errored */
+  int64_t first = ring_accept(128, &evt, &bx);
+  int lv = find_link(first + 1, SM_ST_VALID);
+  memset(ring, 0, sizeof ring);
+  ring[1] = (uint16_t)(1u << lv);
+  expect(lv >= 0 && sm_ring_error(first + 1, lv) == 1, "a ring error lands in the one window holding the row");
+  expect(sm_ring_error(first - 50, 0) == 0, "a ring error outside every window lands nowhere");
+  int n = build_ring_fragment(evt, bx, first, 3, 128, 0, ring, f);
+  expect((f[n - 2] >> 20 & 0xFF) == 0x20 && (f[2] >> 8 & 0xFF) == 0, "ring-error flag in trailer 0 only");
+  int before = sm_failed();
+  feed(f, n);
+  expect(sm_failed() == before, "a valid word read with a double error is sent errored, headers as written");
+
+  /* an empty word read errored at a limit equal to the stub count: one word dropped */
+  int64_t next = w_now + 1 + SM_K - 128;
+  int cnt = 0;
+  for (int i = 0; i < 3; i++)
+    for (int l = 0; l < SM_LINKS; l++) {
+      uint32_t st;
+      if (truth_status(l, next + i, &st) != SM_ST_EMPTY) cnt++;
+    }
+  first = ring_accept(cnt, &evt, &bx);
+  expect(first == next, "accept placed as planned");
+  int le = find_link(first + 2, SM_ST_EMPTY);
+  memset(ring, 0, sizeof ring);
+  ring[2] = (uint16_t)(1u << le);
+  expect(le >= 0 && sm_ring_error(first + 2, le) == 1, "a ring error on an empty word registered");
+  n = build_ring_fragment(evt, bx, first, 3, cnt, 0, ring, f);
+  expect((int)(f[2] & 0xFF) == cnt && (f[2] >> 8 & 0xFF) == 0 && (f[n - 2] >> 20 & 0xFF) == 0x21,
+         "stub count at the limit in header 2, a dropped word in trailer 0");
+  before = sm_failed();
+  feed(f, n);
+  expect(sm_failed() == before, "an empty word read errored is sent and pushes the last word past the limit");
+
+  /* fragments the new rules refuse */
+  enum { NO_RING_FLAG, RING_IN_HEADER, TRUNC_IN_HEADER, RING_UNANNOUNCED, RESERVED };
+  static const char *const refused[] = {
+      "trailer 0 without the ring-error flag is reported", "the ring-error flag in header 2 is reported",
+      "the truncated flag in header 2 with the stub count at the limit is reported",
+      "the ring-error flag without a ring error is reported", "reserved flag bit 6 is reported"};
+  for (int c = NO_RING_FLAG; c <= RESERVED; c++) {
+    int limit = c == TRUNC_IN_HEADER ? 0 : 128;
+    next = w_now + 1 + SM_K - 128;
+    if (c == TRUNC_IN_HEADER)
+      for (int i = 0; i < 3; i++)
+        for (int l = 0; l < SM_LINKS; l++) {
+          uint32_t st;
+          if (truth_status(l, next + i, &st) != SM_ST_EMPTY) limit++;
+        }
+    first = ring_accept(limit, &evt, &bx);
+    memset(ring, 0, sizeof ring);
+    int link = find_link(first + 2, SM_ST_EMPTY);
+    if (c != RING_UNANNOUNCED && link >= 0) {
+      ring[2] = (uint16_t)(1u << link);
+      sm_ring_error(first + 2, link);
+    }
+    n = build_ring_fragment(evt, bx, first, 3, limit, 0, ring, f);
+    switch (c) {
+      case NO_RING_FLAG:
+        f[n - 2] &= ~(0x20u << 20);
+        break;
+      case RING_IN_HEADER:
+        f[2] |= 0x20u << 8;
+        break;
+      case TRUNC_IN_HEADER:
+        f[2] |= 0x01u << 8;
+        break;
+      case RING_UNANNOUNCED:
+        f[n - 2] |= 0x20u << 20;
+        break;
+      default:
+        f[2] |= 0x40u << 8;
+        f[n - 2] |= 0x40u << 20;
+        break;
+    }
+    reseal(f, n);
+    expect(link >= 0 && feed_quiet(f, n), refused[c]);
+  }
+
+  sm_reg_write(SEY_REG_TRUNC_LIMIT, 128, w_now, w_now);
+  step(0, 0);
+}
+
+/* right after the hand-over the windows hold rows read before it, so the fragments take the loose
+   check; later ones are matched exactly */
+static void test_ring(void) {
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  global_offset = 0;
+  start_system();
+  long exact = sm_stat(SM_STAT_FRAGMENTS_EXACT);
+  ring_cases();
+  expect(sm_stat(SM_STAT_FRAGMENTS_EXACT) == exact, "ring cases on the loose check");
+  for (int i = 0; i < 200; i++) step(0, 0);
+  exact = sm_stat(SM_STAT_FRAGMENTS_EXACT);
+  long all = sm_stat(SM_STAT_FRAGMENTS);
+  ring_cases();
+  expect(sm_stat(SM_STAT_FRAGMENTS_EXACT) - exact == sm_stat(SM_STAT_FRAGMENTS) - all,
+         "ring cases on the exact check");
+}
+
 int main(void) {
   test_fcmd();
   test_crc();
   test_flywheel();
   test_system();
+  test_ring();
   sm_report();
   printf("%d passed, %d failed\n", passed, failed + 0);
   return failed ? 1 : 0;
