@@ -706,6 +706,135 @@ module tb_top;
     drain();
   endtask
 
+  // ring double error
+
+  localparam int RingMacros = 11;
+  localparam int RingMacroW = 64;
+  localparam int RingRowW = RingMacros * RingMacroW;
+  localparam int RingEccMemory = 3;
+  localparam int RingCounterUncorrectable = CounterBaseMonitor + MonEccBase + 2 * RingEccMemory + 1;
+
+  // the code word of link n sits in bits 41n + 40 : 41n of the ring row, across the eleven macros,
+  // with its data bits at the bottom
+  function automatic logic [RingRowW-1:0] ring_row(input int address);
+    logic [RingRowW-1:0] row;
+    row[0*RingMacroW+:RingMacroW] = u_dut.u_event_buffer.u_ring.u_ram.gen_tile[0].gen_macro.u_macro.u_core.memory[address];
+    row[1*RingMacroW+:RingMacroW] = u_dut.u_event_buffer.u_ring.u_ram.gen_tile[1].gen_macro.u_macro.u_core.memory[address];
+    row[2*RingMacroW+:RingMacroW] = u_dut.u_event_buffer.u_ring.u_ram.gen_tile[2].gen_macro.u_macro.u_core.memory[address];
+    row[3*RingMacroW+:RingMacroW] = u_dut.u_event_buffer.u_ring.u_ram.gen_tile[3].gen_macro.u_macro.u_core.memory[address];
+    row[4*RingMacroW+:RingMacroW] = u_dut.u_event_buffer.u_ring.u_ram.gen_tile[4].gen_macro.u_macro.u_core.memory[address];
+    row[5*RingMacroW+:RingMacroW] = u_dut.u_event_buffer.u_ring.u_ram.gen_tile[5].gen_macro.u_macro.u_core.memory[address];
+    row[6*RingMacroW+:RingMacroW] = u_dut.u_event_buffer.u_ring.u_ram.gen_tile[6].gen_macro.u_macro.u_core.memory[address];
+    row[7*RingMacroW+:RingMacroW] = u_dut.u_event_buffer.u_ring.u_ram.gen_tile[7].gen_macro.u_macro.u_core.memory[address];
+    row[8*RingMacroW+:RingMacroW] = u_dut.u_event_buffer.u_ring.u_ram.gen_tile[8].gen_macro.u_macro.u_core.memory[address];
+    row[9*RingMacroW+:RingMacroW] = u_dut.u_event_buffer.u_ring.u_ram.gen_tile[9].gen_macro.u_macro.u_core.memory[address];
+    row[10*RingMacroW+:RingMacroW] = u_dut.u_event_buffer.u_ring.u_ram.gen_tile[10].gen_macro.u_macro.u_core.memory[address];
+    return row;
+  endfunction
+
+  task automatic ring_macro_flip(input int address, input int position);
+    int offset;
+    offset = position % RingMacroW;
+    case (position / RingMacroW)
+      0: u_dut.u_event_buffer.u_ring.u_ram.gen_tile[0].gen_macro.u_macro.flip_bit(address, offset);
+      1: u_dut.u_event_buffer.u_ring.u_ram.gen_tile[1].gen_macro.u_macro.flip_bit(address, offset);
+      2: u_dut.u_event_buffer.u_ring.u_ram.gen_tile[2].gen_macro.u_macro.flip_bit(address, offset);
+      3: u_dut.u_event_buffer.u_ring.u_ram.gen_tile[3].gen_macro.u_macro.flip_bit(address, offset);
+      4: u_dut.u_event_buffer.u_ring.u_ram.gen_tile[4].gen_macro.u_macro.flip_bit(address, offset);
+      5: u_dut.u_event_buffer.u_ring.u_ram.gen_tile[5].gen_macro.u_macro.flip_bit(address, offset);
+      6: u_dut.u_event_buffer.u_ring.u_ram.gen_tile[6].gen_macro.u_macro.flip_bit(address, offset);
+      7: u_dut.u_event_buffer.u_ring.u_ram.gen_tile[7].gen_macro.u_macro.flip_bit(address, offset);
+      8: u_dut.u_event_buffer.u_ring.u_ram.gen_tile[8].gen_macro.u_macro.flip_bit(address, offset);
+      9: u_dut.u_event_buffer.u_ring.u_ram.gen_tile[9].gen_macro.u_macro.flip_bit(address, offset);
+      10:
+      u_dut.u_event_buffer.u_ring.u_ram.gen_tile[10].gen_macro.u_macro.flip_bit(address, offset);
+      default: check(0, $sformatf("no ring macro holds bit %0d of the row", position));
+    endcase
+  endtask
+
+  // the ring address whose every known link word equals the model's row as written, -1 unless
+  // exactly one does
+  function automatic int ring_address_of(input longint w);
+    int found, hits, known;
+    logic [RingRowW-1:0] row;
+    int unsigned stub;
+    int status;
+    found = -1;
+    hits  = 0;
+    for (int address = 0; address < RingDepth; address++) begin
+      row   = ring_row(address);
+      known = 0;
+      for (int n = 0; n < NumLinks; n++) begin
+        status = sm_row_status(w, n, stub);
+        if (status < 0) continue;
+        if (status == 3) stub = 0;
+        if (row[EccWordW*n+:AlignedW] != {2'(status), stub}) begin
+          known = -1;
+          break;
+        end
+        known++;
+      end
+      if (known > 0) begin
+        found = address;
+        hits++;
+      end
+    end
+    return hits == 1 ? found : -1;
+  endfunction
+
+  // a double error in a ring word of the last row of a window, flipped while the builder waits
+  // behind a stall; the two check bits leave the stored stub as it was
+  task automatic test_ring_error();
+    logic [31:0] v;
+    longint t, w, exact0, frag0;
+    int link, address, want, status, hit;
+    int unsigned stub;
+    logic [31:0] uncorrectable0;
+    bring_up();
+    wait_x(sm_active(ActDepth) + 16);
+    rd_counter(RingCounterUncorrectable, uncorrectable0);
+    wr(RegAlarm, 32'hFFFF, 1'b0);
+    exact0 = smd_stat(StatFragmentsExact);
+    frag0 = smd_stat(StatFragments);
+
+    tready_stall = 1;
+    t = w_now + 10;
+    at(t, 1, CmdIdleCode);
+    wait_until(t + MatchOffsetK + sm_active(ActWindow) + 4);
+    w = t + MatchOffsetK - sm_active(ActDepth) + sm_active(ActWindow) - 1;
+
+    // a valid word on odd seeds, an empty one on even seeds
+    if (!$value$plusargs("seed=%d", want)) want = 1;
+    want = want % 2;
+    link = -1;
+    for (int n = 0; n < NumLinks && link < 0; n++) if (sm_row_status(w, n, stub) == want) link = n;
+    for (int n = 0; n < NumLinks && link < 0; n++) if (sm_row_status(w, n, stub) >= 0) link = n;
+    check(link >= 0, $sformatf("row %0d has a link word the model knows", w));
+    address = ring_address_of(w);
+    check(address >= 0, $sformatf("row %0d found at exactly one ring address", w));
+    if (link >= 0 && address >= 0) begin
+      status = sm_row_status(w, link, stub);
+      ring_macro_flip(address, EccWordW * link + AlignedW);
+      ring_macro_flip(address, EccWordW * link + AlignedW + 3);
+      hit = sm_ring_error(w, link);
+      check(hit == 1, $sformatf("%0d windows of the model hold row %0d", hit, w));
+      $display(
+          "[tb] ring address %0d, row %0d, link %0d (status %0d, stub %08x): check bits %0d and %0d flipped",
+          address, w, link, status, stub, AlignedW, AlignedW + 3);
+    end
+    wait_x(4);
+    tready_stall = 0;
+    drain();
+
+    check(smd_stat(StatFragments) - frag0 == 1, "one fragment sent");
+    check(smd_stat(StatFragmentsExact) - exact0 == 1, "the fragment compared word for word");
+    rd_counter(RingCounterUncorrectable, v);
+    check(v[15:0] == uncorrectable0[15:0] + 16'd1, $sformatf(
+          "ring uncorrectable counter %0d, expected %0d", v[15:0], uncorrectable0[15:0] + 16'd1));
+    rd(RegAlarm, v);
+    check(v[AlarmEccUncorrectable], $sformatf("ALARM %04x has the uncorrectable bit", v[15:0]));
+  endtask
+
   // D, N, orbit and offset changed with windows open, then a Resync with accepts around it
   task automatic test_shadow();
     longint r, a, lo, hi, cap;
@@ -1107,6 +1236,7 @@ module tb_top;
       "shadow": test_shadow();
       "trunc_change": test_trunc_change();
       "lost_window": test_lost_window();
+      "ring_error": test_ring_error();
       "mask_readmit": test_mask_readmit();
       "orbit_wrap": test_orbit_wrap();
       "bc0_off": test_bc0_off();

@@ -145,6 +145,15 @@ package tb_top_pkg;
     input longint w_to
   );
   import "DPI-C" function longint sm_link_first_seen(input int link);
+  import "DPI-C" function int sm_ring_error(
+    input longint w,
+    input int link
+  );
+  import "DPI-C" function int sm_row_status(
+    input longint w,
+    input int link,
+    output int unsigned stub
+  );
   import "DPI-C" function byte unsigned sm_fcmd_encode(
     input int l1a,
     input int code
