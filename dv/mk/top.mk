@@ -8,6 +8,8 @@ TESTS += top_model $(TOP_TESTS)
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/sim
 TOP_SEED ?= 1
+# runs at other seeds get their own folder, so that seeds of one test can run side by side
+top_run = $(TOP_BUILD)/$(1)$(if $(filter-out 1,$(TOP_SEED)),_seed$(TOP_SEED))
 TOP_JOBS ?= 8
 # the longest passing run takes about four minutes on a loaded machine
 TOP_TIMEOUT ?= 600
@@ -39,9 +41,9 @@ top_build: $(TOP_SIM)
 define top_test
 .PHONY: top_$(1)
 top_$(1):
-	@mkdir -p $$(TOP_BUILD)/$(1)
+	@mkdir -p $$(call top_run,$(1))
 	@flock $$(TOP_BUILD)/build.lock $$(MAKE) --no-print-directory top_build
-	@cd $$(TOP_BUILD)/$(1) && status=0 && { SEY_ROOT=$$(ROOT) timeout $$(TOP_TIMEOUT) ../obj/sim +test=$(1) \
+	@cd $$(call top_run,$(1)) && status=0 && { SEY_ROOT=$$(ROOT) timeout $$(TOP_TIMEOUT) ../obj/sim +test=$(1) \
 	  +seed=$$(TOP_SEED) +verilator+seed+$$(TOP_SEED) +verilator+rand+reset+2 > run.log 2>&1 || status=$$$$?; } \
 	  && cat run.log && grep -qE '^[0-9]+ passed, 0 failed' run.log && [ $$$$status -eq 0 ]
 endef
