@@ -4,6 +4,11 @@ package tb_top_pkg;
   localparam longint CorePeriodPs = 12500;
   localparam longint CrossingPs = 25000;
 
+  // SCL and SDA each pass two synchronizer flops and a filter that wants five equal samples, so a
+  // bit is sampled in the core cycle that starts this many cycles after the first core edge that
+  // sees the SCL pin high
+  localparam int I2cSampleCycles = 7;
+
   // receiver word status as the model counts it
   localparam int RxNormal = 0;
   localparam int RxLossOfSignal = 1;

@@ -8,6 +8,10 @@
   localparam int StretchCycles = 3;
   localparam int CalibrationLead = 4;
   localparam int Calibrations = 4;
+  // The model names a core cycle by the edge that ends it, and phase 0 of a crossing ends at the
+  // edge that samples its strobe. The cycle that samples a data bit is therefore named by the edge
+  // one cycle after the specified I2C latency.
+  localparam int SampleEndCycles = I2cSampleCycles + 1;
 
   // An inout argument of a task that forks can be read stale in Verilator 5.052, so the generator
   // is kept in the module instead of being passed along
@@ -47,13 +51,11 @@
     return last;
   endfunction
 
-  // A held pattern start whose SCL rise is first seen lead cycles after a strobe edge. The
-  // specification leaves the I2C input delay open, so it is measured here in ordinary crossings.
-  // The crossing the start took effect in narrows the delay to fit_low or one more.
-  task automatic calibration_write(input int lead, output int fit_low);
+  // A held pattern start whose SCL rise is first seen lead cycles after a strobe edge in ordinary
+  // crossings, checked against the crossing that the specified sampling latency gives
+  task automatic calibration_write(input int lead);
     bit ok;
-    longint strobe_at, w, seen, row;
-    int q;
+    longint strobe_at, w, sample, expected, seen, row;
     fork
       u_i2c.reg_write(RegCommand, 32'(1 << CmdBitPatternStart), ok, 1'b0, 1'b1);
       begin
@@ -61,26 +63,35 @@
         wait (u_i2c.parked);
         wait_x(20 + longint'((xorshift(stretch_rng) >> 16) % 8));
         next_strobe_edge(strobe_at, w);
-        u_i2c.release_at = strobe_at + lead * CyclePs - CyclePs / 2;
-        // the frames settle the crossing in the model
-        sm_reg_write(RegCommand, 32'(1 << CmdBitPatternStart), w + 2, w + 14);
+        sample = strobe_at + longint'(lead + SampleEndCycles) * CyclePs;
+        u_i2c.release_at = sample - longint'(SampleEndCycles) * CyclePs - CyclePs / 2;
+        sm_reg_write_sampled(RegCommand, 32'(1 << CmdBitPatternStart), sample);
       end
     join
+    expected = w + longint'((lead + SampleEndCycles) / 2) + 1;
     check(ok, "held pattern start acknowledged");
+    check(sm_sampled_write_crossing() == expected, $sformatf(
+          "model takes the start for crossing %0d, expected %0d",
+          sm_sampled_write_crossing(),
+          expected
+          ));
     wait_x(30);
     row = pattern_row(seen);
-    check(row >= 0, $sformatf(
-          "one pattern row after the start first seen %0d cycles after crossing %0d", lead, w));
-    q = int'(row - 2 - w - 1);
+    check(row == expected + 2, $sformatf(
+          "SCL first seen %0d cycles after the strobe of crossing %0d: pattern row %0d, expected %0d",
+          lead,
+          w,
+          row,
+          expected + 2
+          ));
     $display(
-        "[tb] SCL first seen %0d cycles after the strobe of crossing %0d: start took effect in %0d",
-        lead, w, row - 2);
-    fit_low = 2 * q - lead;
+        "[tb] SCL first seen %0d cycles after the strobe of crossing %0d: start expected in %0d, took effect in %0d",
+        lead, w, expected, row < 0 ? row : row - 2);
   endtask
 
   // A held pattern start whose last data bit is sampled offset cycles into the crossing that the
   // next re-phase stretches. Offsets -1 and StretchCycles fall in the crossings on either side.
-  task automatic stretched_write(input int input_delay, input int offset);
+  task automatic stretched_write(input int offset);
     bit ok;
     longint strobe_at, w, e0, w0, sample, took, seen, row, g;
     int k, gaps;
@@ -96,13 +107,13 @@
         wait (u_i2c.parked);
         wait_x(20 + longint'((xorshift(stretch_rng) >> 16) % 8));
         next_strobe_edge(strobe_at, w);
-        lead_cycles = longint'(StretchFirstCycle + offset - input_delay);
+        lead_cycles = longint'(StretchFirstCycle + offset - SampleEndCycles);
         k = 1;
         while (strobe_at + (2 * k + lead_cycles) * CyclePs - CyclePs / 2 <= $time + CyclePs) k++;
         w0 = w + k;
         e0 = strobe_at + 2 * k * CyclePs;
         sample = e0 + longint'(StretchFirstCycle + offset) * CyclePs;
-        u_i2c.release_at = sample - longint'(input_delay) * CyclePs - CyclePs / 2;
+        u_i2c.release_at = sample - longint'(SampleEndCycles) * CyclePs - CyclePs / 2;
         sm_frame_relax(w0, w0 + 5);
         until_edge(e0);
         check(w_now == w0, $sformatf(
@@ -117,10 +128,11 @@
     check(ok, "held pattern start acknowledged");
     wait_x(12);
     trace_edges = 0;
-    check(u_i2c.last_rise_ps == sample - longint'(input_delay) * CyclePs - CyclePs / 2, $sformatf(
+    check(u_i2c.last_rise_ps == sample - longint'(SampleEndCycles) * CyclePs - CyclePs / 2,
+          $sformatf(
           "SCL rose at %0d ps, planned %0d ps",
           u_i2c.last_rise_ps,
-          sample - longint'(input_delay) * CyclePs - CyclePs / 2
+          sample - longint'(SampleEndCycles) * CyclePs - CyclePs / 2
           ));
 
     // strobes one cycle later from crossing w0 + 1 on
@@ -189,7 +201,6 @@
 
   task automatic test_rephase_write();
     int unsigned seed;
-    int delay_min, delay_max, fit_low;
     logic [31:0] word;
     logic [31:0] v;
     int rephases;
@@ -207,24 +218,12 @@
     wr(RegPatternData, word);
     wait_x(40);
 
-    delay_min = -1000;
-    delay_max = 1000;
-    for (int lead = CalibrationLead; lead < CalibrationLead + Calibrations; lead++) begin
-      calibration_write(lead, fit_low);
-      if (fit_low > delay_min) delay_min = fit_low;
-      if (fit_low + 1 < delay_max) delay_max = fit_low + 1;
-    end
-    $display(
-        "[tb] last data bit sampled %0d to %0d cycles after the core edge that first sees SCL high",
-        delay_min, delay_max);
-    check(
-        delay_min == delay_max && delay_min >= 0, $sformatf(
-        "one I2C input delay fits every calibration write (%0d to %0d cycles)", delay_min, delay_max
-        ));
+    for (int lead = CalibrationLead; lead < CalibrationLead + Calibrations; lead++)
+      calibration_write(lead);
 
     rephases = 0;
     for (int offset = -1; offset <= StretchCycles; offset++) begin
-      stretched_write(delay_min, offset);
+      stretched_write(offset);
       rephases++;
       wait_x(40);
     end
