@@ -77,7 +77,7 @@ make formal coverage mutants
 | `make gls` | the synthesized netlist in Icarus from X through reset |
 
 `make synth`, `make pnr` and `make gls` run outside CI. A test is listed in `dv/known_issues.txt` when it
-is allowed to fail; the list is empty.
+is allowed to fail, with the reason.
 
 ## Measured results
 
@@ -141,8 +141,10 @@ laid out unit by unit.
   unpredicted when its aligned crossing is 0 or within two crossings of the end of the shorter orbit or
   past it, because the specification does not say which orbit that row counts in. `top_shadow` applies its change away from
   the orbit end, so that case is not run.
-- A register write in a stretched crossing is checked by the fast-command checker and unit test only. No
-  top-level test writes a register in a stretched crossing.
+- `top_rephase_write` fails at every seed. A register write whose last data bit the specification places
+  in a phase-0 cycle (seven cycles after the first core edge that sees SCL high) takes effect one
+  crossing early, as if the bit were sampled a cycle sooner. Writes placed in a phase-1 cycle, or in the
+  second or third cycle of a stretched crossing, take effect as specified.
 - The receiver FIFO starts one entry deep to fit the latency budget. At a receive clock phase within
   about 50 ps of a core edge each later entry becomes visible in the very cycle that reads it, so one
   late synchronizer sample reads as an underflow and restarts the link. Starting on a level seen one
