@@ -446,7 +446,7 @@ trailer.
      - 0xE
    * -
      - 27:20
-     - flags (same as header 2)
+     - flags (as header 2, except bits 0 and 5)
    * -
      - 19:12
      - 0
@@ -487,7 +487,7 @@ word in that crossing.
      - Set when
    * - 0
      - truncated
-     - stub words were dropped at the limit
+     - stub words were dropped at the limit (in header 2, the stub count exceeds the limit)
    * - 1
      - lost
      - the accept found no window credit; the fragment has no crossing or stub words
@@ -500,7 +500,10 @@ word in that crossing.
    * - 4
      - stale
      - a row of the window was written before the last core reset or aligned-stream discontinuity
-   * - 7:5
+   * - 5
+     - ring error
+     - a word of the window failed to decode in the event buffer (trailer 0 only)
+   * - 7:6
      - reserved, 0
      -
 
@@ -508,10 +511,10 @@ The CRC is the IEEE 802.3 CRC-32 of every word of the fragment before the CRC wo
 each word taken in the order bits 7:0, 15:8, 23:16, 31:24. It equals zlib's ``crc32(0, bytes, len)`` over
 that byte sequence.
 
-A lost-event fragment has five words: the three header words with window size N, crossing counter 0xFFF,
-error summary 0, link mask 0, stub count 0 and the lost flag, then the trailer. A fragment whose
-descriptor could not be decoded has the same five-word form with the descriptor-error flag set and the
-builder's own event counter in header 0.
+A lost-event fragment has five words: the three header words with the window size N in force at the
+accept, crossing counter 0xFFF, error summary 0, link mask 0, stub count 0 and the lost flag, then the
+trailer. A fragment whose descriptor could not be decoded has the same five-word form with the
+descriptor-error flag set and the builder's own event counter in header 0.
 
 Trigger path
 ------------
@@ -722,7 +725,12 @@ entry it held is still returned, because the kind of every entry is also kept in
 If a reset arrives while no run entry is free, the run cannot end and continues through the reset. This
 needs at least two resets while the output is stalled with every credit taken. Its fragments are all
 flagged lost, and the event counters of those accepted after the reset continue the run's count instead of
-restarting at 0.
+restarting at 0. The first fragment after the run carries the restarted count without the event-mismatch
+flag.
+
+A run holds at most 16,777,215 events. A run that reaches that count ends as it would at a reset. If no
+run entry is free it stays open, and its further accepts are counted as lost but produce no fragment. The
+next fragment after such a run has the event-mismatch flag set, unless a reset restarted the count.
 
 ``throttle_o`` is set when the number of descriptor entries in use (credits taken plus run entries
 taken) reaches ``throttle_high`` and cleared when it falls to ``throttle_low``.
@@ -732,7 +740,9 @@ Truncation
 
 The stub words of a fragment stop at ``trunc_limit`` (1 to 128). The crossing words are still sent for
 every crossing, and mark each dropped word with both pattern bits set. The truncated flag is set in header
-2 and trailer 0, and the word count and CRC describe what was sent.
+2 and trailer 0, and the word count and CRC describe what was sent. A fragment uses the limit in force in
+the crossing of its accept, even when it is built after a later write to ``TRUNC_LIMIT``. The truncation
+counter and alarm follow the flag in trailer 0.
 
 Stale rows
 ~~~~~~~~~~
@@ -760,6 +770,12 @@ correct single errors and count them. A double error makes the affected link wor
 affected pattern word errored, and is counted. The descriptor queue keeps two copies in separate macros.
 The builder uses a copy that decodes and sets the descriptor-error flag only when both fail.
 
+A word of the event buffer ring with a double error is sent as an errored stub word. Header 1 and header
+2 are sent before the rows are read, so they describe the rows as written and do not show the change.
+Trailer 0 then has the ring-error flag set. The limit counts the words present in the crossing words as
+sent, and the truncated flag in trailer 0 is set when words were dropped, even if the stub count in header
+2 does not exceed the limit.
+
 All state machines and all control state are triplicated with majority voters, and the voted value is
 written back into all three copies every cycle. The SEU counter counts the core cycles in which any voter
 sees a mismatch, so two upsets corrected in the same cycle count once. Data pipeline registers and
@@ -773,9 +789,10 @@ I2C
 
 The device address is ``{4'b0101, i2c_addr_i}``. The target supports standard, fast and fast-mode-plus
 rates, filters spikes shorter than 50 ns, and stretches no clock. SCL and SDA each pass a two-flop
-synchronizer and a filter that takes a new level after five equal samples, so a bit is sampled in the
-core cycle that starts seven cycles after the first core edge at which the SCL pin is seen high. That cycle
-fixes the crossing in which a write's last data bit is sampled (see `Configuration timing`_).
+synchronizer and a filter that takes a new level after five equal samples. A bit is therefore taken at
+the seventh core edge after the first core edge at which the SCL pin is seen high. It is sampled in the
+cycle that this seventh edge ends, and the crossing and phase of that cycle (see `Clocks and crossings`_)
+are those in which a write's last data bit is sampled (see `Configuration timing`_).
 
 A write is ``S, device+W, register address, data bytes..., P``. Data bytes go least significant first.
 The register is written when its fourth byte is received, and the address then moves to the next

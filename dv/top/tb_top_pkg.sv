@@ -4,10 +4,8 @@ package tb_top_pkg;
   localparam longint CorePeriodPs = 12500;
   localparam longint CrossingPs = 25000;
 
-  // SCL and SDA each pass two synchronizer flops and a filter that wants five equal samples, so a
-  // bit is sampled in the core cycle that starts this many cycles after the first core edge that
-  // sees the SCL pin high
-  localparam int I2cSampleCycles = 7;
+  // an I2C bit is taken at the seventh core edge after the first edge that sees the SCL rise
+  localparam longint I2cSampleEdges = 7;
 
   // receiver word status as the model counts it
   localparam int RxNormal = 0;
@@ -184,8 +182,7 @@ package tb_top_pkg;
     output longint w_hi
   );
   import "DPI-C" function longint smp_stat(input int which);
-  import "DPI-C" function int smp_effect_delay(input int phase);
-  import "DPI-C" function void smp_i2c_edge(
+  import "DPI-C" function void smp_i2c_sampled(
     input longint w,
     input int phase
   );

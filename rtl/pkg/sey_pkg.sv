@@ -177,6 +177,7 @@ package sey_pkg;
   localparam int FlagDescError = 2;
   localparam int FlagEvtMismatch = 3;
   localparam int FlagStale = 4;
+  localparam int FlagRingError = 5;
 
   // Hsiao check-bit column: weight-3 columns in ascending order, then weight 5, then weight 7
   function automatic logic [7:0] hsiao_column(int check_w, int index);
@@ -203,15 +204,23 @@ package sey_pkg;
     logic [NumLinks-1:0]   link_mask;
     logic [StubCountW-1:0] stub_count;
     logic                  stale;
+    logic [StubCountW-1:0] trunc_limit;    // limit in force at the accept
   } window_desc_t;
 
   localparam int WindowDescW = $bits(window_desc_t);
 
   typedef struct packed {
+    logic [WindowW-1:0]   rows;   // window size in force at the first accept
+    logic [RunCountW-1:0] count;
+  } run_desc_t;
+
+  localparam int RunDescW = $bits(run_desc_t);
+
+  typedef struct packed {
     logic                   is_run;
     logic                   evt_restart;  // first accept after an event-counter reset or Resync
     logic [EvtW-1:0]        evt;
-    logic [WindowDescW-1:0] body;         // window_desc_t, or run length in the low RunCountW bits
+    logic [WindowDescW-1:0] body;         // window_desc_t, or run_desc_t in the low RunDescW bits
   } desc_t;
 
   localparam int DescW = $bits(desc_t);

@@ -59,6 +59,7 @@ module tb_event_builder;
     logic [StreamW-1:0]  data;
     bit                  errored;
     logic [LinkIdxW-1:0] link;
+    bit                  ring_error;
   } item_t;
 
   typedef struct {
@@ -66,14 +67,16 @@ module tb_event_builder;
     bit                 last;
   } beat_t;
 
-  desc_entry_t desc_q             [$];
-  item_t       item_q             [$];
-  beat_t       expect_q           [$];
+  desc_entry_t desc_q                 [$];
+  item_t       item_q                 [$];
+  beat_t       expect_q               [$];
 
   // reference model of the fragment format
 
   int          model_own;
   int          restart_value = -1;
+  int          window_limit = -1;
+  int          window_ring_errors = 0;
   int          expect_fragments;
   int          expect_truncated;
   int          expect_desc_errors;
@@ -113,11 +116,14 @@ module tb_event_builder;
 
   function automatic void add_window(int rows, int stubs_wanted, bit stale, int evt_mode);
     row_status_t status[WindowMax];
+    row_status_t sent_status[WindowMax];
+    bit ring_row[WindowMax];
     logic [StubW-1:0] stub[WindowMax][NumLinks];
     window_desc_t window;
     desc_entry_t entry;
     logic [StreamW-1:0] words[$];
     logic [FlagsW-1:0] flags;
+    logic [FlagsW-1:0] trailer_flags;
     int stubs;
     int sent;
     int limit;
@@ -158,6 +164,8 @@ module tb_event_builder;
     window.start = RingAddrW'($urandom());
     window.rows = WindowW'(rows);
     window.stale = stale;
+    limit = (window_limit > 0) ? window_limit : limit_active();
+    window.trunc_limit = StubCountW'(limit);
     stubs = 0;
     for (int row = 0; row < rows; row++) begin
       for (int link = 0; link < NumLinks; link++) begin
@@ -184,26 +192,36 @@ module tb_event_builder;
     entry.desc.body = window;
     desc_q.push_back(entry);
 
+    // words that fail to decode in the ring arrive errored, after the descriptor was written
+    sent_status = status;
+    ring_row = '{default: 0};
+    repeat (window_ring_errors) begin
+      int row;
+      row = $urandom_range(0, rows - 1);
+      sent_status[row][$urandom_range(0, NumLinks-1)] = 2'd2;
+      ring_row[row] = 1;
+    end
+
     // items
     for (int row = 0; row < rows; row++) begin
       logic [NumLinks-1:0] valid;
       logic [NumLinks-1:0] errored;
       for (int link = 0; link < NumLinks; link++) begin
-        valid[link]   = status[row][link] == 2'd1;
-        errored[link] = status[row][link] == 2'd2;
+        valid[link]   = sent_status[row][link] == 2'd1;
+        errored[link] = sent_status[row][link] == 2'd2;
       end
-      item_q.push_back('{is_xing: 1, last: 0, data: {valid, errored}, errored: 0, link: 0});
+      item_q.push_back('{is_xing: 1, last: 0, data: {valid, errored}, errored: 0, link: 0,
+                       ring_error: ring_row[row]});
       for (int link = 0; link < NumLinks; link++) begin
         if (valid[link] || errored[link]) begin
           item_q.push_back('{is_xing: 0, last: 0, data: stub[row][link], errored: errored[link],
-                           link: LinkIdxW'(link)});
+                           link: LinkIdxW'(link), ring_error: 0});
         end
       end
     end
     item_q[item_q.size()-1].last = 1;
 
     // expected fragment
-    limit = limit_active();
     flags = '0;
     flags[FlagTruncated] = stubs > limit;
     flags[FlagEvtMismatch] = mismatch;
@@ -211,28 +229,31 @@ module tb_event_builder;
     words.push_back({HeaderTag, WindowW'(rows), EvtW'(evt)});
     words.push_back({window.error_summary, 4'h0, window.bx});
     words.push_back({window.link_mask, flags, window.stub_count});
+    trailer_flags = flags;
     sent = 0;
     for (int row = 0; row < rows; row++) begin
       logic [NumLinks-1:0] valid;
       logic [NumLinks-1:0] errored;
       logic [StubW-1:0] kept[$];
       for (int link = 0; link < NumLinks; link++) begin
-        valid[link]   = status[row][link] == 2'd1;
-        errored[link] = status[row][link] == 2'd2;
+        valid[link]   = sent_status[row][link] == 2'd1;
+        errored[link] = sent_status[row][link] == 2'd2;
         if (valid[link] || errored[link]) begin
           if (sent < limit) begin
             kept.push_back(stub[row][link]);
             sent++;
           end else begin
-            valid[link]   = 1'b1;
+            valid[link] = 1'b1;
             errored[link] = 1'b1;
+            trailer_flags[FlagTruncated] = 1'b1;
           end
         end
       end
       words.push_back({valid, errored});
       foreach (kept[index]) words.push_back(kept[index]);
+      if (ring_row[row]) trailer_flags[FlagRingError] = 1'b1;
     end
-    expect_fragment(words, flags);
+    expect_fragment(words, trailer_flags);
     if (mismatch) expect_mismatches++;
     model_own = (evt + 1) & EvtMask;
   endfunction
@@ -241,6 +262,7 @@ module tb_event_builder;
     desc_entry_t entry;
     logic [FlagsW-1:0] flags;
     int evt;
+    int rows;
     bit mismatch;
     evt = model_own;
     mismatch = 0;
@@ -254,16 +276,17 @@ module tb_event_builder;
     entry.desc.is_run = 1'b1;
     entry.desc.evt_restart = evt_mode == 2;
     entry.desc.evt = EvtW'(evt);
-    // the bits above the run length carry nothing
+    // the window size of the run comes from the descriptor, and the bits above it carry nothing
+    rows = $urandom_range(1, WindowMax);
     entry.desc.body = {$urandom(), $urandom(), $urandom()};
-    entry.desc.body[RunCountW-1:0] = RunCountW'(count);
+    entry.desc.body[RunDescW-1:0] = run_desc_t'{rows: WindowW'(rows), count: RunCountW'(count)};
     desc_q.push_back(entry);
     for (int event_index = 0; event_index < count; event_index++) begin
       logic [StreamW-1:0] words[$];
       flags = '0;
       flags[FlagLost] = 1'b1;
       flags[FlagEvtMismatch] = mismatch && event_index == 0;
-      words.push_back({HeaderTag, WindowW'(window_active()), EvtW'(evt + event_index)});
+      words.push_back({HeaderTag, WindowW'(rows), EvtW'(evt + event_index)});
       words.push_back({16'h0000, 4'h0, BxUnknown});
       words.push_back({16'h0000, flags, 8'h00});
       expect_fragment(words, flags);
@@ -298,8 +321,10 @@ module tb_event_builder;
       if (roll < 75) begin
         int rows;
         rows = $urandom_range(1, WindowMax);
+        window_limit = ($urandom_range(0, 1) == 0) ? $urandom_range(1, TruncMax) : -1;
         add_window(rows, ($urandom_range(0, 3) == 0) ? $urandom_range(0, rows * NumLinks) : -1,
                    $urandom_range(0, 9) == 0, evt_mode);
+        window_limit = -1;
       end else if (roll < 92) begin
         add_run($urandom_range(1, 6), evt_mode);
       end else begin
@@ -350,6 +375,7 @@ module tb_event_builder;
         ebuf.item_data <= item_q[0].data;
         ebuf.item_errored <= item_q[0].errored;
         ebuf.item_link <= item_q[0].link;
+        ebuf.item_ring_error <= item_q[0].ring_error;
       end else begin
         ebuf.item_valid <= 1'b0;
         ebuf.item_data  <= $urandom();
@@ -517,6 +543,52 @@ module tb_event_builder;
                 ));
   endtask
 
+  // the limit comes from each descriptor, whatever TRUNC_LIMIT says while it is built
+  task automatic case_descriptor_limit();
+    int limits[6] = '{1, 128, 4, 2, 127, 40};
+    set_flow(10, 10, 30);
+    driver_run = 0;
+    @(posedge clk);
+    foreach (limits[index]) begin
+      window_limit = limits[index];
+      add_window(WindowMax,
+                 (limits[index] < WindowMax * NumLinks) ? limits[index] + 1 : limits[index], 1'b0,
+                 0);
+      add_window(2, limits[index] > 32 ? 32 : limits[index], 1'b0, 0);
+    end
+    window_limit = -1;
+    @(negedge clk);
+    driver_run = 1;
+    repeat (30) begin
+      repeat ($urandom_range(5, 40)) @(posedge clk);
+      cfg.trunc_limit <= StubCountW'($urandom_range(0, 255));
+    end
+    finish_case("truncation limit of each descriptor, TRUNC_LIMIT changed while building");
+    configure(int'(cfg.window), 128);
+  endtask
+
+  // Ring words that fail to decode turn up errored after the header was sent. The header describes
+  // the rows as written, and trailer 0 reports the ring error and the drops actually made.
+  task automatic case_ring_errors();
+    set_flow(10, 10, 30);
+    window_ring_errors = 1;
+    window_limit = 2;
+    add_window(1, 2, 1'b0, 0);
+    add_window(1, 1, 1'b0, 0);
+    window_limit = 3;
+    add_window(2, 3, 1'b0, 0);
+    window_limit = 128;
+    add_window(4, -1, 1'b0, 0);
+    window_ring_errors = 3;
+    repeat (20) begin
+      window_limit = $urandom_range(1, 40);
+      add_window($urandom_range(1, WindowMax), -1, 1'b0, 0);
+    end
+    window_ring_errors = 0;
+    window_limit = -1;
+    finish_case("ring words that fail to decode");
+  endtask
+
   task automatic case_runs();
     set_flow(20, 20, 30);
     add_run(1, 0);
@@ -660,6 +732,7 @@ module tb_event_builder;
     ebuf.item_data = '0;
     ebuf.item_errored = 1'b0;
     ebuf.item_link = '0;
+    ebuf.item_ring_error = 1'b0;
     cfg_reset_values();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -675,6 +748,8 @@ module tb_event_builder;
     case_desc_errors();
     configure(5, 128);
     case_mismatch();
+    case_descriptor_limit();
+    case_ring_errors();
     case_truncation(128, 10);
     case_truncation(127, 10);
     case_truncation(64, 50);

@@ -89,6 +89,7 @@ module tb_matcher;
   int window_shadow = 3;
   bit shadow_armed = 0;
   int window_next = -1;
+  int trunc_change_percent = 0;
 
   // crossing state
   cycle_e cycle_kind;
@@ -98,10 +99,12 @@ module tb_matcher;
   int evt_counter = 0;
   int bx_counter = 0;
   int accepts_total = 0;
+  int accepts_added = 0;
   bit command_l1a[int];
   bit command_reset[int];
   int command_evt[int];
   int command_bx[int];
+  int trunc_in[int];
   bit credit_returned[int];
 
   // sink state
@@ -130,6 +133,12 @@ module tb_matcher;
   bit item_ready_q = 0;
   bit hold_last_q = 0;
   int accept_requests = 0;
+
+  function automatic int clamp_trunc(int value);
+    if (value == 0) return 1;
+    if (value > TruncMax) return TruncMax;
+    return value;
+  endfunction
 
   function automatic int clamp_window(int value);
     if (value == 0) return 1;
@@ -162,6 +171,7 @@ module tb_matcher;
   task automatic take_desc();
     expect_desc_t want;
     desc_t got;
+    run_desc_t run_want;
     // the ring start address is the design's own choice and is checked through the items
     /* verilator lint_off UNUSEDSIGNAL */
     window_desc_t body;
@@ -186,8 +196,14 @@ module tb_matcher;
       check(got.evt_restart == want.restart, $sformatf(
             "restart of evt %0d: got %0d want %0d", want.evt, got.evt_restart, want.restart));
       if (want.is_run) begin
-        check(got.body == WindowDescW'(want.count), $sformatf(
-              "run at evt %0d: count %0d want %0d", want.evt, got.body, want.count));
+        run_want = '{rows: WindowW'(want.rows), count: RunCountW'(want.count)};
+        check(got.body == WindowDescW'(run_want), $sformatf(
+              "run at evt %0d: %h, want count %0d window %0d",
+              want.evt,
+              got.body,
+              want.count,
+              want.rows
+              ));
       end else begin
         check(body.bx == BxW'(want.bx), $sformatf("bx of evt %0d", want.evt));
         check(body.rows == WindowW'(want.rows), $sformatf("rows of evt %0d", want.evt));
@@ -203,14 +219,19 @@ module tb_matcher;
               "stub count of evt %0d: got %0d want %0d", want.evt, body.stub_count, want.stub_count
               ));
         check(body.stale == want.stale, $sformatf("stale of evt %0d", want.evt));
+        check(body.trunc_limit == StubCountW'(want.trunc_limit), $sformatf(
+              "truncation limit of evt %0d: got %0d want %0d",
+              want.evt,
+              body.trunc_limit,
+              want.trunc_limit
+              ));
       end
     end
-    // after a run that went on through a reset, the count restarts without a restart mark
-    if (!want.restart && !want.both_copies_bad && !want.after_continued_run) begin
+    if (!want.restart && !want.both_copies_bad) begin
       check(want.evt == expected_next_evt, $sformatf(
             "event counter %0d follows %0d", want.evt, expected_next_evt));
     end
-    expected_next_evt = want.evt + (want.is_run ? want.count : 1);
+    expected_next_evt = (want.evt + (want.is_run ? want.count : 1)) % (1 << EvtW);
     events_received += want.is_run ? want.count : 1;
     if (want.is_run) begin
       model.runs_used--;
@@ -232,6 +253,7 @@ module tb_matcher;
     check(
         ebuf.item_is_xing == want.is_xing && ebuf.item_last == want.last &&
               ebuf.item_data == want.data && ebuf.item_errored == want.errored &&
+              ebuf.item_ring_error == want.ring_error &&
               (want.is_xing || ebuf.item_link == LinkIdxW'(want.link)),
         $sformatf(
         "item of evt %0d: got xing %0d last %0d data %h err %0d link %0d, want %0d %0d %h %0d %0d",
@@ -276,7 +298,7 @@ module tb_matcher;
         if (model.in_use() > max_in_use) max_in_use = model.in_use();
         model.step(crossing - 1, command_l1a[crossing-1], command_reset[crossing-1],
                    command_evt[crossing-1], command_bx[crossing-1], clamp_window(int'(cfg.window)),
-                   credit_returned.exists(crossing - 1));
+                   trunc_in[crossing-1], credit_returned.exists(crossing - 1));
       end
 
       // throttle follows the entries in use of the cycle before, with hysteresis
@@ -329,9 +351,17 @@ module tb_matcher;
       endcase
       cycle_kind <= cycle_next;
 
+      // a TRUNC_LIMIT write acts from the phase-0 cycle of a crossing, as the register file applies it
       if (cycle_next == CycleXing) begin
+        int trunc_written;
+        trunc_written = int'(cfg.trunc_limit);
+        if ($urandom_range(99) < trunc_change_percent) begin
+          trunc_written = $urandom_range(0, 255);
+          cfg.trunc_limit <= StubCountW'(trunc_written);
+        end
         timing.xing <= 1'b1;
         crossing = crossing + 1;
+        trunc_in[crossing] = clamp_trunc(trunc_written);
         crossings_total++;
         bx_counter = (bx_counter + 1) % OrbitLength;
         if (window_next >= 0) begin
@@ -479,15 +509,22 @@ module tb_matcher;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     cfg.window = WindowW'(3);
+    cfg.trunc_limit = StubCountW'(TruncMax);
     cfg.throttle_high = 7'h30;
     cfg.throttle_low = 7'h20;
+    trunc_change_percent = 5;
     apply_reset();
     run_test(test_name);
     drain();
 
     // every accept yields exactly one descriptor or run event
-    check(events_received == accepts_total, $sformatf(
-          "events received %0d, accepts %0d", events_received, accepts_total));
+    check(events_received + model.unsent == accepts_total + accepts_added, $sformatf(
+          "events received %0d, not sent %0d, accepts %0d and %0d added",
+          events_received,
+          model.unsent,
+          accepts_total,
+          accepts_added
+          ));
     check(accept_pulses == accepts_total, $sformatf("accept pulses %0d", accept_pulses));
     check(lost_pulses == model.cover_lost, $sformatf(
           "lost pulses %0d, want %0d", lost_pulses, model.cover_lost));
@@ -497,9 +534,10 @@ module tb_matcher;
     foreach (model.error_text[index]) $display("model: %s", model.error_text[index]);
     $display("%s: %0d crossings, %0d accepts, %0d descriptors, max in use %0d", test_name,
              crossings_total, accepts_total, descriptors_received, max_in_use);
-    $display("cover: lost %0d, run end by credit %0d, by reset %0d, continued %0d, waited %0d",
-             model.cover_lost, model.cover_run_end_credit, model.cover_run_end_reset,
-             model.cover_run_continues, model.cover_run_waits);
+    $display(
+        "cover: lost %0d, run end by credit %0d, by reset %0d, when full %0d, continued %0d, waited %0d",
+        model.cover_lost, model.cover_run_end_credit, model.cover_run_end_reset,
+        model.cover_run_end_full, model.cover_run_continues, model.cover_run_waits);
     $display("items in %0d of %0d cycles with the sink always ready", item_beats, item_cycles);
     $display("cover: credit returned at a close during a run %0d, throttle crossings %0d",
              model.cover_credit_return_at_close, throttle_crossings);

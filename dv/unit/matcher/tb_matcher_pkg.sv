@@ -1,6 +1,9 @@
 package tb_matcher_pkg;
   import sey_pkg::*;
 
+  // largest count a run descriptor holds
+  localparam int RunFull = (1 << RunCountW) - 1;
+
   // one descriptor as the builder must receive it
   typedef struct {
     bit is_run;
@@ -14,8 +17,8 @@ package tb_matcher_pkg;
     int link_mask;
     int stub_count;
     bit stale;
+    int trunc_limit;
     bit both_copies_bad;
-    bit after_continued_run;
   } expect_desc_t;
 
   typedef struct {
@@ -24,6 +27,7 @@ package tb_matcher_pkg;
     int data;
     bit errored;
     int link;
+    bit ring_error;
   } expect_item_t;
 
   typedef struct {
@@ -36,6 +40,7 @@ package tb_matcher_pkg;
     int link_mask;
     int stub_count;
     bit stale;
+    int trunc_limit;
   } window_t;
 
   typedef struct {
@@ -45,7 +50,6 @@ package tb_matcher_pkg;
     bit restart;
     int count;
     int due;
-    bit continued;
   } run_t;
 
   // Transaction-level model of the matcher and event buffer, written from the readout rules of
@@ -65,14 +69,14 @@ package tb_matcher_pkg;
     aligned_row_t rows[int];
     bit stale_rows[int];
     int written_in[int];
-    bit continued_before;
-    bit continued_run_written;
     int model_errors;
     string error_text[$];
 
     // coverage of the corner cases
     int cover_run_end_credit;
     int cover_run_end_reset;
+    int cover_run_end_full;
+    int unsent;
     int cover_run_continues;
     int cover_run_waits;
     int cover_credit_return_at_close;
@@ -94,8 +98,6 @@ package tb_matcher_pkg;
       ended.delete();
       expected.delete();
       written_in.delete();
-      continued_before = 0;
-      continued_run_written = 0;
     endfunction
 
     function void fail(string text);
@@ -117,14 +119,11 @@ package tb_matcher_pkg;
         fail($sformatf("two descriptors written in crossing %0d", crossing));
       end
       written_in[crossing] = 1;
-      desc.after_continued_run = continued_before;
-      continued_before = desc.is_run && continued_run_written;
       expected.push_back(desc);
     endfunction
 
     function void write_run(int crossing, run_t done);
       expect_desc_t desc;
-      continued_run_written = done.continued;
       desc = '{default: 0};
       desc.is_run = 1;
       desc.restart = done.restart;
@@ -138,7 +137,7 @@ package tb_matcher_pkg;
 
     // one crossing: rows and closes, then the coded command, then the accept
     function void step(int crossing, bit accept, bit reset_command, int evt, int bx,
-                       int window_rows, bit credit_returned);
+                       int window_rows, int trunc_limit, bit credit_returned);
       aligned_row_t row;
       bit stale;
       int keep[$];
@@ -186,6 +185,7 @@ package tb_matcher_pkg;
         desc.link_mask = done.link_mask;
         desc.stub_count = done.stub_count;
         desc.stale = done.stale;
+        desc.trunc_limit = done.trunc_limit;
         write_desc(crossing, desc);
         if (credit_returned && run_active) cover_credit_return_at_close++;
       end
@@ -212,11 +212,14 @@ package tb_matcher_pkg;
           cover_run_end_reset++;
         end else begin
           cover_run_continues++;
-          run.continued = 1;
         end
       end else if (run_active && credit_free && runs_free >= 2) begin
         end_run = 1;
         cover_run_end_credit++;
+      end
+      if (!end_run && run_active && run.count == RunFull && runs_free >= 1) begin
+        end_run = 1;
+        cover_run_end_full++;
       end
       if (end_run) begin
         int close;
@@ -237,7 +240,9 @@ package tb_matcher_pkg;
         restart_pending = 0;
         if (!credit_free) cover_full++;
         if (run_active) begin
-          run.count++;
+          if (run.count < RunFull) run.count++;
+          else unsent++;
+          restart_pending = restart;
           cover_lost++;
         end else if (credit_free) begin
           window_t opened;
@@ -247,6 +252,7 @@ package tb_matcher_pkg;
           opened.evt = evt;
           opened.bx = bx;
           opened.restart = restart;
+          opened.trunc_limit = trunc_limit;
           open_windows.push_back(opened);
           credits_used++;
         end else begin
@@ -292,6 +298,7 @@ package tb_matcher_pkg;
         item = '{default: 0};
         item.is_xing = 1;
         item.data = (valid_bits << 16) | error_bits;
+        item.ring_error = hit != 0;
         items.push_back(item);
         for (int link = 0; link < NumLinks; link++) begin
           if (valid_bits[link] || error_bits[link]) begin

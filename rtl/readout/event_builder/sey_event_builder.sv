@@ -115,6 +115,9 @@ module sey_event_builder
   logic         [  NumLinks-1:0] link_mask_q;
   logic         [StubCountW-1:0] stub_count_q;
   logic         [    FlagsW-1:0] flags_q;
+  logic         [    FlagsW-1:0] trailer_flags;
+  logic                          dropped_q;
+  logic                          ring_error_q;
   logic         [      CrcW-1:0] crc_q;
   logic         [      CrcW-1:0] crc_base;
   logic         [      CrcW-1:0] crc_next;
@@ -124,6 +127,7 @@ module sey_event_builder
   /* verilator lint_off UNUSEDSIGNAL */
   window_desc_t                  window_desc;
   /* verilator lint_on UNUSEDSIGNAL */
+  run_desc_t                     run_desc;
   logic                          run_empty;
   logic                          fragment_done;
   logic                          desc_take;
@@ -133,7 +137,8 @@ module sey_event_builder
   logic         [    FlagsW-1:0] flags_new;
 
   assign window_desc = window_desc_t'(ebuf.desc.body);
-  assign run_empty = ebuf.desc.body[RunCountW-1:0] == '0;
+  assign run_desc = run_desc_t'(ebuf.desc.body[RunDescW-1:0]);
+  assign run_empty = run_desc.count == '0;
   assign fragment_done = control_q.state == StTrail1 && push && remaining_q == RunCountW'(1);
   // no descriptor is taken while the builder is held in reset
   assign ebuf.desc_ready = rst_ni && (control_q.state == StIdle ||
@@ -141,8 +146,7 @@ module sey_event_builder
   assign desc_take = ebuf.desc_valid && ebuf.desc_ready;
   assign mismatch = !ebuf.desc_error && !ebuf.desc.evt_restart && ebuf.desc.evt != own_evt_q;
 
-  assign limit_active = (cfg.trunc_limit == '0) ? LimitW'(1) :
-      (cfg.trunc_limit > LimitW'(TruncMax)) ? LimitW'(TruncMax) : cfg.trunc_limit;
+  assign limit_active = window_desc.trunc_limit;
   assign window_active = (cfg.window == '0) ? WindowW'(1) :
       (cfg.window > WindowW'(WindowMax)) ? WindowW'(WindowMax) : cfg.window;
 
@@ -209,7 +213,7 @@ module sey_event_builder
       end
       StTrail0: begin
         push = in_ready;
-        push_beat.data = {TrailerTag, flags_q, 8'h00, words_q + WordCountW'(TrailerWords)};
+        push_beat.data = {TrailerTag, trailer_flags, 8'h00, words_q + WordCountW'(TrailerWords)};
       end
       StTrail1: begin
         push = in_ready;
@@ -310,7 +314,7 @@ module sey_event_builder
   // events left in the descriptor
   assign remaining_en = desc_take || (control_q.state == StTrail1 && push);
   assign remaining_d = !desc_take ? remaining_q - 1'b1 :
-      (!ebuf.desc_error && ebuf.desc.is_run) ? ebuf.desc.body[RunCountW-1:0] : RunCountW'(1);
+      (!ebuf.desc_error && ebuf.desc.is_run) ? run_desc.count : RunCountW'(1);
 
   sey_tmr_reg #(
       .Width     (RunCountW),
@@ -324,7 +328,7 @@ module sey_event_builder
       .mismatch_o(seu[3])
   );
 
-  // truncation limit, held for the whole descriptor
+  // truncation limit of the accept, held for the whole descriptor
   assign limit_d = limit_active;
 
   sey_tmr_reg #(
@@ -379,7 +383,7 @@ module sey_event_builder
         link_mask_q <= window_desc.link_mask;
         stub_count_q <= window_desc.stub_count;
       end else begin
-        window_q <= window_active;
+        window_q <= ebuf.desc_error ? window_active : run_desc.rows;
         bx_q <= BxUnknown;
         error_summary_q <= '0;
         link_mask_q <= '0;
@@ -389,6 +393,24 @@ module sey_event_builder
       // only the first fragment of a run reports its event mismatch
       flags_q[FlagEvtMismatch] <= 1'b0;
     end
+  end
+
+  // Header 2 goes out before the rows are read, so its flags come from the descriptor. Trailer 0
+  // adds the drops actually made and any ring word that failed to decode.
+  always_ff @(posedge clk_i) begin
+    if (desc_take) begin
+      dropped_q <= 1'b0;
+      ring_error_q <= 1'b0;
+    end else if (control_q.state == StBody && push && ebuf.item_is_xing) begin
+      dropped_q <= dropped_q || dropped != '0;
+      ring_error_q <= ring_error_q || ebuf.item_ring_error;
+    end
+  end
+
+  always_comb begin
+    trailer_flags = flags_q;
+    trailer_flags[FlagTruncated] = flags_q[FlagTruncated] || dropped_q;
+    trailer_flags[FlagRingError] = ring_error_q;
   end
 
   // CRC over every word before the CRC word
@@ -415,7 +437,7 @@ module sey_event_builder
       evt_mismatch_o <= 1'b0;
     end else begin
       fragment_o <= m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o;
-      truncated_o <= control_q.state == StHead2 && push && flags_q[FlagTruncated];
+      truncated_o <= control_q.state == StTrail0 && push && trailer_flags[FlagTruncated];
       desc_error_o <= desc_take && ebuf.desc_error;
       evt_mismatch_o <= desc_take && mismatch;
     end

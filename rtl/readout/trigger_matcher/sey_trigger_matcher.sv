@@ -43,6 +43,7 @@ module sey_trigger_matcher
     logic [NumLinks-1:0]   link_mask;
     logic [StubCountW-1:0] stub_count;
     logic                  stale;
+    logic [StubCountW-1:0] trunc_limit;
   } slot_data_t;
 
   typedef struct packed {
@@ -53,17 +54,19 @@ module sey_trigger_matcher
 
   localparam int SeuW = Slots + 6;
 
-  logic     [SeuW-1:0] seu;
-  logic                step;
+  logic     [      SeuW-1:0] seu;
+  logic                      step;
 
   // command of the crossing
-  command_t            command_q;
-  command_t            command_d;
-  logic     [EvtW-1:0] command_evt_q;
-  logic     [ BxW-1:0] command_bx_q;
-  logic                restart_q;
-  logic                restart_d;
-  logic                restart_now;
+  command_t                  command_q;
+  command_t                  command_d;
+  logic     [      EvtW-1:0] command_evt_q;
+  logic     [       BxW-1:0] command_bx_q;
+  logic     [StubCountW-1:0] command_limit_q;
+  logic     [StubCountW-1:0] limit_now;
+  logic                      restart_q;
+  logic                      restart_d;
+  logic                      restart_now;
 
   assign step = timing.xing;
 
@@ -91,16 +94,21 @@ module sey_trigger_matcher
       .mismatch_o(seu[0])
   );
 
+  // The truncation limit is taken with the accept, in its own crossing. A write that takes effect
+  // in the next crossing is already visible at the step that opens the window.
+  assign limit_now = (cfg.trunc_limit == '0) ? StubCountW'(1) :
+      (cfg.trunc_limit > StubCountW'(TruncMax)) ? StubCountW'(TruncMax) : cfg.trunc_limit;
+
   always_ff @(posedge clk_i) begin
     if (timing.l1a) begin
-      command_evt_q <= timing.evt;
-      command_bx_q  <= timing.bx;
+      command_evt_q   <= timing.evt;
+      command_bx_q    <= timing.bx;
+      command_limit_q <= limit_now;
     end
   end
 
   // the first accept after a reset of the event counter restarts the count
   assign restart_now = restart_q || command_q.reset;
-  assign restart_d   = (step && command_q.l1a) ? 1'b0 : (step ? restart_now : restart_q);
 
   sey_tmr_reg #(
       .Width(1),
@@ -256,7 +264,8 @@ module sey_trigger_matcher
             error_summary: '0,
             link_mask: '0,
             stub_count: '0,
-            stale: 1'b0
+            stale: 1'b0,
+            trunc_limit: command_limit_q
         };
       end
     end
@@ -305,6 +314,7 @@ module sey_trigger_matcher
   logic [     EvtW-1:0] run_evt;
   logic                 run_restart;
   logic [RunCountW-1:0] run_count;
+  logic [  WindowW-1:0] run_rows;
   logic                 run_busy;
   logic [    WaitW-1:0] run_wait;
 
@@ -312,6 +322,10 @@ module sey_trigger_matcher
   assign join_run = command_q.l1a && run_continue;
   assign take_credit = command_q.l1a && !run_continue && credit_free;
   assign start_run = command_q.l1a && !run_continue && !credit_free;
+
+  // An accept that joins a run continuing through a reset keeps its count, so the restart mark
+  // waits for the next window or run.
+  assign restart_d = (step && (take_credit || start_run)) ? 1'b0 : (step ? restart_now : restart_q);
   assign run_wait = WaitW'(MatchOffsetK) + window_rows - 1'b1;
 
   sey_trigger_matcher_runs #(
@@ -330,16 +344,19 @@ module sey_trigger_matcher
       .evt_i          (command_evt_q),
       .restart_i      (restart_now),
       .wait_i         (run_wait),
+      .rows_i         (window_rows),
       .write_o        (run_write),
       .write_evt_o    (run_evt),
       .write_restart_o(run_restart),
       .write_count_o  (run_count),
+      .write_rows_o   (run_rows),
       .busy_o         (run_busy),
       .seu_o          (seu[Slots+4])
   );
 
   // descriptor of the closing window or of the due run
   window_desc_t window_desc;
+  run_desc_t    run_desc;
   slot_ctrl_t   close_ctrl;
   slot_data_t   close_data;
   desc_t        desc_d;
@@ -366,8 +383,10 @@ module sey_trigger_matcher
         error_summary: close_data.error_summary,
         link_mask: close_data.link_mask,
         stub_count: close_data.stub_count,
-        stale: close_data.stale
+        stale: close_data.stale,
+        trunc_limit: close_data.trunc_limit
     };
+    run_desc = '{rows: run_rows, count: run_count};
     desc_d = '{
         is_run: 1'b0,
         evt_restart: close_ctrl.restart,
@@ -379,7 +398,7 @@ module sey_trigger_matcher
           is_run: 1'b1,
           evt_restart: run_restart,
           evt: run_evt,
-          body: WindowDescW'(run_count)
+          body: WindowDescW'(run_desc)
       };
     end
   end

@@ -16,10 +16,12 @@ module sey_trigger_matcher_runs
     input  logic [     EvtW-1:0] evt_i,
     input  logic                 restart_i,
     input  logic [    WaitW-1:0] wait_i,
+    input  logic [  WindowW-1:0] rows_i,
     output logic                 write_o,
     output logic [     EvtW-1:0] write_evt_o,
     output logic                 write_restart_o,
     output logic [RunCountW-1:0] write_count_o,
+    output logic [  WindowW-1:0] write_rows_o,
     output logic                 busy_o,
     output logic                 seu_o
 );
@@ -31,12 +33,14 @@ module sey_trigger_matcher_runs
     logic                 active;
     logic                 restart;
     logic [WaitW-1:0]     wait_left;
+    logic [WindowW-1:0]   rows;
     logic [RunCountW-1:0] count;
   } run_t;
 
   typedef struct packed {
     logic                 restart;
     logic [WaitW-1:0]     wait_left;
+    logic [WindowW-1:0]   rows;
     logic [RunCountW-1:0] count;
   } ended_t;
 
@@ -56,6 +60,8 @@ module sey_trigger_matcher_runs
   logic               head_due;
   logic               end_reset;
   logic               end_credit;
+  logic               count_full;
+  logic               end_full;
   logic               run_end;
   logic               end_direct;
   logic               push;
@@ -78,10 +84,15 @@ module sey_trigger_matcher_runs
   assign end_reset = run_q.active && reset_i && runs_free > (FillW + 1)'(fill_q);
   assign end_credit = run_q.active && !reset_i && credit_free_i &&
       runs_free >= (FillW + 1)'(fill_q) + (FillW + 1)'(2);
-  assign run_end = step_i && (end_reset || end_credit);
+
+  // A run whose count is all ones ends as at a reset, so the count never wraps to a run of zero.
+  // Without a free entry it stays open and further accepts are not counted.
+  assign count_full = run_q.count == '1;
+  assign end_full = run_q.active && count_full && runs_free > (FillW + 1)'(fill_q);
+  assign run_end = step_i && (end_reset || end_credit || end_full);
   assign end_direct = run_end && run_wait == '0;
   assign push = run_end && !end_direct;
-  assign continue_o = run_q.active && !(end_reset || end_credit);
+  assign continue_o = run_q.active && !(end_reset || end_credit || end_full);
 
   // active run
   always_comb begin
@@ -91,12 +102,13 @@ module sey_trigger_matcher_runs
       if (run_end) begin
         run_d.active = 1'b0;
       end
-      if (join_i) begin
+      if (join_i && !count_full) begin
         run_d.count = run_q.count + 1'b1;
       end else if (start_i) begin
         run_d.active = 1'b1;
         run_d.restart = restart_i;
         run_d.wait_left = wait_i;
+        run_d.rows = rows_i;
         run_d.count = RunCountW'(1);
       end
     end
@@ -140,7 +152,12 @@ module sey_trigger_matcher_runs
       if (push) begin
         for (int entry = 0; entry < Runs; entry++) begin
           if (FillW'(entry) == fill_d) begin
-            ended_d[entry] = '{restart: run_q.restart, wait_left: run_wait, count: run_q.count};
+            ended_d[entry] = '{
+                restart: run_q.restart,
+                wait_left: run_wait,
+                rows: run_q.rows,
+                count: run_q.count
+            };
             ended_evt_d[entry] = run_evt_q;
           end
         end
@@ -183,11 +200,13 @@ module sey_trigger_matcher_runs
     write_evt_o = run_evt_q;
     write_restart_o = run_q.restart;
     write_count_o = run_q.count;
+    write_rows_o = run_q.rows;
     if (step_i && head_due) begin
       write_o = 1'b1;
       write_evt_o = ended_evt_q[0];
       write_restart_o = ended_q[0].restart;
       write_count_o = ended_q[0].count;
+      write_rows_o = ended_q[0].rows;
     end else if (end_direct) begin
       write_o = 1'b1;
     end

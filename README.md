@@ -134,17 +134,15 @@ laid out unit by unit.
   was drawn in its place.
 - The flywheel outputs reach about 3,500 loads across the die. Their slack is large before placement, but
   a placed top may need them registered and replicated.
-- The top-level pattern test settles a pattern start or stop written over I2C only within the 8-crossing
-  window of the write, so a start a few crossings off inside that window would pass. Double errors in
-  pattern words are tested only in `tb_pattern`.
+- The top-level pattern test holds every pattern start, stop and pattern word written over I2C to the
+  crossing given by the I2C input latency in the specification. Writes of `PATTERN_ENABLE` and
+  `PATTERN_CONTROL` are settled only within the 8-crossing window of the write, because the
+  specification does not say which row such a change first affects, and the test writes them only while
+  playback is stopped.
 - After an orbit-length change applied in crossing `A`, the reference model leaves the row of `A`
   unpredicted when its aligned crossing is 0 or within two crossings of the end of the shorter orbit or
-  past it, because the specification does not say which orbit that row counts in. `top_shadow` applies its change away from
-  the orbit end, so that case is not run.
-- `top_rephase_write` fails at every seed. A register write whose last data bit the specification places
-  in a phase-0 cycle (seven cycles after the first core edge that sees SCL high) takes effect one
-  crossing early, as if the bit were sampled a cycle sooner. Writes placed in a phase-1 cycle, or in the
-  second or third cycle of a stretched crossing, take effect as specified.
+  past it, because the specification does not say which orbit that row counts in. `top_shadow`
+  applies its change away from the orbit end, so that case is not run.
 - The receiver FIFO starts one entry deep to fit the latency budget. At a receive clock phase within
   about 50 ps of a core edge each later entry becomes visible in the very cycle that reads it, so one
   late synchronizer sample reads as an underflow and restarts the link. Starting on a level seen one
