@@ -999,6 +999,8 @@ static int resolve_sampled(const sampled_t *x) {
           (long long)m.w_last);
     return 1;
   }
+  /* the pattern model times its writes from the sampling crossing */
+  smp_i2c_sampled(m.w_last, (int)((x->t - edge) / CYCLE_PS));
   sm_reg_write(x->addr, x->value, m.w_last + 1, m.w_last + 1);
   m.sampled_crossing = m.w_last + 1;
   return 1;
