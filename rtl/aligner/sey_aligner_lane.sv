@@ -44,6 +44,7 @@ module sey_aligner_lane
   localparam int BlockCountW = BlockW + 1;
   localparam int MarkerCountW = 2;
   localparam int RamDelayMin = 2;
+  localparam aligned_word_t StoredReset = '{status: StatusErrored, stub: '0};
 
   typedef enum logic [1:0] {
     LinkMasked     = 2'd0,
@@ -105,12 +106,12 @@ module sey_aligner_lane
   logic                           read_req;
   logic          [  EccWordW-1:0] write_code;
   logic          [  EccWordW-1:0] read_code;
+  logic          [  EccWordW-1:0] stored_code_q;
+  logic          [  EccWordW-1:0] reset_code;
   logic          [  AlignedW-1:0] decoded;
-  logic                           decoded_single;
-  logic                           decoded_double;
-  aligned_word_t                  stored_q;
-  logic                           stored_single_q;
-  logic                           stored_double_q;
+  aligned_word_t                  stored;
+  logic                           stored_single;
+  logic                           stored_double;
 
   assign total_delay = current.delay + DelayW'(offset_i);
   assign write_addr  = pointer_i - DelayAddrW'(1);
@@ -138,27 +139,37 @@ module sey_aligner_lane
       .rdata_o(read_code)
   );
 
+  // code of the reset word
+  sey_secded_enc #(
+      .DataW (AlignedW),
+      .CheckW(EccCheckW)
+  ) u_reset_code (
+      .data_i(StoredReset),
+      .code_o(reset_code)
+  );
+
+  // The raw code word is registered in the write cycle and decoded in the
+  // next tick, the only cycle that uses it. A decode in the read cycle would
+  // not fit behind the macro clock-to-data time at the slow corner.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stored_code_q <= reset_code;
+    end else if (write_i) begin
+      stored_code_q <= read_code;
+    end
+  end
+
   sey_secded_dec #(
       .DataW (AlignedW),
       .CheckW(EccCheckW)
   ) u_decode (
-      .code_i  (read_code),
+      .code_i  (stored_code_q),
       .data_o  (decoded),
-      .single_o(decoded_single),
-      .double_o(decoded_double)
+      .single_o(stored_single),
+      .double_o(stored_double)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      stored_q        <= '{status: StatusErrored, stub: '0};
-      stored_single_q <= 1'b0;
-      stored_double_q <= 1'b0;
-    end else if (write_i) begin
-      stored_q        <= aligned_word_t'(decoded);
-      stored_single_q <= decoded_single;
-      stored_double_q <= decoded_double;
-    end
-  end
+  assign stored = aligned_word_t'(decoded);
 
   // the output of the next tick uses the delay this tick's read was made with
   always_ff @(posedge clk_i) begin
@@ -180,7 +191,7 @@ module sey_aligner_lane
     end else if (selected_q == DelayW'(1)) begin
       delayed = held_q;
     end else begin
-      delayed  = stored_q;
+      delayed  = stored;
       from_ram = 1'b1;
     end
   end
@@ -203,7 +214,7 @@ module sey_aligner_lane
   assign marker_misplaced = marker & ~at_zero;
   assign crossing_wrong   = stub_bx_lsb(delayed.stub) != aligned_count_i[1:0];
   assign status_wrong     = (delayed.status == StatusErrored) | (delayed.status == StatusMasked);
-  assign ecc_wrong        = from_ram & stored_double_q;
+  assign ecc_wrong        = from_ram & stored_double;
   assign errored          = status_wrong | ecc_wrong | crossing_wrong | marker_wrong;
 
   // automatic delay against the reference
@@ -460,8 +471,8 @@ module sey_aligner_lane
   assign arrival_o     = current.arrival;
   assign known_o       = current.known;
   assign errored_o     = tick_i & aligned_now & errored_out;
-  assign ecc_single_o  = tick_i & aligned_now & from_ram & stored_single_q;
-  assign ecc_double_o  = tick_i & aligned_now & from_ram & stored_double_q;
+  assign ecc_single_o  = tick_i & aligned_now & from_ram & stored_single;
+  assign ecc_double_o  = tick_i & aligned_now & from_ram & stored_double;
   assign out_of_sync_o = tick_i & out_of_sync;
 
 endmodule
