@@ -53,12 +53,10 @@ module sey_pattern
 
   logic                             played_q;
   logic                             inject_q;
+  logic          [        RowW-1:0] pattern_code_q;
   stub_t         [    NumLinks-1:0] pattern_stub;
   logic          [    NumLinks-1:0] pattern_single;
   logic          [    NumLinks-1:0] pattern_double;
-  stub_t         [    NumLinks-1:0] pattern_stub_q;
-  logic          [    NumLinks-1:0] pattern_single_q;
-  logic          [    NumLinks-1:0] pattern_double_q;
 
   logic          [    NumLinks-1:0] replace;
   aligned_row_t                     row_d;
@@ -187,19 +185,7 @@ module sey_pattern
       .rdata_o(ram_rdata)
   );
 
-  // playback decode
-  for (genvar link = 0; link < NumLinks; link++) begin : gen_decode
-    sey_secded_dec #(
-        .DataW (StubW),
-        .CheckW(EccCheckW)
-    ) u_dec (
-        .code_i  (ram_rdata[link*PatternWordW+:PatternWordW]),
-        .data_o  (pattern_stub[link]),
-        .single_o(pattern_single[link]),
-        .double_o(pattern_double[link])
-    );
-  end
-
+  // playback row
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       played_q <= 1'b0;
@@ -212,12 +198,25 @@ module sey_pattern
     end
   end
 
+  // The row is registered as read and decoded in the following cycles, because the
+  // multiplexer takes it only at the next row strobe. A decode in the read cycle would
+  // not fit behind the macro clock-to-data time at the slow corner.
   always_ff @(posedge clk_i) begin
     if (played_q) begin
-      pattern_stub_q   <= pattern_stub;
-      pattern_single_q <= pattern_single;
-      pattern_double_q <= pattern_double;
+      pattern_code_q <= ram_rdata;
     end
+  end
+
+  for (genvar link = 0; link < NumLinks; link++) begin : gen_decode
+    sey_secded_dec #(
+        .DataW (StubW),
+        .CheckW(EccCheckW)
+    ) u_dec (
+        .code_i  (pattern_code_q[link*PatternWordW+:PatternWordW]),
+        .data_o  (pattern_stub[link]),
+        .single_o(pattern_single[link]),
+        .double_o(pattern_double[link])
+    );
   end
 
   // pattern multiplexer
@@ -226,10 +225,10 @@ module sey_pattern
       replace[link] = inject_q & cfg.pattern_enable[link];
       row_d[link]   = aligned_in.row[link];
       if (replace[link]) begin
-        row_d[link].stub = pattern_stub_q[link];
-        if (pattern_double_q[link]) begin
+        row_d[link].stub = pattern_stub[link];
+        if (pattern_double[link]) begin
           row_d[link].status = StatusErrored;
-        end else if (stub_valid(pattern_stub_q[link])) begin
+        end else if (stub_valid(pattern_stub[link])) begin
           row_d[link].status = StatusValid;
         end else begin
           row_d[link].status = StatusEmpty;
@@ -299,8 +298,8 @@ module sey_pattern
   assign access.rdata_error = rdata_error_q;
 
   // memory error events; playback reports in phase 0 and read-back in phase 1
-  assign playback_single = aligned_in.strobe & |(replace & pattern_single_q);
-  assign playback_double = aligned_in.strobe & |(replace & pattern_double_q);
+  assign playback_single = aligned_in.strobe & |(replace & pattern_single);
+  assign playback_double = aligned_in.strobe & |(replace & pattern_double);
   assign access_single_event = access_state.served & ~access_state.write & access_single;
   assign access_double_event = access_state.served & ~access_state.write & access_double;
 
