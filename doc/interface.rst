@@ -1018,7 +1018,9 @@ set, every read or write of ``PATTERN_DATA`` moves the address to the next word 
 on. An access is served in the
 phase in which playback does not read, so an access to the word that playback reads in the same crossing
 does not disturb it: playback gets the old word and the write lands after it. A word read back with a
-double error is returned as stored and counted as uncorrectable.
+double error is returned as stored and counted as uncorrectable. The ECC event of a word read back
+reaches the pattern counters and the alarm register one or two core cycles after the word is loaded into
+``PATTERN_DATA``.
 
 Triplicated registers
 ~~~~~~~~~~~~~~~~~~~~~

@@ -70,11 +70,11 @@ module sey_pattern
 
   logic          [    LinkIdxW-1:0] access_link_q;
   logic          [PatternWordW-1:0] access_word;
+  logic          [PatternWordW-1:0] access_code_q;
   stub_t                            access_stub;
   logic                             access_single;
   logic                             access_double;
-  stub_t                            rdata_q;
-  logic                             rdata_error_q;
+  logic                             readback_q;
 
   logic                             playback_single;
   logic                             playback_double;
@@ -276,32 +276,46 @@ module sey_pattern
 
   assign access_word = ram_rdata[access_link_q*PatternWordW+:PatternWordW];
 
+  // The word is registered as read and decoded in the acknowledge cycle, in which
+  // the port takes it. A decode in the read cycle would not fit behind the macro
+  // clock-to-data time at the slow corner.
+  always_ff @(posedge clk_i) begin
+    if (access_state.served && !access_state.write) begin
+      access_code_q <= access_word;
+    end
+  end
+
   sey_secded_dec #(
       .DataW (StubW),
       .CheckW(EccCheckW)
   ) u_access_dec (
-      .code_i  (access_word),
+      .code_i  (access_code_q),
       .data_o  (access_stub),
       .single_o(access_single),
       .double_o(access_double)
   );
 
+  assign access.ack = access_state.ack;
+  assign access.rdata = access_double ? access_code_q[StubW-1:0] : access_stub;
+  assign access.rdata_error = access_double;
+
+  // memory error events
+  assign playback_single = aligned_in.strobe & |(replace & pattern_single);
+  assign playback_double = aligned_in.strobe & |(replace & pattern_double);
+
+  // Playback reports in the strobe cycle, phase 1. A read-back event is decoded in
+  // the acknowledge cycle, which can be phase 1, so it then waits one cycle to
+  // avoid merging with a playback event.
   always_ff @(posedge clk_i) begin
-    if (access_state.served && !access_state.write) begin
-      rdata_q       <= access_double ? access_word[StubW-1:0] : access_stub;
-      rdata_error_q <= access_double;
+    if (!rst_ni) begin
+      readback_q <= 1'b0;
+    end else begin
+      readback_q <= (access_state.served & ~access_state.write) | (readback_q & after_xing);
     end
   end
 
-  assign access.ack = access_state.ack;
-  assign access.rdata = rdata_q;
-  assign access.rdata_error = rdata_error_q;
-
-  // memory error events; playback reports in phase 0 and read-back in phase 1
-  assign playback_single = aligned_in.strobe & |(replace & pattern_single);
-  assign playback_double = aligned_in.strobe & |(replace & pattern_double);
-  assign access_single_event = access_state.served & ~access_state.write & access_single;
-  assign access_double_event = access_state.served & ~access_state.write & access_double;
+  assign access_single_event = readback_q & ~after_xing & access_single;
+  assign access_double_event = readback_q & ~after_xing & access_double;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
