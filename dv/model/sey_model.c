@@ -19,6 +19,9 @@
 #define ACCEPTS 16384
 #define MAX_ORBIT 4096
 #define NEVER INT64_MAX
+/* The rule leaves open which row a LINK_ENABLE change taking effect in crossing S first masks or
+   unmasks, so rows S to S + ENABLE_OPEN_ROWS may show either setting. */
+#define ENABLE_OPEN_ROWS 2
 
 /* fragment flags */
 #define FLAG_TRUNCATED 0x01
@@ -735,27 +738,12 @@ void sm_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
   x->value = value;
   x->w_lo = w_lo;
   x->w_hi = w_hi < w_lo ? w_lo : w_hi;
+  if (addr == SEY_REG_LINK_ENABLE) x->w_hi += ENABLE_OPEN_ROWS;
   x->applied_lo = 0;
 }
 
-static void apply_enable(uint32_t value, int64_t w_lo, int64_t w_hi, int at_hi, int64_t t) {
-  for (int n = 0; n < SM_LINKS; n++) {
-    link_t *l = L(n);
-    int was = (m.enable >> n) & 1, now = (value >> n) & 1;
-    if (was == now) continue;
-    if (!at_hi) {
-      l->band_hi = w_hi;
-      if (!now) l->disable_at_band_end = 1;
-      if (now && l->state == SM_LS_DISABLED) {
-        /* the search may admit it at once, the run having been counted while disabled */
-        l->state = SM_LS_SEARCH;
-        l->search_from_t = t;
-        l->may_early = 1;
-        l->first_seen_after_search = -1;
-      }
-    }
-  }
-  (void)w_lo;
+/* the register changes in the first crossing, the links it masks from the last */
+static void apply_enable(uint32_t value, int64_t w_hi, int at_hi, int64_t t) {
   if (at_hi) {
     for (int n = 0; n < SM_LINKS; n++) {
       link_t *l = L(n);
@@ -764,8 +752,23 @@ static void apply_enable(uint32_t value, int64_t w_lo, int64_t w_hi, int at_hi, 
         l->disable_at_band_end = 0;
       }
     }
-    m.enable = value & 0xFFFF;
+    return;
   }
+  for (int n = 0; n < SM_LINKS; n++) {
+    link_t *l = L(n);
+    int was = (m.enable >> n) & 1, now = (value >> n) & 1;
+    if (was == now) continue;
+    l->band_hi = w_hi;
+    if (!now) l->disable_at_band_end = 1;
+    if (now && l->state == SM_LS_DISABLED) {
+      /* the search may admit it at once, the run having been counted while disabled */
+      l->state = SM_LS_SEARCH;
+      l->search_from_t = t;
+      l->may_early = 1;
+      l->first_seen_after_search = -1;
+    }
+  }
+  m.enable = value & 0xFFFF;
 }
 
 static void apply_writes(int64_t w, int64_t t) {
@@ -773,12 +776,17 @@ static void apply_writes(int64_t w, int64_t t) {
     regw_t *x = &m.writes[i];
     if (!x->applied_lo && w >= x->w_lo) {
       x->applied_lo = 1;
-      if (x->addr == SEY_REG_LINK_ENABLE) apply_enable(x->value, x->w_lo, x->w_hi, 0, t);
+      if (x->addr == SEY_REG_LINK_ENABLE) apply_enable(x->value, x->w_hi, 0, t);
     }
     if (w < x->w_hi) continue;
     switch (x->addr) {
+      case SEY_REG_COMMAND:
+        /* the row a realign-all first changes is not given, so alignment is forgotten from row w on
+           until the next hand-over */
+        if (x->value & SEY_COMMAND_REALIGN) sm_link_unknown(-1);
+        break;
       case SEY_REG_LINK_ENABLE:
-        apply_enable(x->value, x->w_lo, x->w_hi, 1, t);
+        apply_enable(x->value, x->w_hi, 1, t);
         break;
       case SEY_REG_LATENCY_DEPTH:
         m.sh_depth = clamp_depth(x->value);
@@ -1008,6 +1016,7 @@ static int resolve_sampled(const sampled_t *x) {
           (long long)m.w_last);
     return 1;
   }
+  smp_i2c_sampled(m.w_last, (int)((x->t - edge) / CYCLE_PS));
   sm_reg_write(x->addr, x->value, m.w_last + 1, m.w_last + 1);
   m.sampled_crossing = m.w_last + 1;
   return 1;
@@ -1042,8 +1051,9 @@ void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
   flywheel(w, t_ps, strobe);
   resolve_pending_sampled();
 
-  apply_writes(w, t_ps);
+  /* a shadow write landing in the crossing of the application stays pending */
   if (m.apply_at == w) apply_shadow(w, t_ps);
+  apply_writes(w, t_ps);
   if (m.stream_at == w) apply_stream_change(w);
 
   /* crossing counter, aligned counter and commands */

@@ -642,12 +642,64 @@ static void test_ring(void) {
          "ring cases on the exact check");
 }
 
+/* a write reported for crossing S acts there: TRUNC_LIMIT from the accept of S, a shadow write in
+   the crossing of the application waits for the next Resync, LINK_ENABLE masks from row S + 3 */
+static void test_write_timing(void) {
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  global_offset = 0;
+  start_system();
+  for (int i = 0; i < 200; i++) step(0, 0);
+
+  int64_t s = w_now + 3;
+  sm_reg_write(SEY_REG_TRUNC_LIMIT, 7, s, s);
+  while (w_now < s) step(0, 0);
+  expect(sm_active(SM_ACT_TRUNC) == 128, "TRUNC_LIMIT unchanged in the crossing before its own");
+  step(0, 0);
+  expect(sm_active(SM_ACT_TRUNC) == 7, "TRUNC_LIMIT in force in its crossing");
+
+  /* no window open, so a Resync in crossing r applies the shadow values in r + 1 */
+  sm_reg_write(SEY_REG_WINDOW_SIZE, 5, w_now, w_now);
+  step(0, 0);
+  int64_t r = w_now;
+  step(0, 4);
+  sm_reg_write(SEY_REG_WINDOW_SIZE, 6, r + 1, r + 1);
+  step(0, 0);
+  int64_t ap = -1;
+  sm_last_shadow_apply(&ap);
+  expect(ap == r + 1 && sm_active(SM_ACT_WINDOW) == 5, "shadow applied in the crossing after the Resync");
+  for (int i = 0; i < 4; i++) step(0, 0);
+  expect(sm_active(SM_ACT_WINDOW) == 5, "a shadow write in the crossing of the application stays pending");
+  step(0, 4);
+  step(0, 0);
+  expect(sm_active(SM_ACT_WINDOW) == 6, "the pending shadow write applied by the next Resync");
+
+  s = w_now + 3;
+  sm_reg_write(SEY_REG_LINK_ENABLE, 0xFFFF & ~(1u << 7), s, s);
+  for (int i = 0; i < 10; i++) step(0, 0);
+  int wrong = 0;
+  for (int64_t w = s - 2; w <= s + 5; w++) {
+    int st, ok;
+    uint32_t stub, truth;
+    if (!sm_row_get(w, 7, &st, &stub, &ok)) {
+      wrong++;
+      continue;
+    }
+    if (w < s && (ok != SM_OK_EXACT || st != truth_status(7, w, &truth) || stub != truth)) wrong++;
+    if (w >= s && w <= s + 2 && ok != (SM_OK_EXACT | SM_OK_MASKED)) wrong++;
+    if (w > s + 2 && (ok != SM_OK_MASKED || st != SM_ST_MASKED)) wrong++;
+  }
+  expect(wrong == 0, "LINK_ENABLE: rows before S as sent, S to S + 2 either, masked from S + 3");
+  expect(sm_active(SM_ACT_ENABLE) == (0xFFFF & ~(1 << 7)), "LINK_ENABLE value in force");
+}
+
 int main(void) {
   test_fcmd();
   test_crc();
   test_flywheel();
   test_system();
   test_ring();
+  test_write_timing();
   sm_report();
   printf("%d passed, %d failed\n", passed, failed + 0);
   return failed ? 1 : 0;

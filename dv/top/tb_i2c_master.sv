@@ -19,6 +19,10 @@ module tb_i2c_master
   longint release_at = 0;
   longint last_rise_ps = 0;
 
+  // crossing that samples the last data bit of the latest write reported to the model
+  longint write_sampled_w = -1;
+  event write_sampled;
+
   initial begin
     scl_o = 1'b1;
     sda_low_o = 1'b0;
@@ -110,7 +114,9 @@ module tb_i2c_master
           int phase;
           scl_sample_crossing(sampled_w, phase);
           smp_i2c_sampled(sampled_w, phase);
-          sm_reg_write(model_addr, model_value, w_now + 1, w_now + 8);
+          sm_reg_write(model_addr, model_value, sampled_w + 1, sampled_w + 1);
+          write_sampled_w = sampled_w;
+          ->write_sampled;
         end
         #(HighPs);
         scl_o = 1'b0;

@@ -144,6 +144,31 @@ module tb_top;
     bit ok;
     u_i2c.reg_write(addr, data, ok, to_model);
     check(ok, $sformatf("I2C write of register %02x acknowledged", addr));
+    if (to_model)
+      $display(
+          "[tb] register %02x written with %08x, in force from crossing %0d",
+          addr,
+          data,
+          u_i2c.write_sampled_w + 1
+      );
+  endtask
+
+  // a write with accepts in the crossings first to last around the one it takes effect in
+  task automatic wr_accepts_around(input logic [7:0] addr, input logic [31:0] data, input int first,
+                                   input int last);
+    fork
+      begin
+        longint effect;
+        @(u_i2c.write_sampled);
+        effect = u_i2c.write_sampled_w + 1;
+        check(effect + first > w_now + 1, $sformatf(
+              "write taking effect in crossing %0d reported in crossing %0d", effect, w_now));
+        for (int i = first; i <= last; i++) at(effect + i, 1, CmdIdleCode);
+        $display("[tb] register %02x takes effect in crossing %0d, accepts from %0d to %0d", addr,
+                 effect, effect + first, effect + last);
+      end
+    join_none
+    wr(addr, data);
   endtask
 
   task automatic rd(input logic [7:0] addr, output logic [31:0] value);
@@ -304,9 +329,8 @@ module tb_top;
   // a realign-all through COMMAND, then a new hand-over
   task automatic realign_all();
     longint w0, lo, hi;
-    sm_link_unknown(-1);
     wr(RegCommand, 32'(1 << CmdBitRealign));
-    w0 = w_now;
+    w0 = u_i2c.write_sampled_w + 1;
     wait_aligned(w0, sm_active(ActOrbit) + 200, lo, hi);
     handover(w0, hi);
   endtask
@@ -601,7 +625,7 @@ module tb_top;
     bring_up();
     wait_x(sm_active(ActDepth) + 16);
     tready_low_pct = 10;
-    wr(RegTruncLimit, 24);
+    wr_accepts_around(RegTruncLimit, 24, -2, 1);
     wait_x(20);
     accept_ppm = 33000;
     wait_x(4000);
@@ -611,7 +635,7 @@ module tb_top;
              StatTruncBelow), smd_stat(StatTruncAt), smd_stat(StatTruncAbove));
     check(smd_stat(StatTruncBelow) > 0 && smd_stat(StatTruncAt) > 0 && smd_stat(StatTruncAbove) > 0,
           "fragments one below, at and one above the limit");
-    wr(RegTruncLimit, 0);
+    wr_accepts_around(RegTruncLimit, 0, -2, 1);
     wait_x(20);
     accept_ppm = 20000;
     wait_x(2000);
