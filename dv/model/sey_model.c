@@ -19,8 +19,8 @@
 #define ACCEPTS 16384
 #define MAX_ORBIT 4096
 #define NEVER INT64_MAX
-/* The rule leaves open which row a LINK_ENABLE change taking effect in crossing S first masks or
-   unmasks, so rows S to S + ENABLE_OPEN_ROWS may show either setting. */
+/* The rule leaves open which row a LINK_ENABLE or SYNC_CONTROL change taking effect in crossing S first
+   acts on, so rows S to S + ENABLE_OPEN_ROWS may show either setting. */
 #define ENABLE_OPEN_ROWS 2
 
 /* fragment flags */
@@ -125,6 +125,8 @@ static struct {
   uint32_t enable;
   int depth, window, orbit, offset, trunc;
   int err_consecutive, err_in_span;
+  int old_consecutive, old_in_span;
+  int64_t sync_open_hi;
   int thr_high, thr_low;
   int sh_depth, sh_window, sh_orbit, sh_offset;
   int shadow_written;
@@ -314,6 +316,7 @@ static void config_reset(void) {
   m.trunc = clamp_trunc(SEY_TRUNC_LIMIT_RESET);
   m.err_consecutive = SEY_SYNC_CONTROL_RESET & SEY_SYNC_ERR_CONSECUTIVE_MASK;
   m.err_in_span = (SEY_SYNC_CONTROL_RESET & SEY_SYNC_ERR_IN_SPAN_MASK) >> SEY_SYNC_ERR_IN_SPAN_SHIFT;
+  m.sync_open_hi = -1;
   m.thr_high = SEY_THROTTLE_RESET & SEY_THROTTLE_HIGH_MASK;
   m.thr_low = (SEY_THROTTLE_RESET & SEY_THROTTLE_LOW_MASK) >> SEY_THROTTLE_LOW_SHIFT;
   m.sh_depth = m.depth;
@@ -591,6 +594,10 @@ static void row_aligned(row_t *r, int n) {
     l->span++;
     if (l->consec >= m.err_consecutive) oos = 1;
     if (l->span >= m.err_in_span) oos = 1;
+    /* the first row judged by new SYNC_CONTROL limits is not specified */
+    if (r->w <= m.sync_open_hi && oos != (l->consec >= m.old_consecutive || l->span >= m.old_in_span))
+      failf("link %d row %lld: out of sync by one SYNC_CONTROL setting only, within two rows of its write",
+            (int)(l - m.links), (long long)r->w);
   } else {
     l->consec = 0;
   }
@@ -805,6 +812,9 @@ static void apply_writes(int64_t w, int64_t t) {
         m.shadow_written = 1;
         break;
       case SEY_REG_SYNC_CONTROL:
+        m.old_consecutive = m.err_consecutive;
+        m.old_in_span = m.err_in_span;
+        m.sync_open_hi = w + ENABLE_OPEN_ROWS;
         m.err_consecutive = (int)(x->value & 0xFF) ? (int)(x->value & 0xFF) : 1;
         m.err_in_span = (int)((x->value >> 8) & 0xFF) ? (int)((x->value >> 8) & 0xFF) : 1;
         break;

@@ -134,11 +134,12 @@ laid out unit by unit.
   was drawn in its place.
 - The flywheel outputs reach about 3,500 loads across the die. Their slack is large before placement, but
   a placed top may need them registered and replicated.
-- The top-level pattern test holds every pattern start, stop and pattern word written over I2C to the
-  crossing given by the I2C input latency in the specification. Writes of `PATTERN_ENABLE` and
-  `PATTERN_CONTROL` are settled only within the 8-crossing window of the write, because the
-  specification does not say which row such a change first affects, and the test writes them only while
-  playback is stopped.
+- The reference model applies every register write reported by the testbench in the crossing `S` after
+  the one that samples its last data bit. The specification does not say which row a change of
+  `LINK_ENABLE`, `PATTERN_ENABLE` or `PATTERN_CONTROL` first affects, so the model accepts either
+  setting in the rows of `S` to `S + 2`, and the pattern test writes the last two only while playback is
+  stopped. For the same reason alignment is left unchecked from the crossing in which a realign-all
+  command takes effect until the next hand-over.
 - After an orbit-length change applied in crossing `A`, the reference model leaves the row of `A`
   unpredicted when its aligned crossing is 0 or within two crossings of the end of the shorter orbit or
   past it, because the specification does not say which orbit that row counts in. `top_shadow`
