@@ -50,3 +50,12 @@ else
 export CORE_UTILIZATION ?= 25
 endif
 export PLACE_DENSITY ?= 0.45
+
+# units that are mostly SRAM macros: the default utilization would spread
+# eleven macros over a die twice the size they need
+ifeq ($(UNIT),latency_buffer)
+export CORE_UTILIZATION = 35
+endif
+ifeq ($(UNIT),event_buffer)
+export CORE_UTILIZATION = 35
+endif

@@ -1,0 +1,131 @@
+module sey_aligner_wrap
+  import sey_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic xing_i,
+    input logic [BxW-1:0] bx_i,
+    input logic resync_i,
+    input logic rephase_i,
+    input logic [NumLinks-1:0] link_enable_i,
+    input logic [BxW-1:0] orbit_i,
+    input logic [GlobalOffsetW-1:0] global_offset_i,
+    input logic [7:0] err_consecutive_i,
+    input logic [7:0] err_in_span_i,
+    input logic [15:0] align_timeout_i,
+    input logic realign_i,
+    input logic clear_counters_i,
+    input rx_stub_t [NumLinks-1:0] word_i,
+    input logic [NumLinks-1:0] locked_i,
+    output logic [NumLinks-1:0] restart_req_o,
+    output aligned_row_t row_o,
+    output logic strobe_o,
+    output logic [BxW-1:0] bx_o,
+    output logic discontinuity_o,
+    output logic [1:0] state_o,
+    output logic timeout_o,
+    output logic done_o,
+    output logic [BxW-1:0] reference_arrival_o,
+    output logic [BxW-1:0] reference_bx_o,
+    output logic [NumLinks-1:0] masked_o,
+    output logic [NumLinks-1:0] out_of_range_o,
+    output logic [NumLinks-1:0][DelayW-1:0] delay_o,
+    output logic [NumLinks-1:0][1:0] link_state_o,
+    output logic [NumLinks-1:0][BxW-1:0] arrival_o,
+    output logic [NumLinks-1:0][AlignCountersPerLink-1:0][CounterW-1:0] counter_o,
+    input logic [NumLinks-1:0][AlignCountersPerLink-1:0] counter_clear_i,
+    output logic ecc_single_o,
+    output logic ecc_double_o,
+    output logic link_error_o,
+    output logic out_of_sync_o,
+    output logic align_timeout_o,
+    output logic seu_o
+);
+
+  sey_timing_if timing ();
+  sey_cfg_if cfg ();
+  sey_rx_if rx ();
+  sey_aligned_if aligned ();
+  sey_align_stat_if stat ();
+
+  // the unit reads the crossing strobe and number, Resync and the rephase request
+  always_comb begin
+    timing.phase        = 1'b0;
+    timing.xing         = xing_i;
+    timing.bx           = bx_i;
+    timing.l1a          = 1'b0;
+    timing.evt          = '0;
+    timing.bc0          = 1'b0;
+    timing.bcr          = 1'b0;
+    timing.ecr          = 1'b0;
+    timing.resync       = resync_i;
+    timing.test_pulse   = 1'b0;
+    timing.rephase      = rephase_i;
+    timing.apply_shadow = 1'b0;
+    timing.quiet        = 1'b0;
+  end
+
+  // and the alignment fields of the configuration
+  always_comb begin
+    cfg.link_enable           = link_enable_i;
+    cfg.pattern_enable        = '0;
+    cfg.depth                 = '0;
+    cfg.window                = '0;
+    cfg.orbit                 = orbit_i;
+    cfg.global_offset         = global_offset_i;
+    cfg.err_consecutive       = err_consecutive_i;
+    cfg.err_in_span           = err_in_span_i;
+    cfg.order_slip            = '0;
+    cfg.trunc_limit           = '0;
+    cfg.throttle_high         = '0;
+    cfg.throttle_low          = '0;
+    cfg.pattern_last          = '0;
+    cfg.pattern_loop          = 1'b0;
+    cfg.pattern_on_test_pulse = 1'b0;
+    cfg.align_timeout         = align_timeout_i;
+    cfg.realign               = realign_i;
+    cfg.pattern_start         = 1'b0;
+    cfg.pattern_stop          = 1'b0;
+    cfg.clear_counters        = clear_counters_i;
+    cfg.clear_latched         = 1'b0;
+  end
+
+  assign rx.word             = word_i;
+  assign rx.locked           = locked_i;
+  assign restart_req_o       = rx.restart_req;
+
+  assign row_o               = aligned.row;
+  assign strobe_o            = aligned.strobe;
+  assign bx_o                = aligned.bx;
+  assign discontinuity_o     = aligned.discontinuity;
+
+  assign state_o             = stat.state;
+  assign timeout_o           = stat.timeout;
+  assign done_o              = stat.done;
+  assign reference_arrival_o = stat.reference_arrival;
+  assign reference_bx_o      = stat.reference_bx;
+  assign masked_o            = stat.masked;
+  assign out_of_range_o      = stat.out_of_range;
+  assign delay_o             = stat.delay;
+  assign link_state_o        = stat.link_state;
+  assign arrival_o           = stat.arrival;
+  assign counter_o           = stat.counter;
+  assign stat.counter_clear  = counter_clear_i;
+
+  sey_aligner u_aligner (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .timing       (timing),
+      .cfg          (cfg),
+      .rx           (rx),
+      .aligned      (aligned),
+      .stat         (stat),
+      .ecc_single_o (ecc_single_o),
+      .ecc_double_o (ecc_double_o),
+      .link_error_o (link_error_o),
+      .out_of_sync_o(out_of_sync_o),
+      .timeout_o    (align_timeout_o),
+      .seu_o        (seu_o)
+  );
+
+endmodule

@@ -1,0 +1,107 @@
+module sey_trigger_matcher_wrap
+  import sey_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         xing_i,
+    input  logic         [      BxW-1:0] bx_i,
+    input  logic                         l1a_i,
+    input  logic         [     EvtW-1:0] evt_i,
+    input  logic                         ecr_i,
+    input  logic                         resync_i,
+    output logic                         quiet_o,
+    input  logic         [  WindowW-1:0] window_i,
+    input  aligned_row_t                 row_i,
+    input  logic                         strobe_i,
+    input  logic                         stale_i,
+    output logic                         row_we_o,
+    output logic         [RingAddrW-1:0] row_addr_o,
+    output aligned_row_t                 ring_row_o,
+    output logic                         desc_we_o,
+    output desc_t                        desc_o,
+    output logic                         credit_take_o,
+    output logic                         run_take_o,
+    input  logic         [          6:0] credits_free_i,
+    input  logic         [          2:0] runs_free_i,
+    output logic                         accept_o,
+    output logic                         lost_o,
+    output logic                         seu_o
+);
+
+  sey_timing_if timing ();
+  sey_cfg_if cfg ();
+  sey_row_if row ();
+  sey_ring_if ring ();
+
+  // the unit reads the trigger, the counters and the resets of the fast commands
+  always_comb begin
+    timing.phase        = 1'b0;
+    timing.xing         = xing_i;
+    timing.bx           = bx_i;
+    timing.l1a          = l1a_i;
+    timing.evt          = evt_i;
+    timing.bc0          = 1'b0;
+    timing.bcr          = 1'b0;
+    timing.ecr          = ecr_i;
+    timing.resync       = resync_i;
+    timing.test_pulse   = 1'b0;
+    timing.rephase      = 1'b0;
+    timing.apply_shadow = 1'b0;
+  end
+
+  // and the window size
+  always_comb begin
+    cfg.link_enable           = '0;
+    cfg.pattern_enable        = '0;
+    cfg.depth                 = '0;
+    cfg.window                = window_i;
+    cfg.orbit                 = '0;
+    cfg.global_offset         = '0;
+    cfg.err_consecutive       = '0;
+    cfg.err_in_span           = '0;
+    cfg.order_slip            = '0;
+    cfg.trunc_limit           = '0;
+    cfg.throttle_high         = '0;
+    cfg.throttle_low          = '0;
+    cfg.pattern_last          = '0;
+    cfg.pattern_loop          = 1'b0;
+    cfg.pattern_on_test_pulse = 1'b0;
+    cfg.align_timeout         = '0;
+    cfg.realign               = 1'b0;
+    cfg.pattern_start         = 1'b0;
+    cfg.pattern_stop          = 1'b0;
+    cfg.clear_counters        = 1'b0;
+    cfg.clear_latched         = 1'b0;
+  end
+
+  assign quiet_o           = timing.quiet;
+
+  assign row.row           = row_i;
+  assign row.strobe        = strobe_i;
+  assign row.stale         = stale_i;
+
+  assign row_we_o          = ring.row_we;
+  assign row_addr_o        = ring.row_addr;
+  assign ring_row_o        = ring.row;
+  assign desc_we_o         = ring.desc_we;
+  assign desc_o            = ring.desc;
+  assign credit_take_o     = ring.credit_take;
+  assign run_take_o        = ring.run_take;
+  assign ring.credits_free = credits_free_i;
+  assign ring.runs_free    = runs_free_i;
+  // the matcher does not read the buffer occupancy
+  assign ring.in_use       = '0;
+
+  sey_trigger_matcher u_trigger_matcher (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .timing  (timing),
+      .cfg     (cfg),
+      .row     (row),
+      .ring    (ring),
+      .accept_o(accept_o),
+      .lost_o  (lost_o),
+      .seu_o   (seu_o)
+  );
+
+endmodule
