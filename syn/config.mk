@@ -51,11 +51,10 @@ export CORE_UTILIZATION ?= 25
 endif
 export PLACE_DENSITY ?= 0.45
 
-# units that are mostly SRAM macros: the default utilization would spread
-# eleven macros over a die twice the size they need
-ifeq ($(UNIT),latency_buffer)
-export CORE_UTILIZATION = 35
-endif
-ifeq ($(UNIT),event_buffer)
-export CORE_UTILIZATION = 35
+# units that are mostly SRAM macros. The macro pins sit on one long edge, and
+# the placer stacks the macros with those edges facing across the gap, so the
+# vertical halo is widened to leave routing room for two pin rows in each gap.
+ifneq ($(filter latency_buffer event_buffer,$(UNIT)),)
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 40 80
 endif
