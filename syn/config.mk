@@ -50,3 +50,11 @@ else
 export CORE_UTILIZATION ?= 25
 endif
 export PLACE_DENSITY ?= 0.45
+
+# units that are mostly SRAM macros. The macro pins sit on one long edge, and
+# the placer stacks the macros with those edges facing across the gap, so the
+# vertical halo is widened to leave routing room for two pin rows in each gap.
+ifneq ($(filter latency_buffer event_buffer,$(UNIT)),)
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 40 80
+endif
