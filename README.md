@@ -90,14 +90,14 @@ customer's.
 | crossings with `throttle_o` set in that run | under 1% | 0.000% | `make top_throughput` |
 | trigger latency, pins to frame less the alignment delay, every link and crossing | constant, at most 4 crossings | constant per link, 3.04 to 3.48 crossings (76 to 87 ns) | `make top_latency` |
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
-| top-level tests at seeds 2 and 3 | pass | all 18 pass at both seeds, and `top_shadow` was run again at seeds 1 to 3 once the rows after an orbit-length change were checked | `make top_<test> TOP_SEED=2` and `TOP_SEED=3` |
+| top-level tests at seeds 2 and 3 | pass | all 22 pass at both seeds | `make top_<test> TOP_SEED=2` and `TOP_SEED=3` |
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met, slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
 | readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | bounded proofs: readout to depth 18 with 4 and 1 credits, covers to 22; event buffer to depth 20 with a window drained within 3 + 3 x rows ready cycles and a descriptor offered within 3 cycles; 5 of 5 tasks pass | `make formal` |
 | the same properties as concurrent SVA in Verilator, 32 random runs | pass, every cover hit | pass | `make formal_readout_sim` |
 | line / branch coverage, each source point once | 90% per unit | every unit at or above 93% lines and branches, every cover point hit | `make coverage` |
 | mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 29 killed, 1 waived (m27) | `make mutants` |
-| synthesis of the full design | none set | 306,341 cells (158,330 after the resizer's buffering), 10.59 mm2 with 6.82 mm2 of SRAM macros, all 250 triplicated registers keep three copies | `make synth` |
-| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +1.87 / +6.96 ns, hold -0.62 / -0.22 ns (slow / fast), hold failing only on SRAM macro inputs | `make synth` |
+| synthesis of the full design | none set | 307,191 cells (159,753 after the resizer's buffering), 10.65 mm2 with 6.82 mm2 of SRAM macros, all 284 triplicated registers keep three copies | `make synth` |
+| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +1.87 / +7.13 ns, hold -0.61 / -0.22 ns (slow / fast), hold failing only on SRAM macro inputs | `make synth` |
 | netlist started from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every control output known after reset | 6 of 6 checks pass, frame and stream trace equal to the RTL's | `make gls_reset` |
 | `top_smoke` on the netlist (flattened to its cell functions, Verilator, random initial state) | pass | 55,147 passed, 0 failed | `make gls_smoke` |
 
@@ -112,16 +112,26 @@ routed and no DRC violation.
 | event_builder | 4,065 | +0.95 / +3.94 ns | +0.49 / +0.20 ns | 0 | 0 |
 | link_rx, one instance | 3,799 | +2.38 / +3.65 ns | +0.46 / +0.19 ns | 0 | 0 |
 
-The full top (about 156,000 cells after buffering, 52 SRAM macros) is past the 40,000-cell limit and is
+The full top (about 160,000 cells after buffering, 52 SRAM macros) is past the 40,000-cell limit and is
 laid out unit by unit.
 
 ## Known issues
 
-- Layout covers four units. The pattern injector (with its ten SRAM macros) and the control unit
-  (slow control with the monitor) reached clock-tree synthesis with setup +1.18 and +3.42 ns but their
-  routing had not finished. The aligner, latency buffer, trigger matcher and event buffer have not been
-  laid out. The synthesis timing estimate has no wires, and its hold failures on SRAM macro inputs are
-  repaired only after clock-tree synthesis.
+- Layout covers four units (table above), and the other units miss the target.
+  - The control unit (17,263 cells) routed to no router DRC violation, with setup +3.01 ns and hold
+    +0.22 ns after global routing, but its last antenna repair and the final timing had not finished.
+  - The pattern injector reached detailed routing with setup -0.20 ns after global routing, on a path
+    from a macro output through the read-back decoder, and 48 router DRC violations at the corner of one
+    mirrored macro. The read-back decode now has its own cycle, and the unit has not been laid out again.
+  - The latency buffer failed global routing (overflow 1,153) with setup -1.59 ns after clock-tree
+    synthesis. The event buffer reached detailed routing with setup -1.46 ns. In both the path runs from
+    a macro output through the 16 SECDED decoders into the OR of the ECC flags, and in the event buffer
+    the held row's valid and error bits are 0.5 to 0.64 ns short as well. Registering the per-link flags
+    before the OR, and the raw row before its decode, would remove these paths.
+  - The aligner and the trigger matcher have wrappers but no layout. The matcher's estimate before
+    placement is +4.13 ns.
+  - The synthesis timing estimate has no wires, and its hold failures on SRAM macro inputs are repaired
+    only after clock-tree synthesis.
 - Only `top_smoke` has run on the netlist. The gate-level runs used the stock IHP cell models in Icarus
   and the cells' Liberty functions in Verilator, with no timing annotation.
 - The reset synchronizers have no reset of their own, so at power-up the outputs are undefined until the
@@ -149,4 +159,11 @@ laid out unit by unit.
   late synchronizer sample reads as an underflow and restarts the link. Starting on a level seen one
   cycle earlier removes this but made the trigger latency 4.04 to 4.48 crossings in `make top_latency`,
   over the four-crossing limit, so it was not kept.
+- No top-level test writes `THROTTLE`, `SYNC_CONTROL`, `RX_CONTROL` or `ALIGN_TIMEOUT` in mid-run, and
+  the reference model does not model the last two. No top-level test writes a shadowed register in a
+  stretched crossing. A ring double error that pushes a word past the truncation limit is checked in the
+  model's own test only, and a run whose count fills is tested by forcing the count near its limit.
+- The latency-buffer checker compares sampled rows by an 8-bit tag per link and skips words that a double
+  error made errored. The fast-command checker stops checking the crossing counter after a lost crossing
+  until the next crossing-counter reset.
 - The PRBS-31 checker and the spy capture are not built. Their monitor counters read 0.
