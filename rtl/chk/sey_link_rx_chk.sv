@@ -80,17 +80,22 @@ module sey_link_rx_chk
   // then the write side running again
   logic acked_q;
   logic resumed_q;
+  logic popped_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || rd_flush) begin
       acked_q   <= 1'b0;
       resumed_q <= 1'b0;
+      popped_q  <= 1'b0;
     end else begin
       if (wr_state_sync == WrAck) begin
         acked_q <= 1'b1;
       end
       if (acked_q && wr_state_sync == WrRun) begin
         resumed_q <= 1'b1;
+      end
+      if (rd_pop) begin
+        popped_q <= 1'b1;
       end
     end
   end
@@ -99,8 +104,9 @@ module sey_link_rx_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_pop |-> resumed_q)
   else $error("link %0d: read before the flush acknowledge and refill", LinkIndex);
 
+  // first read after a flush
   read_first_c :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) rd_pop && !$past(resumed_q));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rd_pop && !popped_q);
 
   // no write to a full entry
   write_not_full_a :
@@ -204,6 +210,6 @@ module sey_link_rx_chk
 
   idle_after_run_c :
   cover property (@(posedge rx_clk_i) disable iff (!rx_active)
-      (wr_state == WrRun) ##1 (wr_state == WrIdle));
+      (wr_state == WrRun) ##1 (wr_state == WrStop) ##1 (wr_state == WrIdle));
 
 endmodule
