@@ -114,7 +114,7 @@ run_smoke() {
 
   # shellcheck disable=SC2086
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O3 --threads 1 \
-    --timescale 1ps/1ps --x-initial unique --x-assign unique -Irtl/pkg -Idv/top dv/top/tb_top.vlt \
+    --timescale 1ps/1ps --x-initial unique --x-assign unique -DSEY_GLS -Irtl/pkg -Idv/top dv/top/tb_top.vlt \
     rtl/pkg/sey_pkg.sv "$dir/netlist_flat.v" dv/models/*.sv $GLS_TB \
     $(for file in $GLS_CSOURCES; do echo "$root/$file"; done) \
     -CFLAGS "-I$root/sw -I$root/dv/model" -LDFLAGS -lz --top-module tb_top \

@@ -739,8 +739,10 @@ module tb_top;
   localparam int RingCounterUncorrectable = CounterBaseMonitor + MonEccBase + 2 * RingEccMemory + 1;
 
   // the code word of link n sits in bits 41n + 40 : 41n of the ring row, across the eleven macros,
-  // with its data bits at the bottom
+  // with its data bits at the bottom. The flattened netlist of gls_smoke has no macro hierarchy, so
+  // SEY_GLS leaves these accesses out.
   function automatic logic [RingRowW-1:0] ring_row(input int address);
+`ifndef SEY_GLS
     logic [RingRowW-1:0] row;
     row[0*RingMacroW+:RingMacroW] = u_dut.u_event_buffer.u_ring.u_ram.gen_tile[0].gen_macro.u_macro.u_core.memory[address];
     row[1*RingMacroW+:RingMacroW] = u_dut.u_event_buffer.u_ring.u_ram.gen_tile[1].gen_macro.u_macro.u_core.memory[address];
@@ -754,9 +756,14 @@ module tb_top;
     row[9*RingMacroW+:RingMacroW] = u_dut.u_event_buffer.u_ring.u_ram.gen_tile[9].gen_macro.u_macro.u_core.memory[address];
     row[10*RingMacroW+:RingMacroW] = u_dut.u_event_buffer.u_ring.u_ram.gen_tile[10].gen_macro.u_macro.u_core.memory[address];
     return row;
+`else
+    $fatal(1, "ring_row reads the macro models, which a netlist build does not have");
+    return '0;
+`endif
   endfunction
 
   task automatic ring_macro_flip(input int address, input int position);
+`ifndef SEY_GLS
     int offset;
     offset = position % RingMacroW;
     case (position / RingMacroW)
@@ -774,6 +781,9 @@ module tb_top;
       u_dut.u_event_buffer.u_ring.u_ram.gen_tile[10].gen_macro.u_macro.flip_bit(address, offset);
       default: check(0, $sformatf("no ring macro holds bit %0d of the row", position));
     endcase
+`else
+    $fatal(1, "ring_macro_flip reads the macro models, which a netlist build does not have");
+`endif
   endtask
 
   // the ring address whose every known link word equals the model's row as written, -1 unless

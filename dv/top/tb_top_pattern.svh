@@ -16,6 +16,7 @@
   // the code word of link n sits in bits 39n + 38 : 39n of the memory row, across the ten macros,
   // with its data bits at the bottom
   function automatic logic pattern_macro_bit(input int link, input int address, input int index);
+`ifndef SEY_GLS
     int position;
     logic [PatternMacroW-1:0] row;
     position = link * PatternWordW + index;
@@ -33,9 +34,14 @@
       default: row = 'x;
     endcase
     return row[position%PatternMacroW];
+`else
+    $fatal(1, "pattern_macro_bit reads the macro models, which a netlist build does not have");
+    return 1'b0;
+`endif
   endfunction
 
   task automatic pattern_macro_flip(input int link, input int address, input int index);
+`ifndef SEY_GLS
     int position, offset;
     position = link * PatternWordW + index;
     offset   = position % PatternMacroW;
@@ -52,6 +58,9 @@
       9: u_dut.u_pattern.u_ram.gen_tile[9].gen_macro.u_macro.flip_bit(address, offset);
       default: check(0, $sformatf("no pattern macro holds bit %0d of the memory row", position));
     endcase
+`else
+    $fatal(1, "pattern_macro_flip reads the macro models, which a netlist build does not have");
+`endif
   endtask
 
   function automatic logic [31:0] pattern_stored_data(input int link, input int address);
