@@ -62,7 +62,8 @@ make -j$(nproc) lint test elab
 make formal coverage mutants
 ```
 
-`.ci/run` runs the second line's three targets side by side.
+`.ci/run` runs the second line's three targets side by side. A run from a clean clone took 31 minutes
+on this 8-core machine while layout runs shared it.
 
 | target | what it runs |
 | --- | --- |
@@ -94,11 +95,11 @@ customer's.
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met, slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
 | readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | bounded proofs: readout to depth 18 with 4 and 1 credits, covers to 22; event buffer to depth 20 with a window drained within 3 + 3 x rows ready cycles and a descriptor offered within 3 cycles; 5 of 5 tasks pass | `make formal` |
 | the same properties as concurrent SVA in Verilator, 32 random runs | pass, every cover hit | pass | `make formal_readout_sim` |
-| line / branch coverage, each source point once | 90% per unit | every unit at or above 93% lines and branches, every cover point hit | `make coverage` |
+| line / branch coverage, each source point once | 90% per unit | every unit at or above 94% lines and branches, 36 of 36 cover points hit | `make coverage` |
 | mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 29 killed, 1 waived (m27) | `make mutants` |
 | synthesis of the full design | none set | 307,191 cells (159,753 after the resizer's buffering), 10.65 mm2 with 6.82 mm2 of SRAM macros, all 284 triplicated registers keep three copies | `make synth` |
 | timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +1.87 / +7.13 ns, hold -0.61 / -0.22 ns (slow / fast), hold failing only on SRAM macro inputs | `make synth` |
-| netlist started from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every control output known after reset | 6 of 6 checks pass, frame and stream trace equal to the RTL's | `make gls_reset` |
+| netlist started from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every control output known after reset | 6 of 6 checks pass, 1,777 trigger frames and stream words equal to the RTL's | `make gls_reset` |
 | `top_smoke` on the netlist (flattened to its cell functions, Verilator, random initial state) | pass | 55,147 passed, 0 failed | `make gls_smoke` |
 
 Unit layouts, stock OpenROAD flow to a routed layout with extracted parasitics, 80 MHz, 4 ns maximum and
