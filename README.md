@@ -62,8 +62,8 @@ make -j$(nproc) lint test elab
 make formal coverage mutants
 ```
 
-`.ci/run` runs the second line's three targets side by side. A run from a clean clone took 31 minutes
-on this 8-core machine while layout runs shared it.
+`.ci/run` runs the second line's three targets side by side. A run from a clean clone took 25 minutes
+on this 8-core machine.
 
 | target | what it runs |
 | --- | --- |
