@@ -93,6 +93,7 @@ module sey_control_wrap
     timing.test_pulse   = 1'b0;
     timing.rephase      = 1'b0;
     timing.apply_shadow = apply_shadow_i;
+    timing.quiet        = 1'b0;
   end
 
   assign link_enable_o                = cfg.link_enable;

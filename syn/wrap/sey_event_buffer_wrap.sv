@@ -25,6 +25,7 @@ module sey_event_buffer_wrap
     output logic         [  StreamW-1:0] item_data_o,
     output logic                         item_errored_o,
     output logic         [ LinkIdxW-1:0] item_link_o,
+    output logic                         item_ring_error_o,
     output logic                         throttle_o,
     output logic         [          6:0] in_use_o,
     output logic         [          1:0] ecc_single_o,
@@ -61,27 +62,28 @@ module sey_event_buffer_wrap
     cfg.clear_latched         = 1'b0;
   end
 
-  assign ring.row_we      = row_we_i;
-  assign ring.row_addr    = row_addr_i;
-  assign ring.row         = row_i;
-  assign ring.desc_we     = desc_we_i;
-  assign ring.desc        = desc_i;
-  assign ring.credit_take = credit_take_i;
-  assign ring.run_take    = run_take_i;
-  assign credits_free_o   = ring.credits_free;
-  assign runs_free_o      = ring.runs_free;
+  assign ring.row_we       = row_we_i;
+  assign ring.row_addr     = row_addr_i;
+  assign ring.row          = row_i;
+  assign ring.desc_we      = desc_we_i;
+  assign ring.desc         = desc_i;
+  assign ring.credit_take  = credit_take_i;
+  assign ring.run_take     = run_take_i;
+  assign credits_free_o    = ring.credits_free;
+  assign runs_free_o       = ring.runs_free;
 
-  assign desc_valid_o     = ebuf.desc_valid;
-  assign ebuf.desc_ready  = desc_ready_i;
-  assign desc_o           = ebuf.desc;
-  assign desc_error_o     = ebuf.desc_error;
-  assign item_valid_o     = ebuf.item_valid;
-  assign ebuf.item_ready  = item_ready_i;
-  assign item_is_xing_o   = ebuf.item_is_xing;
-  assign item_last_o      = ebuf.item_last;
-  assign item_data_o      = ebuf.item_data;
-  assign item_errored_o   = ebuf.item_errored;
-  assign item_link_o      = ebuf.item_link;
+  assign desc_valid_o      = ebuf.desc_valid;
+  assign ebuf.desc_ready   = desc_ready_i;
+  assign desc_o            = ebuf.desc;
+  assign desc_error_o      = ebuf.desc_error;
+  assign item_valid_o      = ebuf.item_valid;
+  assign ebuf.item_ready   = item_ready_i;
+  assign item_is_xing_o    = ebuf.item_is_xing;
+  assign item_last_o       = ebuf.item_last;
+  assign item_data_o       = ebuf.item_data;
+  assign item_errored_o    = ebuf.item_errored;
+  assign item_link_o       = ebuf.item_link;
+  assign item_ring_error_o = ebuf.item_ring_error;
 
   sey_event_buffer u_event_buffer (
       .clk_i       (clk_i),

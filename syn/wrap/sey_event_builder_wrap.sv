@@ -16,6 +16,7 @@ module sey_event_builder_wrap
     input  logic  [   StreamW-1:0] item_data_i,
     input  logic                   item_errored_i,
     input  logic  [  LinkIdxW-1:0] item_link_i,
+    input  logic                   item_ring_error_i,
     output logic  [   StreamW-1:0] m_axis_tdata_o,
     output logic                   m_axis_tvalid_o,
     input  logic                   m_axis_tready_i,
@@ -55,17 +56,18 @@ module sey_event_builder_wrap
     cfg.clear_latched         = 1'b0;
   end
 
-  assign ebuf.desc_valid   = desc_valid_i;
-  assign desc_ready_o      = ebuf.desc_ready;
-  assign ebuf.desc         = desc_i;
-  assign ebuf.desc_error   = desc_error_i;
-  assign ebuf.item_valid   = item_valid_i;
-  assign item_ready_o      = ebuf.item_ready;
-  assign ebuf.item_is_xing = item_is_xing_i;
-  assign ebuf.item_last    = item_last_i;
-  assign ebuf.item_data    = item_data_i;
-  assign ebuf.item_errored = item_errored_i;
-  assign ebuf.item_link    = item_link_i;
+  assign ebuf.desc_valid      = desc_valid_i;
+  assign desc_ready_o         = ebuf.desc_ready;
+  assign ebuf.desc            = desc_i;
+  assign ebuf.desc_error      = desc_error_i;
+  assign ebuf.item_valid      = item_valid_i;
+  assign item_ready_o         = ebuf.item_ready;
+  assign ebuf.item_is_xing    = item_is_xing_i;
+  assign ebuf.item_last       = item_last_i;
+  assign ebuf.item_data       = item_data_i;
+  assign ebuf.item_errored    = item_errored_i;
+  assign ebuf.item_link       = item_link_i;
+  assign ebuf.item_ring_error = item_ring_error_i;
 
   sey_event_builder u_event_builder (
       .clk_i          (clk_i),

@@ -53,6 +53,7 @@ module sey_pattern_wrap
     timing.test_pulse   = test_pulse_i;
     timing.rephase      = 1'b0;
     timing.apply_shadow = 1'b0;
+    timing.quiet        = 1'b0;
   end
 
   // and the pattern fields of the configuration

@@ -1,31 +1,32 @@
 module sey_trigger_matcher_wrap
   import sey_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         xing_i,
-    input  logic         [      BxW-1:0] bx_i,
-    input  logic                         l1a_i,
-    input  logic         [     EvtW-1:0] evt_i,
-    input  logic                         ecr_i,
-    input  logic                         resync_i,
-    output logic                         quiet_o,
-    input  logic         [  WindowW-1:0] window_i,
-    input  aligned_row_t                 row_i,
-    input  logic                         strobe_i,
-    input  logic                         stale_i,
-    output logic                         row_we_o,
-    output logic         [RingAddrW-1:0] row_addr_o,
-    output aligned_row_t                 ring_row_o,
-    output logic                         desc_we_o,
-    output desc_t                        desc_o,
-    output logic                         credit_take_o,
-    output logic                         run_take_o,
-    input  logic         [          6:0] credits_free_i,
-    input  logic         [          2:0] runs_free_i,
-    output logic                         accept_o,
-    output logic                         lost_o,
-    output logic                         seu_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          xing_i,
+    input  logic         [       BxW-1:0] bx_i,
+    input  logic                          l1a_i,
+    input  logic         [      EvtW-1:0] evt_i,
+    input  logic                          ecr_i,
+    input  logic                          resync_i,
+    output logic                          quiet_o,
+    input  logic         [   WindowW-1:0] window_i,
+    input  logic         [StubCountW-1:0] trunc_limit_i,
+    input  aligned_row_t                  row_i,
+    input  logic                          strobe_i,
+    input  logic                          stale_i,
+    output logic                          row_we_o,
+    output logic         [ RingAddrW-1:0] row_addr_o,
+    output aligned_row_t                  ring_row_o,
+    output logic                          desc_we_o,
+    output desc_t                         desc_o,
+    output logic                          credit_take_o,
+    output logic                          run_take_o,
+    input  logic         [           6:0] credits_free_i,
+    input  logic         [           2:0] runs_free_i,
+    output logic                          accept_o,
+    output logic                          lost_o,
+    output logic                          seu_o
 );
 
   sey_timing_if timing ();
@@ -49,7 +50,7 @@ module sey_trigger_matcher_wrap
     timing.apply_shadow = 1'b0;
   end
 
-  // and the window size
+  // and the window size and truncation limit
   always_comb begin
     cfg.link_enable           = '0;
     cfg.pattern_enable        = '0;
@@ -60,7 +61,7 @@ module sey_trigger_matcher_wrap
     cfg.err_consecutive       = '0;
     cfg.err_in_span           = '0;
     cfg.order_slip            = '0;
-    cfg.trunc_limit           = '0;
+    cfg.trunc_limit           = trunc_limit_i;
     cfg.throttle_high         = '0;
     cfg.throttle_low          = '0;
     cfg.pattern_last          = '0;

@@ -130,7 +130,8 @@ laid out unit by unit.
     the held row's valid and error bits are 0.5 to 0.64 ns short as well. Registering the per-link flags
     before the OR, and the raw row before its decode, would remove these paths.
   - The aligner and the trigger matcher have wrappers but no layout. The matcher's estimate before
-    placement is +4.13 ns.
+    placement, +4.13 ns, was made before its wrapper carried the truncation limit, so the limit capture
+    was not timed.
   - The synthesis timing estimate has no wires, and its hold failures on SRAM macro inputs are repaired
     only after clock-tree synthesis.
 - Only `top_smoke` has run on the netlist. The gate-level runs used the stock IHP cell models in Icarus
