@@ -524,10 +524,13 @@ with status valid compete. Equal qualities go to the lower link index. Slots wit
 The frame of the row of core crossing ``w`` is presented with ``trig_strobe_o`` in the phase-1 cycle of
 crossing ``w + 1``.
 
-The trigger latency is measured from the ``rx_clk_i[n]`` edge that samples the second word of a stub to
-the core edge at which its frame is presented, less the link's alignment delay (automatic delay plus
-global offset) in crossings. It is constant while the link stays aligned and is at most four crossings
-(100 ns).
+The trigger latency of the latest link, the link whose arrival sets the reference, is measured from the
+``rx_clk_i[n]`` edge that samples the second word of one of its stubs to the core edge at which the frame
+of that stub is presented. For every other link only its skew to the latest link is taken off: its
+latency is measured in the same way, less its automatic delay minus the guard, in crossings. With the
+guard and the global offset at 0 the latency is constant while the link stays aligned and is at most four
+crossings (100 ns) at every receive clock phase. The guard and the global offset add to it, a crossing
+each.
 
 .. list-table:: Latency budget (core cycles)
    :header-rows: 1
@@ -562,6 +565,90 @@ next step. Pattern ECC events count only words that replace a link word and word
 ``READOUT_STATUS`` bit 10 is set while a start is pending or playback runs. A start is pending from the
 crossing of its command or test pulse until its first row, and ``PATTERN_CONTROL`` bit 9 alone does not
 make one pending. The pattern memories are not cleared by any reset.
+
+PRBS mode
+~~~~~~~~~
+
+A link whose ``PRBS_ENABLE`` bit is set carries a PRBS-31 test sequence instead of stubs. The sequence is
+``b(k) = b(k - 31) XOR b(k - 28)`` (polynomial ``x^31 + x^28 + 1`` of ITU-T O.150), not inverted. Its bits
+are sent most significant bit first, so the 32 bits of a pair, bit 31 first, are 32 consecutive bits of
+the sequence. The order markers of a PRBS word are random, so in PRBS mode the receiver keeps its word
+phase, checks no order marker and never moves the phase. The link is masked in every aligned row,
+takes no part in a realign-all or a readmission, and its absence changes no other link's data.
+
+The checker of link ``n`` runs on every pair read from the link's FIFO, one per crossing, and is
+self-synchronizing: each of the 32 bits is predicted from the 31 bits received before it, in this pair or
+the one before, so the result does not depend on where the receiver's pairing phase falls in the
+sequence. A pair is errored when any bit differs from its prediction, when either word has a status other
+than normal, or when no word is delivered in the crossing (FIFO restart or slip). A pair that is not
+delivered leaves the checker's history unchanged. Every other pair enters the history as received.
+
+.. list-table:: PRBS checker
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - 16 consecutive clean pairs while unlocked
+     - locked, ``PRBS_STATUS`` bit ``n`` set
+   * - errored pair while locked
+     - counter ``200 + n`` counts it, monitor event 32
+   * - 4 consecutive errored pairs while locked
+     - unlocked from the fourth, counter ``216 + n`` counts a lock loss, monitor event 33
+   * - errored pair while unlocked
+     - not counted
+
+A ``PRBS_ENABLE`` bit that takes effect in crossing ``S`` masks the link from the same row as a
+``LINK_ENABLE`` clear taking effect in ``S``, and the checker takes the pair read in crossing ``S`` as its
+first, unlocked. Clearing the bit stops the checker, which becomes unlocked without counting a lock loss,
+and the link is then handled like a link enabled again: it stays masked and searches with the existing
+reference until it is readmitted by the normal rules of `Alignment`_. A link that comes back from PRBS mode
+later than the reference stays masked and out of range, like any late return. The counters keep their
+values across a mode change and are cleared like every other counter.
+
+Spy
+~~~
+
+The spy records 64 consecutive aligned words ``{status, stub}`` of one link, as delivered to the
+selector and the latency buffer, in a 64-word SECDED memory. ``COMMAND`` bit 5 arms it. The link, the
+trigger source and the pre-trigger depth ``P`` are taken from ``SPY_CONTROL`` when the arm command takes
+effect, so a later write of ``SPY_CONTROL`` acts at the next arm.
+
+.. list-table:: Trigger sources
+   :header-rows: 1
+
+   * - Value
+     - Trigger row
+   * - 0
+     - the row of crossing ``X + 2``, ``X`` being the crossing in which ``COMMAND`` bit 6 takes effect
+   * - 1
+     - the row of crossing ``T + 2`` for an L1 accept decoded in crossing ``T``
+   * - 2
+     - a row at aligned crossing 0 (the row that holds the BC0 words of the aligned links)
+   * - 3
+     - a row in which the selected link's word is errored
+   * - 4
+     - the row whose word of the selected link declares it out of sync (see `Alignment`_)
+   * - 5 to 7
+     - never
+
+With the arm command taking effect in crossing ``S``, the row of crossing ``S + 2`` is the first row
+written. The first trigger row ``t`` with at least ``P`` rows written before it is taken, so a trigger
+that comes before the pre-trigger part is full is ignored. The spy then holds the rows ``t - P`` to
+``t + 63 - P``: word address 0 is row ``t - P``, address ``P`` is the trigger row and address 63 is the
+last row. It is done once that last row is written. Later triggers are ignored until the next arm.
+
+``SPY_STATUS`` shows armed from crossing ``S + 1`` until the trigger row, triggered from the trigger row
+until the last row, and done from the crossing after the last row until the next arm or core reset.
+Bits 27:16 hold ``bx`` of the trigger row. An arm command while armed or triggered starts a new capture
+and discards the old one. A spy trigger command while not armed does nothing. A core reset leaves the spy
+idle (all status bits 0).
+
+Writing ``SPY_ADDR`` reads the word at its address. With bit 31 set, every read of ``SPY_DATA`` moves the
+address to the next word (63 wraps to 0) and reads that word. A read while the spy is not done does not
+touch the memory: ``SPY_DATA`` reads 0, the status bits read 0 and ``SPY_ADDR`` bit 29 is set, and the
+capture goes on undisturbed. A read after done returns the stored word, corrected when it has a single
+error. A word with a double error is returned as stored, with ``SPY_ADDR`` bit 30 set. Both are counted as
+memory 5 ECC events. The spy memory is not cleared by any reset.
 
 Link receiver
 -------------
@@ -606,12 +693,18 @@ follows.
 1. For each locked link ``i``, its span contains every locked link ``j`` with
    ``(p(j) - p(i)) mod orbit`` below 64.
 2. The span with the most links is taken. Among equal counts, the span of the lowest link index wins.
-3. ``R = (p(i) + m + 2) mod orbit``, where ``m`` is the largest ``(p(j) - p(i)) mod orbit`` in the span.
+3. ``R = (p(i) + m + g) mod orbit``, where ``m`` is the largest ``(p(j) - p(i)) mod orbit`` in the span
+   and ``g`` is the guard (``ALIGN_CONTROL``, 0 to 3) in force when the arrivals are recorded.
 
-Each link in the span gets the automatic delay ``(R - p(n)) mod orbit``, which lies between 2 and 65, and
-the total delay of that plus the global offset. Links outside the span stay masked and are reported out
-of range. The guard of two crossings lets a link that returns up to two crossings later still be
-realigned without moving the reference. Alignment needs an orbit of at least 128 crossings.
+Each link in the span gets the automatic delay ``(R - p(n)) mod orbit``, which lies between ``g`` and
+``63 + g``, and the total delay of that plus the global offset. Links outside the span stay masked and are
+reported out of range. The latest link of the span gets the guard as its automatic delay, so the guard
+adds ``g`` crossings to the trigger latency of every link. In return a link that comes back up to ``g``
+crossings later than before can be realigned without moving the reference. With the reset value of 0 a
+link that comes back later than the reference stays masked and out of range until the next realign-all,
+because admitting it would move every other link. A link whose transmitter timing has not changed comes
+back at the same arrival (see `Link receiver`_), so a loss of lock alone never needs the guard. Alignment
+needs an orbit of at least 128 crossings.
 
 After alignment every word leaving the delay line is checked.
 
@@ -665,9 +758,12 @@ delay-line input and its delay becomes ``(R - p(n)) mod orbit`` plus the global 
 link's delay changes. Clean data is counted at the input as a run of words with normal status and
 consecutive crossing LSBs, where the crossing after the last of the orbit is crossing 0, so its LSBs are 00
 whatever the orbit length. The link is readmitted when its new arrival is known, its automatic delay is
-between 0 and 65 and the run has reached one orbit. That happens within two orbits of the start of clean
-data. A link whose new delay is out of range stays masked and reports it. A Resync restarts the search on
-every masked link. A disabled link is masked and takes no part in alignment.
+between 0 and ``63 + g`` and the run has reached one orbit. That happens within two orbits of the start of clean
+data. A link whose new delay is out of range stays masked, reports it in ``LINK_OUT_OF_RANGE`` and
+``LINK_STATUS``, and is counted by monitor event 31 in the crossing in which it is found. It stays so
+until a realign-all, a Resync or a new clean run restarts its search. A Resync restarts the search on
+every masked link. A disabled link is masked and takes no part in alignment. A link in PRBS mode is
+masked in the same way (see `PRBS mode`_).
 
 The following details complete the rules above.
 
@@ -801,7 +897,8 @@ is captured when its first byte is sent, so the four bytes belong together, and 
 address moves on. A register address that is not in the map is not acknowledged, and a read of it is not
 started. A wrong device address is not acknowledged. A stop in the middle of a register discards the
 bytes of that register already received. When auto-increment reaches an unmapped address, written data
-bytes are not acknowledged and read bytes are 0xFF. ``COUNTER_SELECT`` values from 191 up read 0.
+bytes are not acknowledged and read bytes are 0xFF. ``COUNTER_SELECT`` values 194 to 199 and from 232 up
+read 0.
 A write to a shadowed register in the cycle in which the shadow values are applied stays pending.
 ``irq_o`` follows ``ALARM`` one cycle later.
 
@@ -828,8 +925,8 @@ ignored.
      - COMMAND
      - WO
      - 0
-     - 0 realign-all, 1 pattern start, 2 pattern stop, 3 clear all counters, 4 clear latched statuses;
-       each bit acts once when written as 1
+     - 0 realign-all, 1 pattern start, 2 pattern stop, 3 clear all counters, 4 clear latched statuses,
+       5 spy arm, 6 spy trigger; each bit acts once when written as 1
    * - 0x02
      - LINK_ENABLE
      - RW
@@ -890,6 +987,11 @@ ignored.
      - RW
      - 0x4000
      - 15:0 crossings to wait for lock
+   * - 0x0E
+     - ALIGN_CONTROL
+     - RW
+     - 0
+     - 1:0 guard in crossings, used by the next realign-all
    * - 0x10
      - SHADOW_STATUS
      - RO
@@ -936,12 +1038,12 @@ ignored.
      - ALARM
      - RW1C
      - 0
-     - 15:0 sticky alarm bits, written ones clear them
+     - 17:0 sticky alarm bits, written ones clear them
    * - 0x19
      - IRQ_MASK
      - RW
-     - 0xFFFF
-     - 15:0 set bits keep their alarm from ``irq_o``
+     - 0x3FFFF
+     - 17:0 set bits keep their alarm from ``irq_o``
    * - 0x1A
      - SEU_COUNT
      - RO
@@ -973,6 +1075,37 @@ ignored.
      - WO
      - 0
      - 7:0 index of one counter to clear
+   * - 0x28
+     - PRBS_ENABLE
+     - RW
+     - 0
+     - 15:0 link n in PRBS mode
+   * - 0x29
+     - PRBS_STATUS
+     - RO
+     - 0
+     - 15:0 PRBS checker of link n locked
+   * - 0x2C
+     - SPY_CONTROL
+     - RW
+     - 0
+     - 3:0 link, 6:4 trigger source, 13:8 pre-trigger depth ``P``; taken at the arm command
+   * - 0x2D
+     - SPY_STATUS
+     - RO
+     - 0
+     - 0 armed, 1 triggered, 2 done, 27:16 crossing counter ``bx`` of the trigger row
+   * - 0x2E
+     - SPY_ADDR
+     - RW
+     - 0
+     - 5:0 word address, 17:16 (read only) status of the word read, 29 (read only) not ready, 30 (read
+       only) the word read had a double error, 31 auto-increment after each read of ``SPY_DATA``
+   * - 0x2F
+     - SPY_DATA
+     - RO
+     - 0
+     - 31:0 stub of the word read
    * - 0x40 + n
      - LINK_STATUS n
      - RO
@@ -1047,6 +1180,10 @@ clear in the same cycle as an increment wins. ``COMMAND`` bit 3 clears every cou
      - aligner link n, k: 0 errored words, 1 out of sync, 2 readmissions, 3 misplaced BC0
    * - 160 + e
      - monitor event e (below)
+   * - 200 + n
+     - PRBS checker of link n, errored pairs while locked
+   * - 216 + n
+     - PRBS checker of link n, lock losses
 
 .. list-table:: Monitor events
    :header-rows: 1
@@ -1086,6 +1223,12 @@ clear in the same cycle as an increment wins. ``COMMAND`` bit 3 clears every cou
      - alignment timeouts
    * - 30
      - crossings with any link receiver word not clean
+   * - 31
+     - crossings in which a masked link is found out of range
+   * - 32
+     - crossings with an errored pair on any locked PRBS checker
+   * - 33
+     - crossings with a lock loss on any PRBS checker
 
 Alarms
 ~~~~~~
@@ -1127,6 +1270,10 @@ Alarms
      - event mismatch
    * - 15
      - throttle set
+   * - 16
+     - PRBS error (monitor event 32 or 33)
+   * - 17
+     - link out of range (monitor event 31)
 
 A source and a write-one-to-clear of the same bit in one cycle leave the bit set.
 ``irq_o = |(ALARM & ~IRQ_MASK)``.

@@ -10,6 +10,9 @@ rtl/if/sey_row_if.sv
 rtl/if/sey_rx_if.sv
 rtl/if/sey_rx_mon_if.sv
 rtl/if/sey_status_if.sv
+rtl/if/sey_inject_if.sv
+rtl/if/sey_prbs_if.sv
+rtl/if/sey_spy_if.sv
 rtl/if/sey_timing_if.sv
 rtl/prim/sey_secded_enc.sv
 rtl/prim/sey_secded_dec.sv

@@ -11,3 +11,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/sey_pkg.sv" -match "Bits of function
 // only the link receivers hold latched statuses and the register file clears
 // them through rx_mon.latched_clear, so no unit reads the pulse
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_cfg_if.sv" -match "Signal is not used: 'clear_latched'*"
+
+// guard, PRBS and spy fields and the per-row out-of-sync flag are in the
+// interfaces before the units that read them
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_cfg_if.sv" -match "Signal is not used: 'guard'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_cfg_if.sv" -match "Signal is not used: 'prbs_enable'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_cfg_if.sv" -match "Signal is not used: 'spy_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_aligned_if.sv" -match "Signal is not used: 'out_of_sync'*"

@@ -406,6 +406,7 @@ module sey_aligner
   assign aligned.strobe = strobe;
   assign aligned.bx = bx_q;
   assign aligned.discontinuity = strobe & row_discontinuity_q;
+  assign aligned.out_of_sync = '0;
 
   assign rx.restart_req = {NumLinks{pulse_q.restart}};
 

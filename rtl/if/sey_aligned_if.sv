@@ -6,7 +6,9 @@ interface sey_aligned_if;
   logic                   strobe;
   logic         [BxW-1:0] bx;
   logic                   discontinuity;
+  // link declared out of sync by its word in this row
+  logic    [NumLinks-1:0] out_of_sync;
 
-  modport src(output row, output strobe, output bx, output discontinuity);
-  modport dst(input row, input strobe, input bx, input discontinuity);
+  modport src(output row, output strobe, output bx, output discontinuity, output out_of_sync);
+  modport dst(input row, input strobe, input bx, input discontinuity, input out_of_sync);
 endinterface

@@ -18,6 +18,11 @@ interface sey_cfg_if;
   logic                     pattern_loop;
   logic                     pattern_on_test_pulse;
   logic [             15:0] align_timeout;
+  logic [  AlignGuardW-1:0] guard;
+  logic [     NumLinks-1:0] prbs_enable;
+  logic [     LinkIdxW-1:0] spy_link;
+  spy_source_e              spy_source;
+  logic [     SpyAddrW-1:0] spy_pretrigger;
 
   // command pulses, one core cycle
   logic                     realign;
@@ -25,6 +30,8 @@ interface sey_cfg_if;
   logic                     pattern_stop;
   logic                     clear_counters;
   logic                     clear_latched;
+  logic                     spy_arm;
+  logic                     spy_trigger;
 
   modport ctrl(
       output link_enable,
@@ -43,11 +50,18 @@ interface sey_cfg_if;
       output pattern_loop,
       output pattern_on_test_pulse,
       output align_timeout,
+      output guard,
+      output prbs_enable,
+      output spy_link,
+      output spy_source,
+      output spy_pretrigger,
       output realign,
       output pattern_start,
       output pattern_stop,
       output clear_counters,
-      output clear_latched
+      output clear_latched,
+      output spy_arm,
+      output spy_trigger
   );
 
   modport unit(
@@ -67,10 +81,17 @@ interface sey_cfg_if;
       input pattern_loop,
       input pattern_on_test_pulse,
       input align_timeout,
+      input guard,
+      input prbs_enable,
+      input spy_link,
+      input spy_source,
+      input spy_pretrigger,
       input realign,
       input pattern_start,
       input pattern_stop,
       input clear_counters,
-      input clear_latched
+      input clear_latched,
+      input spy_arm,
+      input spy_trigger
   );
 endinterface

@@ -8,4 +8,5 @@ interface sey_rx_if;
 
   modport rx(output word, output locked, input restart_req);
   modport aligner(input word, input locked, output restart_req);
+  modport monitor(input word);
 endinterface

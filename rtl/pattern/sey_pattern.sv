@@ -266,6 +266,7 @@ module sey_pattern
   assign aligned_out.strobe        = strobe;
   assign aligned_out.bx            = bx_q;
   assign aligned_out.discontinuity = discontinuity_q;
+  assign aligned_out.out_of_sync = '0;
 
   // access read-back
   always_ff @(posedge clk_i) begin

@@ -35,9 +35,13 @@ package sey_pkg;
   localparam int DescDepth = 64;
   localparam int DescAddrW = 6;
   localparam int SpyDepth = 64;
+  localparam int SpyAddrW = 6;
 
   // alignment
-  localparam int AutoDelayMax = 65;
+  localparam int AlignGuardW = 2;
+  localparam int AlignGuardMax = 3;
+  localparam int AlignSkewMax = 63;
+  localparam int AutoDelayMax = AlignSkewMax + AlignGuardMax;
   localparam int AlignGuard = 2;
   localparam int AlignSpan = 64;
   localparam int GlobalOffsetW = 5;
@@ -246,6 +250,7 @@ package sey_pkg;
   localparam logic [RegAddrW-1:0] RegThrottle = 8'h0B;
   localparam logic [RegAddrW-1:0] RegPatternControl = 8'h0C;
   localparam logic [RegAddrW-1:0] RegAlignTimeout = 8'h0D;
+  localparam logic [RegAddrW-1:0] RegAlignControl = 8'h0E;
   localparam logic [RegAddrW-1:0] RegShadowStatus = 8'h10;
   localparam logic [RegAddrW-1:0] RegAlignStatus = 8'h11;
   localparam logic [RegAddrW-1:0] RegAlignReference = 8'h12;
@@ -262,6 +267,12 @@ package sey_pkg;
   localparam logic [RegAddrW-1:0] RegCounterSelect = 8'h22;
   localparam logic [RegAddrW-1:0] RegCounterData = 8'h23;
   localparam logic [RegAddrW-1:0] RegCounterClear = 8'h24;
+  localparam logic [RegAddrW-1:0] RegPrbsEnable = 8'h28;
+  localparam logic [RegAddrW-1:0] RegPrbsStatus = 8'h29;
+  localparam logic [RegAddrW-1:0] RegSpyControl = 8'h2C;
+  localparam logic [RegAddrW-1:0] RegSpyStatus = 8'h2D;
+  localparam logic [RegAddrW-1:0] RegSpyAddr = 8'h2E;
+  localparam logic [RegAddrW-1:0] RegSpyData = 8'h2F;
   localparam logic [RegAddrW-1:0] RegLinkStatusBase = 8'h40;
   localparam logic [RegAddrW-1:0] RegLinkLatchedBase = 8'h50;
 
@@ -273,9 +284,27 @@ package sey_pkg;
   localparam int CmdBitPatternStop = 2;
   localparam int CmdBitClearCounters = 3;
   localparam int CmdBitClearLatched = 4;
+  localparam int CmdBitSpyArm = 5;
+  localparam int CmdBitSpyTrigger = 6;
+
+  // spy trigger sources (SPY_CONTROL 6:4)
+  localparam int SpySourceW = 3;
+  typedef enum logic [SpySourceW-1:0] {
+    SpyOnCommand   = 3'd0,
+    SpyOnAccept    = 3'd1,
+    SpyOnBc0       = 3'd2,
+    SpyOnError     = 3'd3,
+    SpyOnOutOfSync = 3'd4
+  } spy_source_e;
+
+  // PRBS-31 checker: b(k) = b(k-31) ^ b(k-28), not inverted
+  localparam int PrbsOrder = 31;
+  localparam int PrbsTap = 28;
+  localparam int PrbsLockPairs = 16;
+  localparam int PrbsLossPairs = 4;
 
   // alarm bits
-  localparam int AlarmW = 16;
+  localparam int AlarmW = 18;
   localparam int AlarmSeu = 0;
   localparam int AlarmEccCorrected = 1;
   localparam int AlarmEccUncorrectable = 2;
@@ -292,6 +321,8 @@ package sey_pkg;
   localparam int AlarmDescError = 13;
   localparam int AlarmEvtMismatch = 14;
   localparam int AlarmThrottle = 15;
+  localparam int AlarmPrbs = 16;
+  localparam int AlarmOutOfRange = 17;
 
   // counter index space behind RegCounterSelect
   localparam int CounterW = 16;
@@ -310,7 +341,9 @@ package sey_pkg;
   localparam int CounterBaseRx = 0;
   localparam int CounterBaseAlign = 96;
   localparam int CounterBaseMonitor = 160;
-  localparam int NumCounters = 192;
+  localparam int CounterBasePrbsError = 200;
+  localparam int CounterBasePrbsLockLoss = 216;
+  localparam int NumCounters = 232;
   localparam int CounterSelW = 8;
 
   // memories with ECC
@@ -343,6 +376,9 @@ package sey_pkg;
   localparam int MonBc0Mismatch = 28;
   localparam int MonAlignTimeout = 29;
   localparam int MonRxError = 30;
-  localparam int NumMonEvents = 31;
+  localparam int MonOutOfRange = 31;
+  localparam int MonPrbsError = 32;
+  localparam int MonPrbsLockLoss = 33;
+  localparam int NumMonEvents = 34;
 
 endpackage

@@ -524,6 +524,15 @@ module sey_regfile
     cfg.pattern_stop = pulse_q.command[CmdBitPatternStop];
     cfg.clear_latched = pulse_q.command[CmdBitClearLatched];
     cfg.clear_counters = pulse_q.command[CmdBitClearCounters];
+
+    // registers not yet in the map hold their reset values
+    cfg.guard = '0;
+    cfg.prbs_enable = '0;
+    cfg.spy_link = '0;
+    cfg.spy_source = SpyOnCommand;
+    cfg.spy_pretrigger = '0;
+    cfg.spy_arm = 1'b0;
+    cfg.spy_trigger = 1'b0;
   end
 
   // read multiplexer, registered; the target samples it long after the pointer settles
