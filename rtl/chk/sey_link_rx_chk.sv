@@ -57,9 +57,16 @@ module sey_link_rx_chk
   assign occupancy = wr_ptr - rd_ptr;
 
   // delivery
-  word_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !xing_i |-> $stable(word_o))
-  else $error("link %0d: word changed outside the crossing's first cycle", LinkIndex);
+  logic after_xing_q;
+
+  always_ff @(posedge clk_i) begin
+    after_xing_q <= xing_i;
+  end
+
+  word_read_point_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $changed(word_o) && word_o.present |-> $past(xing_i) || $past(after_xing_q))
+  else $error("link %0d: word read outside the two cycles after a crossing start", LinkIndex);
 
   crossing_length_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) xing_i |=> !xing_i)

@@ -20,6 +20,8 @@ module sey_async_fifo #(
     output logic                   rd_lost_o,
     output logic                   rd_overflow_o,
     output logic [$clog2(Depth):0] rd_level_o,
+    output logic [$clog2(Depth):0] rd_written_o,
+    output logic                   rd_writing_o,
     output logic [      Width-1:0] rd_data_o,
     output logic                   rd_parity_error_o,
     output logic                   rd_seu_o
@@ -320,6 +322,8 @@ module sey_async_fifo #(
   assign rd_data_o         = rd_entry[Width-1:0];
   assign rd_parity_error_o = ^rd_entry;
   assign rd_level_o        = to_binary(wr_gray_sync) - rd_ptr_q;
+  assign rd_written_o      = to_binary(wr_gray_sync);
+  assign rd_writing_o      = wr_state_sync == WrRun;
   assign rd_open_o         = rd_state_q == RdOpen;
   assign rd_ready_o        = rd_open_o && (wr_state_sync == WrRun);
   assign rd_lost_o         = rd_open_o && (wr_state_sync != WrRun);

@@ -16,6 +16,7 @@ module sey_link_rx
     input  logic                                           rx_sd_i,
     input  logic                                           xing_i,
     input  logic     [                  3:0]               order_slip_i,
+    input  logic                                           prbs_i,
     input  logic                                           restart_req_i,
     output rx_stub_t                                       word_o,
     output logic                                           locked_o,
@@ -31,6 +32,14 @@ module sey_link_rx
   localparam int EventW = 3;
   localparam int FifoDepth = 8;
   localparam int LevelW = $clog2(FifoDepth) + 1;
+  // the read point is chosen from this many new entries after the FIFO starts
+  localparam int Samples = 8;
+  localparam int SampleW = $clog2(Samples) + 1;
+  localparam int GapW = 3;
+  localparam int LagW = 2;
+  localparam int LagMax = 3;
+  localparam int CountdownW = 3;
+  localparam int LevelMax = 4;
 
   typedef struct packed {
     rx_status_e status_first;
@@ -41,13 +50,6 @@ module sey_link_rx
 
   localparam int EntryW = $bits(entry_t);
 
-  typedef struct packed {
-    logic     pop;
-    logic     flush;
-    logic     underflow;
-    rx_stub_t word;
-  } read_t;
-
   localparam rx_stub_t RestartWord = '{
       present: 1'b0,
       rx_error: 1'b0,
@@ -57,8 +59,6 @@ module sey_link_rx
       slip: 1'b0,
       stub: '0
   };
-
-  localparam read_t ReadIdle = '{pop: 1'b0, flush: 1'b0, underflow: 1'b0, word: RestartWord};
 
   // receive side reset and configuration
   logic                  rx_rst_n;
@@ -105,6 +105,17 @@ module sey_link_rx
       .mismatch_o(rx_order_slip_seu)
   );
 
+  logic rx_prbs;
+
+  sey_sync #(
+      .Width(1)
+  ) u_prbs_sync (
+      .clk_i (rx_clk_i),
+      .rst_ni(rx_rst_n),
+      .d_i   (prbs_i),
+      .q_o   (rx_prbs)
+  );
+
   // status decode and word pairing
   logic                                   rx_entry_valid;
   entry_t                                 rx_entry;
@@ -125,6 +136,7 @@ module sey_link_rx
       .er_i           (rx_er_i),
       .sd_i           (rx_sd_i),
       .order_slip_i   (rx_order_slip),
+      .prbs_i         (rx_prbs),
       .seu_i          (fifo_wr_seu || rx_order_slip_seu),
       .entry_valid_o  (rx_entry_valid),
       .stub_o         (rx_entry.stub),
@@ -144,7 +156,9 @@ module sey_link_rx
   logic                fifo_ready;
   logic                fifo_lost;
   logic                fifo_overflow;
+  logic                fifo_writing;
   logic   [LevelW-1:0] fifo_level;
+  logic   [LevelW-1:0] fifo_written;
   entry_t              fifo_entry;
   logic                fifo_parity_error;
   logic                fifo_rd_seu;
@@ -168,100 +182,295 @@ module sey_link_rx
       .rd_lost_o        (fifo_lost),
       .rd_overflow_o    (fifo_overflow),
       .rd_level_o       (fifo_level),
+      .rd_written_o     (fifo_written),
+      .rd_writing_o     (fifo_writing),
       .rd_data_o        (fifo_entry),
       .rd_parity_error_o(fifo_parity_error),
       .rd_seu_o         (fifo_rd_seu)
   );
 
-  // read decision, prepared one cycle ahead of each crossing
-  logic  running_q;
-  logic  running_d;
-  logic  running_seu;
-  read_t read_d;
-  read_t read_q;
-  logic  level_ok;
+  // read point
+  typedef enum logic [1:0] {
+    ReadWait    = 2'd0,
+    ReadMeasure = 2'd1,
+    ReadAlign   = 2'd2,
+    ReadRun     = 2'd3
+  } read_state_e;
 
-  assign level_ok = (fifo_level != '0) && (fifo_level <= LevelW'(FifoDepth));
+  typedef struct packed {
+    read_state_e         state;
+    logic                after_xing;
+    logic [LevelW-1:0]   seen;
+    logic [SampleW-1:0]  samples;
+    logic [GapW-1:0]     gap;
+    logic                last_phase;
+    logic                early;
+    logic                proven;
+    logic [CountdownW-1:0] countdown;
+    logic                read_phase;
+    logic                underflow;
+    logic                kept;
+    logic                kept_early;
+    logic [LagW-1:0]     kept_lag;
+    logic                kept_proven;
+  } read_t;
 
+  localparam read_t ReadReset = '{
+      state: ReadWait,
+      after_xing: 1'b0,
+      seen: '0,
+      samples: '0,
+      gap: '0,
+      last_phase: 1'b0,
+      early: 1'b0,
+      proven: 1'b0,
+      countdown: '0,
+      read_phase: 1'b0,
+      underflow: 1'b0,
+      kept: 1'b0,
+      kept_early: 1'b0,
+      kept_lag: '0,
+      kept_proven: 1'b0
+  };
+
+  read_t               read_q;
+  read_t               read_d;
+  logic                read_seu;
+  logic                cycle_phase;
+  logic                increment;
+  logic                slot;
+  logic                level_low;
+  logic                level_high;
+  logic                level_bad;
+  logic                sample_early;
+  logic                sample_proven;
+  logic                chosen_early;
+  logic [LagW-1:0]     chosen_lag;
+  logic                chosen_proven;
+  logic [CountdownW-1:0] chosen_countdown;
+  logic                word_load;
+  rx_stub_t            word_d;
+  rx_stub_t            word_q;
+  rx_stub_t            data_word;
+
+  // phase 0 is the xing cycle, every other cycle counts as phase 1
+  assign cycle_phase = !xing_i;
+  assign increment = fifo_written != read_q.seen;
+  assign slot = read_q.read_phase ? read_q.after_xing : xing_i;
+  assign level_low = fifo_level == '0;
+  assign level_bad = fifo_level > LevelW'(FifoDepth);
+  assign level_high = fifo_level > LevelW'(LevelMax);
+
+  // The early phase is the crossing phase in which an entry shows when its pointer
+  // sample is not late. Increments one cycle apart end on an early sample and three
+  // cycles apart start on one. Without such a pair every sample shows the same phase.
   always_comb begin
-    read_d = ReadIdle;
-    if (fifo_lost) begin
-      read_d.flush     = 1'b1;
-      read_d.word.slip = fifo_overflow;
-    end else if (fifo_ready && level_ok) begin
-      read_d.pop = 1'b1;
-      read_d.word.present = 1'b1;
-      read_d.word.restart = 1'b0;
-      read_d.word.rx_error     = (fifo_entry.status_first != RxNormal) ||
-                                 (fifo_entry.status_second != RxNormal);
-      read_d.word.order_error = fifo_entry.order_error;
-      read_d.word.parity_error = fifo_parity_error;
-      read_d.word.stub = fifo_entry.stub;
-    end else if (fifo_ready && running_q) begin
-      read_d.flush     = 1'b1;
-      read_d.underflow = 1'b1;
-    end else if (fifo_ready && (fifo_level != '0)) begin
-      // pointers further apart than the depth cannot be trusted
-      read_d.flush = 1'b1;
+    sample_early  = read_q.early;
+    sample_proven = read_q.proven;
+    if (read_q.samples == '0) begin
+      sample_early = cycle_phase;
+    end else if (!read_q.proven && read_q.gap == GapW'(1)) begin
+      sample_early  = cycle_phase;
+      sample_proven = 1'b1;
+    end else if (!read_q.proven && read_q.gap == GapW'(3)) begin
+      sample_early  = read_q.last_phase;
+      sample_proven = 1'b1;
     end
-
-    // a restart request flushes at this edge, so nothing may act on the old state
-    if (restart_req_i) read_d = ReadIdle;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      read_q <= ReadIdle;
-    end else begin
-      read_q <= read_d;
+  // A restart of the same link keeps the read point it had, so an unchanged receive
+  // clock phase lands in the same row. A phase seen early before and late now, or the
+  // reverse, is the same phase; only two proven and different phases choose again.
+  always_comb begin
+    chosen_early  = sample_early;
+    chosen_lag    = LagW'(1);
+    chosen_proven = sample_proven;
+    if (read_q.kept) begin
+      if (sample_early == read_q.kept_early) begin
+        chosen_lag    = read_q.kept_lag;
+        chosen_proven = sample_proven || read_q.kept_proven;
+      end else if (sample_proven && !read_q.kept_proven && read_q.kept_lag != LagW'(LagMax)) begin
+        chosen_lag = read_q.kept_lag + LagW'(1);
+      end else if (!sample_proven && read_q.kept_proven) begin
+        chosen_early  = read_q.kept_early;
+        chosen_lag    = read_q.kept_lag;
+        chosen_proven = 1'b1;
+      end
     end
+
+    // the next entry shows two cycles after an early sample and one after a late one
+    chosen_countdown = CountdownW'(chosen_lag) + ((cycle_phase == chosen_early) ?
+        CountdownW'(2) : CountdownW'(1));
   end
 
-  assign fifo_pop   = xing_i && read_q.pop;
-  assign fifo_flush = restart_req_i || (xing_i && read_q.flush);
+  // data word of the entry at the read pointer
+  always_comb begin
+    data_word              = RestartWord;
+    data_word.present      = 1'b1;
+    data_word.restart      = 1'b0;
+    data_word.rx_error     = (fifo_entry.status_first != RxNormal) ||
+                             (fifo_entry.status_second != RxNormal);
+    data_word.order_error  = fifo_entry.order_error;
+    data_word.parity_error = fifo_parity_error;
+    data_word.stub         = fifo_entry.stub;
+  end
 
   always_comb begin
-    running_d = running_q;
-    if (fifo_flush) begin
-      running_d = 1'b0;
-    end else if (fifo_pop) begin
-      running_d = 1'b1;
+    read_d            = read_q;
+    read_d.after_xing = xing_i;
+    read_d.seen       = fifo_written;
+    read_d.underflow  = 1'b0;
+    fifo_pop          = 1'b0;
+    fifo_flush        = 1'b0;
+    word_load         = 1'b0;
+    word_d            = RestartWord;
+
+    // a slip is delivered in one crossing only
+    if (read_q.after_xing && word_q.slip) begin
+      word_load = 1'b1;
+    end
+
+    // An underflow is a slip only if the write side still runs one cycle later,
+    // because a stop sampled one cycle late looks like an underflow for that cycle.
+    // The aligner takes the word in the cycle after xing, so a slip confirmed there
+    // is delivered directly and otherwise held for it.
+    if (read_q.underflow && fifo_writing && !read_q.after_xing) begin
+      word_load   = 1'b1;
+      word_d.slip = 1'b1;
+    end
+
+    unique case (read_q.state)
+      ReadWait: begin
+        if (fifo_ready) begin
+          read_d.state   = ReadMeasure;
+          read_d.samples = '0;
+          read_d.proven  = 1'b0;
+        end
+      end
+
+      // follow the write pointer and time each new entry
+      ReadMeasure: begin
+        fifo_pop = !level_low;
+        if (read_q.gap != '1) read_d.gap = read_q.gap + GapW'(1);
+        if (increment) begin
+          read_d.samples    = read_q.samples + SampleW'(1);
+          read_d.gap        = GapW'(1);
+          read_d.last_phase = cycle_phase;
+          read_d.early      = sample_early;
+          read_d.proven     = sample_proven;
+          if (read_q.samples == SampleW'(Samples - 1)) begin
+            read_d.state       = ReadAlign;
+            read_d.countdown   = chosen_countdown;
+            read_d.read_phase  = cycle_phase ^ chosen_countdown[0];
+            read_d.kept        = 1'b1;
+            read_d.kept_early  = chosen_early;
+            read_d.kept_lag    = chosen_lag;
+            read_d.kept_proven = chosen_proven;
+          end
+        end
+      end
+
+      // first read of the new entry at the chosen cycle
+      ReadAlign: begin
+        if (read_q.countdown > CountdownW'(1)) begin
+          read_d.countdown = read_q.countdown - CountdownW'(1);
+        end else if (slot) begin
+          read_d.state = ReadRun;
+          if (level_low) begin
+            read_d.state     = ReadWait;
+            read_d.underflow = 1'b1;
+            fifo_flush       = 1'b1;
+            word_load        = 1'b1;
+          end else begin
+            fifo_pop  = 1'b1;
+            word_load = 1'b1;
+            word_d    = data_word;
+          end
+        end
+      end
+
+      // one entry per crossing; the read point sits a cycle after an early sample,
+      // so a late sample still finds the entry
+      ReadRun: begin
+        if (slot) begin
+          word_load = 1'b1;
+          if (level_low) begin
+            read_d.state     = ReadWait;
+            read_d.underflow = 1'b1;
+            fifo_flush       = 1'b1;
+          end else if (level_high) begin
+            read_d.state = ReadWait;
+            fifo_flush   = 1'b1;
+            word_d.slip  = 1'b1;
+          end else begin
+            fifo_pop = 1'b1;
+            word_d   = data_word;
+          end
+        end
+      end
+
+      default: read_d.state = ReadWait;
+    endcase
+
+    // a write side that stopped, or pointers further apart than the depth
+    if (fifo_lost || (fifo_open && level_bad)) begin
+      read_d.state     = ReadWait;
+      read_d.underflow = 1'b0;
+      fifo_pop         = 1'b0;
+      fifo_flush       = 1'b1;
+      word_load        = 1'b1;
+      word_d           = RestartWord;
+      word_d.slip      = fifo_lost && fifo_overflow && (read_q.state == ReadRun);
+    end
+
+    // a restart request flushes at this edge and starts a new choice of read point,
+    // because it follows a re-phase
+    if (restart_req_i) begin
+      read_d           = ReadReset;
+      read_d.after_xing = xing_i;
+      read_d.seen      = fifo_written;
+      fifo_pop         = 1'b0;
+      fifo_flush       = 1'b1;
+      word_load        = 1'b1;
+      word_d           = RestartWord;
     end
   end
 
   sey_tmr_reg #(
-      .Width(1)
-  ) u_running (
+      .Width     ($bits(read_t)),
+      .ResetValue(ReadReset)
+  ) u_read (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
-      .d_i       (running_d),
-      .q_o       (running_q),
-      .mismatch_o(running_seu)
+      .d_i       (read_d),
+      .q_o       (read_q),
+      .mismatch_o(read_seu)
   );
 
-  // delivered word, held for the whole crossing
-  rx_stub_t word_xing;
-  rx_stub_t word_q;
-  logic     error_event_q;
-
-  // an underflow is a slip only if the write side still runs one cycle later,
-  // because a stop sampled one cycle late looks like an underflow for that cycle
-  always_comb begin
-    word_xing = read_q.word;
-    if (read_q.underflow && fifo_ready) word_xing.slip = 1'b1;
-  end
-
-  assign word_o = (rst_ni && xing_i) ? word_xing : word_q;
+  // delivered word, held until the next read
+  logic error_event_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      word_q        <= RestartWord;
+      word_q <= RestartWord;
+    end else if (word_load) begin
+      word_q <= word_d;
+    end
+  end
+
+  always_comb begin
+    word_o = word_q;
+    if (read_q.underflow && fifo_writing) word_o.slip = 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
       error_event_q <= 1'b0;
     end else begin
-      word_q <= word_o;
-      error_event_q <= xing_i && (!word_o.present || word_o.rx_error || word_o.order_error ||
-                                  word_o.parity_error || word_o.restart || word_o.slip);
+      error_event_q <= read_q.after_xing && (!word_o.present || word_o.rx_error ||
+                                             word_o.order_error || word_o.parity_error ||
+                                             word_o.restart || word_o.slip);
     end
   end
 
@@ -291,7 +500,7 @@ module sey_link_rx
       .alive_i        (core_alive),
       .event_gray_i   (core_event_gray),
       .seu_gray_i     (core_seu_gray),
-      .slip_i         (xing_i && word_xing.slip),
+      .slip_i         (read_q.after_xing && word_o.slip),
       .counter_clear_i(counter_clear_i),
       .latched_clear_i(latched_clear_i),
       .counter_o      (counter_o),
@@ -299,6 +508,6 @@ module sey_link_rx
       .seu_o          (rx_seu)
   );
 
-  assign seu_o = running_seu || fifo_rd_seu || rx_seu;
+  assign seu_o = read_seu || fifo_rd_seu || rx_seu;
 
 endmodule

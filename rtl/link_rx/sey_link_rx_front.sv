@@ -11,6 +11,7 @@ module sey_link_rx_front
     input  logic                                       er_i,
     input  logic                                       sd_i,
     input  logic       [   OrderSlipW-1:0]             order_slip_i,
+    input  logic                                       prbs_i,
     input  logic                                       seu_i,
     output logic                                       entry_valid_o,
     output stub_t                                      stub_o,
@@ -86,14 +87,15 @@ module sey_link_rx_front
   logic                        keep_as_first;
   logic       [           2:0] mismatch;
 
+  // a PRBS word carries no order marker, so the word phase is neither set nor moved
   assign marker = word_q[MarkerBit];
-  assign phase_set = normal && after_gap_q;
+  assign phase_set = normal && after_gap_q && !prbs_i;
   assign second = phase_set ? !marker : second_q;
   assign slip_threshold = (order_slip_i == '0) ? OrderSlipW'(1) : order_slip_i;
 
   // only words with normal status carry a marker worth checking
-  assign first_wrong = (first_status_q == RxNormal) && !first_word_q[MarkerBit];
-  assign second_wrong = normal && marker;
+  assign first_wrong = (first_status_q == RxNormal) && !first_word_q[MarkerBit] && !prbs_i;
+  assign second_wrong = normal && marker && !prbs_i;
   assign both_wrong = first_wrong && second_wrong;
   assign slip_hit = second && both_wrong && (slip_count_q >= slip_threshold - 1'b1);
 

@@ -3,8 +3,13 @@ module tb_link_rx;
 
   localparam int Period = 12500;
   localparam int Half = Period / 2;
-  localparam longint LatencyMin = 3 * Period;
-  localparam longint LatencyMax = 5 * Period;
+  // from the sampling rx edge to the core edge at which the aligner takes the word
+  // per-edge jitter of the receive clock, plus or minus
+  localparam int JitterMax = 20;
+  // from the nominal time of the sampling rx edge; a sample taken early by the jitter
+  // can set the read point, so the bounds widen by the jitter
+  localparam longint LatencyMin = 5 * Period - longint'(JitterMax);
+  localparam longint LatencyMax = 7 * Period + longint'(JitterMax);
   localparam int QueueLimit = 64;
   localparam longint unsigned WatchdogCycles = 3_000_000;
 
@@ -20,6 +25,7 @@ module tb_link_rx;
   logic                                           xing = 1'b0;
   logic     [                  3:0]               order_slip = 4'd4;
   logic                                           restart_req = 1'b0;
+  logic                                           prbs = 1'b0;
   rx_stub_t                                       word;
   logic                                           locked;
   logic     [RxCountersPerLink-1:0][CounterW-1:0] counter;
@@ -42,6 +48,7 @@ module tb_link_rx;
       .rx_sd_i        (rx_sd),
       .xing_i         (xing),
       .order_slip_i   (order_slip),
+      .prbs_i         (prbs),
       .restart_req_i  (restart_req),
       .word_o         (word),
       .locked_o       (locked),
@@ -77,12 +84,14 @@ module tb_link_rx;
   // core clock and crossings
   int xing_length = 2;
   int xing_cycle = 0;
+  logic after_xing = 1'b0;
   longint unsigned core_cycles = 0;
 
   always #Half clk = ~clk;
 
   always @(posedge clk) begin
     core_cycles <= core_cycles + 1;
+    after_xing  <= xing && rst_n;
     if (xing_cycle >= xing_length - 1) begin
       xing_cycle <= 0;
       xing       <= 1'b1;
@@ -100,24 +109,39 @@ module tb_link_rx;
   end
 
   // receive clock, frequency-locked to the core with a chosen phase
+  // the rising edge moves by up to rx_jitter either way around its nominal time, so at a
+  // phase near a core edge the write pointer is sampled by one core edge or the next
   int rx_phase = Period / 3;
+  int rx_jitter = 0;
+  int rx_shift = 0;
+  int rx_cycles = 0;
   bit rx_enable = 1'b0;
   bit rx_running = 1'b0;
 
   initial begin
     forever begin
       wait (rx_enable);
+      // start from the edge that ends a xing cycle, so a restart keeps the phase
+      // against the crossings as well as against the core clock
+      @(negedge clk);
+      while (!xing) @(negedge clk);
       @(posedge clk);
-      // the phase is always chosen between 500 ps and a period less 500 ps
       /* verilator lint_off ZERODLY */
-      #(rx_phase);
+      #(rx_phase + Period - JitterMax);
       /* verilator lint_on ZERODLY */
       rx_running = 1'b1;
-      while (rx_enable) begin
+      rx_cycles = 0;
+      // stop only after an even number of cycles, so the words keep their crossing
+      while (rx_enable || rx_cycles[0]) begin
+        rx_cycles++;
+        rx_shift = (rx_jitter == 0) ? 0 : int'($urandom_range(2 * rx_jitter)) - rx_jitter;
+        /* verilator lint_off ZERODLY */
+        #(JitterMax + rx_shift);
         rx_clk = 1'b1;
-        #(Half);
+        #(Half - rx_shift);
+        /* verilator lint_on ZERODLY */
         rx_clk = 1'b0;
-        #(Half);
+        #(Half - JitterMax);
       end
       rx_running = 1'b0;
     end
@@ -237,7 +261,7 @@ module tb_link_rx;
       entry.rx_error = (m_first_status != MNormal) || !normal;
       entry.order_error = first_wrong || second_wrong;
       entry.parity_error = 1'b0;
-      entry.e0 = longint'($time);
+      entry.e0 = longint'($time) - longint'(rx_shift);
       expected_q.push_back(entry);
       if (entry.order_error) m_count[RxCntOrderError]++;
       if (first_wrong && second_wrong) begin
@@ -364,10 +388,12 @@ module tb_link_rx;
     end
   endtask
 
+  bit last_slot = 1'b0;
+
   always @(negedge clk) begin
     if (rst_n) begin
-      if (xing) begin
-        take_delivered(word, longint'($time) - longint'(Half));
+      if (after_xing) begin
+        take_delivered(word, longint'($time) + longint'(Half));
         if (!word.present || word.rx_error || word.order_error || word.parity_error ||
             word.restart || word.slip) begin
           unclean++;
@@ -381,17 +407,19 @@ module tb_link_rx;
           first_seen_after_core_reset = 1'b1;
           first_after_core_reset = 1'b0;
         end
-      end else if (word != last_word) begin
-        error("word changed outside the first cycle of its crossing");
+      end
+      if (word.present && word != last_word && !last_slot) begin
+        error("word read outside the two cycles after a crossing start");
       end
       if (error_event != expect_event) begin
         error($sformatf("error event %b, expected %b", error_event, expect_event));
       end
       if (error_event) error_events++;
       if (seu) seu_pulses++;
-      expect_event = xing && (!word.present || word.rx_error || word.order_error ||
+      expect_event = after_xing && (!word.present || word.rx_error || word.order_error ||
                               word.parity_error || word.restart || word.slip);
       last_word = word;
+      last_slot = xing || after_xing;
     end else begin
       expect_event = 1'b0;
       last_word = word;
@@ -507,13 +535,13 @@ module tb_link_rx;
         @(negedge clk);
         release dut.u_fifo.u_rd_ptr.copy_q[1];
       end
-      "running": begin
-        logic value;
-        value = dut.u_running.copy_q[0];
+      "read": begin
+        logic [$bits(dut.u_read.copy_q[0])-1:0] value;
+        value = dut.u_read.copy_q[0];
         @(negedge clk);
-        force dut.u_running.copy_q[0] = !value;
+        force dut.u_read.copy_q[0] = value ^ {1'b1, {($bits(value) - 1) {1'b0}}};
         @(negedge clk);
-        release dut.u_running.copy_q[0];
+        release dut.u_read.copy_q[0];
       end
       "wr_ptr": begin
         logic [3:0] value;
@@ -1127,9 +1155,9 @@ module tb_link_rx;
     core_cycles_wait(4);
     if (seu_pulses == start_seu) error("read pointer upset not reported");
     start_seu = seu_pulses;
-    inject_upset("running");
+    inject_upset("read");
     core_cycles_wait(4);
-    if (seu_pulses == start_seu) error("running flag upset not reported");
+    if (seu_pulses == start_seu) error("read point upset not reported");
     start_seu = seu_pulses;
     inject_upset("wr_ptr");
     core_cycles_wait(8);
@@ -1172,6 +1200,66 @@ module tb_link_rx;
       check_locked = 1'b1;
     end
     note("counter saturation and clear priority");
+
+    // phases within 100 ps either side of a core edge, with jitter on every edge: no
+    // slip, restart or errored word, and the same latency after each kind of restart
+    rx_jitter = JitterMax;
+    for (int step = 0; step <= 20; step++) begin
+      int phase;
+      int start_unclean;
+      longint reference;
+      string label;
+      phase = (step <= 10) ? step * 10 : Period - (step - 10) * 10;
+      label = $sformatf("phase %0d ps, jitter %0d ps", phase, JitterMax);
+      check_locked = 1'b0;
+      rx_clock_stop();
+      crossings_wait(4);
+      rx_clock_start(phase);
+      @(negedge clk);
+      restart_req = 1'b1;
+      @(negedge clk);
+      restart_req = 1'b0;
+      wait_running(60, "near-edge start");
+      check_locked = 1'b1;
+      reference = -1;
+      for (int trial = 0; trial < 3; trial++) begin
+        if (trial == 1) begin
+          // receive reset alone
+          check_locked = 1'b0;
+          @(negedge rx_clk);
+          rx_rst_n = 1'b0;
+          repeat (6) @(negedge rx_clk);
+          rx_rst_n = 1'b1;
+        end else if (trial == 2) begin
+          // loss of the receive clock and its return at the same phase
+          check_locked = 1'b0;
+          rx_clock_stop();
+          crossings_wait(10);
+          rx_clock_start(phase);
+        end
+        if (trial != 0) wait_running(60, "near-edge restart");
+        crossings_wait(4);
+        check_locked = 1'b1;
+        start_restarts = restarts;
+        start_slips = slips_seen;
+        start_unclean = unclean;
+        measure_latency($sformatf("%s, restart %0d", label, trial));
+        $display("  %s restart %0d: read phase %0d lag %0d early %0d proven %0d", label, trial,
+                 dut.read_q.read_phase, dut.read_q.kept_lag, dut.read_q.kept_early,
+                 dut.read_q.kept_proven);
+        if (restarts != start_restarts) error($sformatf("%s: restart in steady traffic", label));
+        if (slips_seen != start_slips) error($sformatf("%s: slip in steady traffic", label));
+        if (unclean != start_unclean) error($sformatf("%s: errored word", label));
+        if (reference < 0) begin
+          reference = latency_low;
+        end else if (latency_low != reference) begin
+          error($sformatf("%s: latency %0d ps after restart %0d, %0d ps at the start", label,
+                          latency_low, trial, reference));
+        end
+      end
+      note($sformatf("read point at %s", label));
+    end
+    rx_jitter = 0;
 
     // latency at several receive clock phases, both crossing alignments
     for (int step = 0; step < 5; step++) begin
