@@ -7,11 +7,13 @@ module sey_aligner
            sey_cfg_if.unit           cfg,
            sey_rx_if.aligner         rx,
            sey_aligned_if.src        aligned,
+           sey_inject_if.dst         inject,
            sey_align_stat_if.aligner stat,
     output logic                     ecc_single_o,
     output logic                     ecc_double_o,
     output logic                     link_error_o,
     output logic                     out_of_sync_o,
+    output logic                     out_of_range_o,
     output logic                     timeout_o,
     output logic                     seu_o
 );
@@ -50,10 +52,12 @@ module sey_aligner
     logic [DelayAddrW-1:0]    pointer;
     logic [GlobalOffsetW-1:0] offset;
     logic [BxW-1:0]           orbit;
+    logic [AlignGuardW-1:0]   guard;
     logic [FillW-1:0]         fill;
     logic                     timeout;
     logic                     done;
     logic                     offset_changed;
+    logic                     orbit_changed;
     logic                     discontinuity;
     logic                     started;
     logic [NumLinks-1:0]      participating;
@@ -64,6 +68,7 @@ module sey_aligner
     logic realign;
     logic resync;
     logic restart;
+    logic held;
   } pulse_t;
 
   localparam control_t ControlReset = '{
@@ -79,33 +84,40 @@ module sey_aligner
       pointer: '0,
       offset: '0,
       orbit: BxW'(OrbitDefault),
+      guard: '0,
       fill: '0,
       timeout: 1'b0,
       done: 1'b0,
       offset_changed: 1'b0,
+      orbit_changed: 1'b0,
       discontinuity: 1'b0,
       started: 1'b0,
       participating: '0
   };
 
-  // crossing schedule: capture in the xing cycle, present the row in the next
+  // Crossing schedule: the delay lines are written in the xing cycle, and every word
+  // is checked and registered with its pattern word in the cycle after it. The row
+  // goes out at the next xing, and waits through the third cycle of a stretched
+  // crossing so that the latency buffer keeps its write in phase 0.
   pulse_t       pulse_q;
   pulse_t       pulse_d;
   logic   [1:0] mismatch;
   logic         tick;
-  logic         settle;
+  logic         write;
+  logic         strobe;
   logic         realign_request;
   logic         resync_request;
 
   always_comb begin
     pulse_d.capture = timing.xing;
     pulse_d.restart = timing.rephase;
+    pulse_d.held    = tick | (pulse_q.held & ~timing.xing);
+    // a Resync comes in the tick cycle and acts from the next crossing
+    pulse_d.resync  = timing.resync | (pulse_q.resync & ~tick);
     if (tick) begin
       pulse_d.realign = 1'b0;
-      pulse_d.resync  = 1'b0;
     end else begin
       pulse_d.realign = pulse_q.realign | cfg.realign | timing.rephase;
-      pulse_d.resync  = pulse_q.resync | timing.resync;
     end
   end
 
@@ -121,10 +133,11 @@ module sey_aligner
       .mismatch_o(mismatch[0])
   );
 
-  assign tick            = timing.xing;
-  assign settle          = pulse_q.capture;
+  assign tick            = pulse_q.capture;
+  assign write           = timing.xing;
+  assign strobe          = pulse_q.held & timing.xing;
   assign realign_request = pulse_q.realign | cfg.realign | timing.rephase;
-  assign resync_request  = pulse_q.resync | timing.resync;
+  assign resync_request  = pulse_q.resync;
 
   // active configuration
   control_t                  control;
@@ -147,6 +160,8 @@ module sey_aligner
   logic [NumLinks-1:0]          lane_ecc_single;
   logic [NumLinks-1:0]          lane_ecc_double;
   logic [NumLinks-1:0]          lane_out_of_sync;
+  logic [NumLinks-1:0]          lane_out_of_range;
+  logic [NumLinks-1:0]          lane_enable;
   logic [NumLinks-1:0]          lane_seu;
   logic [NumLinks-1:0]          span;
   logic                         realign_start;
@@ -162,14 +177,19 @@ module sey_aligner
   assign apply = (control.fsm == AlignApply) & ~realign_start;
   assign admit = (control.fsm == AlignAdmit) & ~realign_start;
 
+  // a link in PRBS mode is handled like a disabled link
+  assign lane_enable = cfg.link_enable & ~cfg.prbs_enable;
+
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
     sey_aligner_lane u_lane (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
-        .write_i          (settle),
+        .write_i          (write),
         .tick_i           (tick),
         .word_i           (rx.word[link]),
-        .enable_i         (cfg.link_enable[link]),
+        .inject_i         (inject.replace[link]),
+        .inject_word_i    (inject.row[link]),
+        .enable_i         (lane_enable[link]),
         .participating_i  (control.participating[link]),
         .span_i           (span[link]),
         .orbit_i          (control.orbit),
@@ -177,6 +197,7 @@ module sey_aligner
         .aligned_count_i  (control.aligned_count),
         .reference_i      (control.anchor),
         .offset_i         (control.offset),
+        .guard_i          (control.guard),
         .pointer_i        (control.pointer),
         .running_i        (running),
         .realign_i        (realign_start),
@@ -197,6 +218,7 @@ module sey_aligner
         .ecc_single_o     (lane_ecc_single[link]),
         .ecc_double_o     (lane_ecc_double[link]),
         .out_of_sync_o    (lane_out_of_sync[link]),
+        .out_of_range_o   (lane_out_of_range[link]),
         .counter_o        (stat.counter[link]),
         .seu_o            (lane_seu[link])
     );
@@ -249,7 +271,7 @@ module sey_aligner
 
   assign best_arrival = lane_arrival[control.best_link];
   assign reference_raw = {1'b0, best_arrival} + (BxW + 1)'(control.best_extent) +
-      (BxW + 1)'(AlignGuard);
+      (BxW + 1)'(control.guard);
   assign reference_next = (reference_raw >= {1'b0, control.orbit}) ?
       BxW'(reference_raw - {1'b0, control.orbit}) : reference_raw[BxW-1:0];
 
@@ -260,9 +282,9 @@ module sey_aligner
   logic                timeout_event;
   logic [LinkIdxW-1:0] scanned_link;
 
-  assign all_locked = rx.locked | ~cfg.link_enable;
-  assign pending = control.participating & cfg.link_enable & ~lane_known;
-  assign recorded = control.participating & cfg.link_enable & lane_known;
+  assign all_locked = rx.locked | ~lane_enable;
+  assign pending = control.participating & lane_enable & ~lane_known;
+  assign recorded = control.participating & lane_enable & lane_known;
   assign scanned_link = control.index[LinkIdxW-1:0] - LinkIdxW'(1);
 
   // a new orbit length invalidates every arrival, so it starts a realign-all
@@ -278,14 +300,22 @@ module sey_aligner
     next.aligned_count  = aligned_next;
     next.pointer        = control.pointer + DelayAddrW'(1);
     next.fill           = (control.fill == '1) ? control.fill : control.fill + FillW'(1);
-    next.started        = 1'b1;
     next.orbit          = orbit_active;
     next.offset         = cfg.global_offset;
     next.offset_changed = cfg.global_offset != control.offset;
-    next.discontinuity  = control.offset_changed | orbit_changed;
+    next.orbit_changed  = orbit_changed;
+    next.discontinuity  = control.offset_changed | control.orbit_changed;
+
+    // the guard in force when a realign-all starts goes into its reference, and the
+    // first tick after reset starts one
+    next.started        = 1'b1;
+    if (!control.started) begin
+      next.guard = cfg.guard;
+    end
 
     if (realign_start) begin
       next.fsm     = AlignWait;
+      next.guard   = cfg.guard;
       next.timer   = '0;
       next.timeout = 1'b0;
       next.done    = 1'b0;
@@ -299,7 +329,7 @@ module sey_aligner
               ((&all_locked) || control.timer >= cfg.align_timeout)) begin
             next.fsm           = AlignMeasure;
             next.timer         = '0;
-            next.participating = rx.locked & cfg.link_enable;
+            next.participating = rx.locked & lane_enable;
             next.timeout       = ~&all_locked;
             timeout_event      = ~&all_locked;
             measure_start      = 1'b1;
@@ -375,38 +405,50 @@ module sey_aligner
   logic [  BxW:0] reference_bx_raw;
   logic [BxW-1:0] reference_bx_next;
 
-  assign reference_bx_raw = {1'b0, timing.bx} - {1'b0, control.aligned_count};
+  // the crossing counter is taken in the xing cycle, before a crossing-counter
+  // reset of the same crossing has cleared it
+  logic [BxW-1:0] bx_xing_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bx_xing_q <= '0;
+    end else if (write) begin
+      bx_xing_q <= timing.bx;
+    end
+  end
+
+  assign reference_bx_raw = {1'b0, bx_xing_q} - {1'b0, control.aligned_count};
   assign reference_bx_next = reference_bx_raw[BxW] ?
       BxW'(reference_bx_raw + {1'b0, control.orbit}) : reference_bx_raw[BxW-1:0];
 
   // row markers travel with the row registered in the same tick
-  logic           row_discontinuity_q;
-  logic           strobe;
-  logic [BxW-1:0] bx_q;
-  logic [BxW-1:0] reference_bx_q;
+  logic                row_discontinuity_q;
+  logic [NumLinks-1:0] row_out_of_sync_q;
+  logic [     BxW-1:0] bx_q;
+  logic [     BxW-1:0] reference_bx_q;
 
   // the mapping is taken from every row from the admitting tick on, so a
   // crossing-counter reset or an offset change shows with its first row
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       row_discontinuity_q <= 1'b0;
+      row_out_of_sync_q   <= '0;
       bx_q                <= '0;
       reference_bx_q      <= '0;
     end else if (tick) begin
       row_discontinuity_q <= control.discontinuity;
-      bx_q                <= timing.bx;
+      row_out_of_sync_q   <= lane_out_of_sync;
+      bx_q                <= bx_xing_q;
       if (running || admit) begin
         reference_bx_q <= reference_bx_next;
       end
     end
   end
 
-  assign strobe = settle & control.started;
-
   assign aligned.strobe = strobe;
   assign aligned.bx = bx_q;
   assign aligned.discontinuity = strobe & row_discontinuity_q;
-  assign aligned.out_of_sync = '0;
+  assign aligned.out_of_sync = row_out_of_sync_q;
 
   assign rx.restart_req = {NumLinks{pulse_q.restart}};
 
@@ -434,19 +476,21 @@ module sey_aligner
   // event pulses
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      ecc_single_o  <= 1'b0;
-      ecc_double_o  <= 1'b0;
-      link_error_o  <= 1'b0;
-      out_of_sync_o <= 1'b0;
-      timeout_o     <= 1'b0;
-      seu_o         <= 1'b0;
+      ecc_single_o   <= 1'b0;
+      ecc_double_o   <= 1'b0;
+      link_error_o   <= 1'b0;
+      out_of_sync_o  <= 1'b0;
+      out_of_range_o <= 1'b0;
+      timeout_o      <= 1'b0;
+      seu_o          <= 1'b0;
     end else begin
-      ecc_single_o  <= |lane_ecc_single;
-      ecc_double_o  <= |lane_ecc_double;
-      link_error_o  <= |lane_errored;
-      out_of_sync_o <= |lane_out_of_sync;
-      timeout_o     <= tick & timeout_event & ~realign_start;
-      seu_o         <= (|mismatch) | (|lane_seu);
+      ecc_single_o   <= |lane_ecc_single;
+      ecc_double_o   <= |lane_ecc_double;
+      link_error_o   <= |lane_errored;
+      out_of_sync_o  <= |lane_out_of_sync;
+      out_of_range_o <= |lane_out_of_range;
+      timeout_o      <= tick & timeout_event & ~realign_start;
+      seu_o          <= (|mismatch) | (|lane_seu);
     end
   end
 

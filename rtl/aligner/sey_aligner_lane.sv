@@ -6,6 +6,8 @@ module sey_aligner_lane
     input  logic                                                   write_i,
     input  logic                                                   tick_i,
     input  rx_stub_t                                               word_i,
+    input  logic                                                   inject_i,
+    input  aligned_word_t                                          inject_word_i,
     input  logic                                                   enable_i,
     input  logic                                                   participating_i,
     input  logic                                                   span_i,
@@ -14,6 +16,7 @@ module sey_aligner_lane
     input  logic          [                 BxW-1:0]               aligned_count_i,
     input  logic          [                 BxW-1:0]               reference_i,
     input  logic          [       GlobalOffsetW-1:0]               offset_i,
+    input  logic          [         AlignGuardW-1:0]               guard_i,
     input  logic          [          DelayAddrW-1:0]               pointer_i,
     input  logic                                                   running_i,
     input  logic                                                   realign_i,
@@ -34,6 +37,7 @@ module sey_aligner_lane
     output logic                                                   ecc_single_o,
     output logic                                                   ecc_double_o,
     output logic                                                   out_of_sync_o,
+    output logic                                                   out_of_range_o,
     output logic          [AlignCountersPerLink-1:0][CounterW-1:0] counter_o,
     output logic                                                   seu_o
 );
@@ -98,7 +102,7 @@ module sey_aligner_lane
     end
   end
 
-  // delay line: read in the tick cycle, write in the cycle after it
+  // delay line: written in the xing cycle, read in the tick cycle that follows it
   logic          [    DelayW-1:0] total_delay;
   logic          [    DelayW-1:0] selected_q;
   logic          [DelayAddrW-1:0] write_addr;
@@ -224,7 +228,7 @@ module sey_aligner_lane
 
   assign auto_difference = {1'b0, reference_i} - {1'b0, current.arrival};
   assign auto_delay = auto_difference[BxW] ? auto_difference + {1'b0, orbit_i} : auto_difference;
-  assign auto_in_range = auto_delay <= (BxW + 1)'(AutoDelayMax);
+  assign auto_in_range = auto_delay <= (BxW + 1)'(AlignSkewMax) + (BxW + 1)'(guard_i);
 
   // sync tracking of an aligned link
   logic                    aligned_now;
@@ -371,6 +375,9 @@ module sey_aligner_lane
         next.state = LinkMasked;
         next.run   = '0;
         next.known = 1'b0;
+      end else if (!current.known) begin
+        // a new clean run searches again
+        next.state = LinkMasked;
       end else if (current.known) begin
         if (!auto_in_range) begin
           next.state = LinkOutOfRange;
@@ -412,7 +419,7 @@ module sey_aligner_lane
 
   assign current = lane_t'(current_bits);
 
-  // aligned word
+  // aligned word, or the pattern word that replaces it
   aligned_word_t word_q;
   aligned_word_t word_next;
 
@@ -433,7 +440,7 @@ module sey_aligner_lane
     if (!rst_ni) begin
       word_q <= '{status: StatusMasked, stub: '0};
     end else if (tick_i) begin
-      word_q <= word_next;
+      word_q <= inject_i ? inject_word_i : word_next;
     end
   end
 
@@ -465,14 +472,16 @@ module sey_aligner_lane
   end
 
   // outputs
-  assign word_o        = word_q;
-  assign state_o       = current.state;
-  assign delay_o       = total_delay;
-  assign arrival_o     = current.arrival;
-  assign known_o       = current.known;
-  assign errored_o     = tick_i & aligned_now & errored_out;
-  assign ecc_single_o  = tick_i & aligned_now & from_ram & stored_single;
-  assign ecc_double_o  = tick_i & aligned_now & from_ram & stored_double;
+  assign word_o = word_q;
+  assign state_o = current.state;
+  assign delay_o = total_delay;
+  assign arrival_o = current.arrival;
+  assign known_o = current.known;
+  assign errored_o = tick_i & aligned_now & errored_out;
+  assign ecc_single_o = tick_i & aligned_now & from_ram & stored_single;
+  assign ecc_double_o = tick_i & aligned_now & from_ram & stored_double;
   assign out_of_sync_o = tick_i & out_of_sync;
+  assign out_of_range_o = tick_i & (next.state == LinkOutOfRange) &
+      (current.state != LinkOutOfRange);
 
 endmodule

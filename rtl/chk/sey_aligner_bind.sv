@@ -2,7 +2,7 @@ bind sey_aligner sey_aligner_chk u_aligner_chk (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .tick_i         (tick),
-    .settle_i       (settle),
+    .write_i        (write),
     .strobe_i       (aligned.strobe),
     .discontinuity_i(aligned.discontinuity),
     .row_i          (aligned.row),

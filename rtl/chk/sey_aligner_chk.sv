@@ -4,7 +4,7 @@ module sey_aligner_chk
     input logic                                         clk_i,
     input logic                                         rst_ni,
     input logic                                         tick_i,
-    input logic                                         settle_i,
+    input logic                                         write_i,
     input logic                                         strobe_i,
     input logic                                         discontinuity_i,
     input aligned_row_t                                 row_i,
@@ -22,7 +22,6 @@ module sey_aligner_chk
   localparam int TotalDelayMax = AutoDelayMax + (1 << GlobalOffsetW) - 1;
 
   // crossings and row strobes as the checker counts them
-  logic                     xing_q;
   logic                     crossing_seen_q;
   logic [              1:0] strobes_q;
   logic [GlobalOffsetW-1:0] offset_seen_q;
@@ -30,13 +29,11 @@ module sey_aligner_chk
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      xing_q          <= 1'b0;
       crossing_seen_q <= 1'b0;
       strobes_q       <= '0;
       offset_seen_q   <= '0;
       offset_moved_q  <= '0;
     end else begin
-      xing_q <= tick_i;
       if (tick_i) begin
         crossing_seen_q <= 1'b1;
         strobes_q       <= '0;
@@ -48,9 +45,9 @@ module sey_aligner_chk
     end
   end
 
-  // one row strobe per crossing, in the cycle after the crossing pulse
-  strobe_after_xing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) strobe_i |-> xing_q);
+  // one row strobe per crossing, in the xing cycle after the tick
+  strobe_at_xing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) strobe_i |-> write_i);
 
   strobe_every_crossing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -59,24 +56,24 @@ module sey_aligner_chk
   strobe_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) strobe_i |=> !strobe_i);
 
-  discontinuity_after_xing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) discontinuity_i |-> xing_q);
+  discontinuity_at_xing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) discontinuity_i |-> strobe_i);
 
   // a new global offset in crossing A marks the row of A + 2
   offset_discontinuity :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      xing_q && offset_moved_q[2] |-> discontinuity_i);
+      strobe_i && offset_moved_q[2] |-> discontinuity_i);
 
   offset_discontinuity_c :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) xing_q && offset_moved_q[2]);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) strobe_i && offset_moved_q[2]);
 
   // the row changes only after a tick
   row_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !tick_i |=> $stable(row_i));
 
-  // the delay line reads in the tick cycle and writes in the cycle after it
+  // the delay line writes in the xing cycle and reads in the tick cycle
   ram_phases_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(tick_i && settle_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(tick_i && write_i));
 
   restart_single_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |restart_req_i |=> restart_req_i == '0);

@@ -42,7 +42,6 @@ package sey_pkg;
   localparam int AlignGuardMax = 3;
   localparam int AlignSkewMax = 63;
   localparam int AutoDelayMax = AlignSkewMax + AlignGuardMax;
-  localparam int AlignGuard = 2;
   localparam int AlignSpan = 64;
   localparam int GlobalOffsetW = 5;
   localparam int DelayW = 7;

@@ -18,7 +18,14 @@ module tb_sey_aligner;
   localparam int OddOrbit = Orbit + 2;
   localparam int OddRestartLink = 7;
   localparam int OddRestartCrossing = OddOrbit / 2;
-  localparam int WatchdogCycles = 80 * Orbit;
+  localparam int WatchdogCycles = 140 * Orbit;
+  // the first part of the test runs with a guard of two crossings
+  localparam int InitialGuard = 2;
+  localparam int SkewLink = 12;
+  localparam int InjectLink = 6;
+  localparam int InjectRows = 5;
+  localparam aligned_word_t InjectWord = '{status: StatusValid, stub: 32'hA5A5_0F0F};
+  localparam int PrbsLink = 10;
 
   // arrival of each link relative to Base; links 8 and 9 are the two latest
   localparam int ArrivalOffset[NumLinks] = '{
@@ -52,29 +59,33 @@ module tb_sey_aligner;
   sey_cfg_if cfg ();
   sey_rx_if rx ();
   sey_aligned_if aligned ();
+  sey_inject_if inject ();
   sey_align_stat_if stat ();
 
   logic ecc_single;
   logic ecc_double;
   logic link_error;
   logic out_of_sync;
+  logic out_of_range;
   logic timeout;
   logic seu;
 
   sey_aligner u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .timing       (timing),
-      .cfg          (cfg),
-      .rx           (rx),
-      .aligned      (aligned),
-      .stat         (stat),
-      .ecc_single_o (ecc_single),
-      .ecc_double_o (ecc_double),
-      .link_error_o (link_error),
-      .out_of_sync_o(out_of_sync),
-      .timeout_o    (timeout),
-      .seu_o        (seu)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .timing        (timing),
+      .cfg           (cfg),
+      .rx            (rx),
+      .aligned       (aligned),
+      .inject        (inject),
+      .stat          (stat),
+      .ecc_single_o  (ecc_single),
+      .ecc_double_o  (ecc_double),
+      .link_error_o  (link_error),
+      .out_of_sync_o (out_of_sync),
+      .out_of_range_o(out_of_range),
+      .timeout_o     (timeout),
+      .seu_o         (seu)
   );
 
   int passed;
@@ -95,7 +106,11 @@ module tb_sey_aligner;
   initial begin
     cfg_reset_values();
     cfg.orbit          = BxW'(Orbit);
+    cfg.guard          = AlignGuardW'(InitialGuard);
+    cfg.prbs_enable    = '0;
     stat.counter_clear = '0;
+    inject.row         = '0;
+    inject.replace     = '0;
   end
 
   // crossing timing: xing every second cycle, bx counted in the xing cycle
@@ -185,6 +200,7 @@ module tb_sey_aligner;
   end
 
   // expected alignment from the span rule
+  int tb_guard = InitialGuard;
   int expected_reference;
   int expected_auto[NumLinks];
   bit expected_span[NumLinks];
@@ -216,7 +232,7 @@ module tb_sey_aligner;
         best_extent = extent;
       end
     end
-    expected_reference = modulo(arrival[best_link] + best_extent + AlignGuard);
+    expected_reference = modulo(arrival[best_link] + best_extent + tb_guard);
     for (int j = 0; j < NumLinks; j++) begin
       expected_span[j] = modulo(arrival[j] - arrival[best_link]) < AlignSpan;
       expected_auto[j] = modulo(expected_reference - arrival[j]);
@@ -224,32 +240,38 @@ module tb_sey_aligner;
   endfunction
 
   // row monitor
-  bit             monitor_on;
-  int             previous_common;
-  int             errored_rows        [NumLinks];
-  int             masked_rows         [NumLinks];
-  bit             exempt              [NumLinks];
-  int             unmasked_misplaced;
-  int             inconsistent_rows;
-  int             discontinuity_rows;
-  int             jump_rows;
-  int             latency_checks;
-  int             latency_errors;
-  int             ecc_single_pulses;
-  int             ecc_double_pulses;
-  int             out_of_sync_pulses;
-  int             link_error_pulses;
-  int             bx_errors;
-  int             reference_bx_errors;
-  bit             check_reference_bx;
-  logic [BxW-1:0] zero_row_bx;
-  bit             mapping_on;
-  int             mapping_checks;
-  int             mapping_errors;
-  int             restart_pulses;
-  int             restart_cycles;
-  int             timeout_pulses;
-  int             seu_pulses;
+  bit                 monitor_on;
+  int                 previous_common;
+  int                 errored_rows        [NumLinks];
+  int                 masked_rows         [NumLinks];
+  bit                 exempt              [NumLinks];
+  int                 unmasked_misplaced;
+  int                 inconsistent_rows;
+  int                 discontinuity_rows;
+  int                 jump_rows;
+  int                 latency_checks;
+  int                 latency_errors;
+  int                 ecc_single_pulses;
+  int                 ecc_double_pulses;
+  int                 out_of_sync_pulses;
+  int                 link_error_pulses;
+  int                 bx_errors;
+  int                 reference_bx_errors;
+  bit                 check_reference_bx;
+  logic     [BxW-1:0] zero_row_bx;
+  bit                 mapping_on;
+  int                 mapping_checks;
+  int                 mapping_errors;
+  int                 restart_pulses;
+  int                 restart_cycles;
+  int                 timeout_pulses;
+  int                 seu_pulses;
+  int                 out_of_range_pulses;
+  int                 out_of_sync_flags   [NumLinks];
+  int                 flag_errors;
+  int                 inject_rows;
+  rx_stub_t           word_at_tick        [NumLinks];
+  logic     [BxW-1:0] bx_at_tick;
 
   initial begin
     passed = 0;
@@ -272,7 +294,11 @@ module tb_sey_aligner;
     mapping_on = 1'b0;
     mapping_checks = 0;
     mapping_errors = 0;
+    out_of_range_pulses = 0;
+    flag_errors = 0;
+    inject_rows = 0;
     for (int link = 0; link < NumLinks; link++) begin
+      out_of_sync_flags[link] = 0;
       errored_rows[link] = 0;
       masked_rows[link] = 0;
       exempt[link] = 1'b0;
@@ -286,6 +312,17 @@ module tb_sey_aligner;
       if (ecc_single) ecc_single_pulses++;
       if (ecc_double) ecc_double_pulses++;
       if (out_of_sync) out_of_sync_pulses++;
+      if (out_of_range) out_of_range_pulses++;
+      // a row's flag marks the errored word that declares its link out of sync
+      if (aligned.strobe) begin
+        for (int link = 0; link < NumLinks; link++) begin
+          if (aligned.out_of_sync[link]) begin
+            out_of_sync_flags[link]++;
+            if (aligned.row[link].status != StatusErrored && !inject.replace[link]) flag_errors++;
+          end
+        end
+        if (aligned.row[InjectLink] == InjectWord) inject_rows++;
+      end
       if (link_error) link_error_pulses++;
       if (timeout) timeout_pulses++;
       if (seu) seu_pulses++;
@@ -302,7 +339,7 @@ module tb_sey_aligner;
       if (aligned.strobe && monitor_on) begin
         int common;
         common = -1;
-        if (aligned.bx != timing.bx) bx_errors++;
+        if (aligned.bx != bx_at_tick) bx_errors++;
         if (aligned.row[MisplacedLink].status != StatusMasked) unmasked_misplaced++;
         for (int link = 0; link < NumLinks; link++) begin
           aligned_word_t word;
@@ -331,10 +368,10 @@ module tb_sey_aligner;
             inconsistent_rows++;
           end
 
-          // a link with total delay 0 shows the word presented one cycle earlier
+          // a link with total delay 0 shows the word it took in the tick before
           if (stat.delay[link] == '0 && stat.link_state[link] == 2'd1) begin
             latency_checks++;
-            if (word.stub != rx.word[link].stub) latency_errors++;
+            if (word.stub != word_at_tick[link].stub) latency_errors++;
           end
         end
         if (aligned.discontinuity) discontinuity_rows++;
@@ -346,6 +383,12 @@ module tb_sey_aligner;
           check_reference_bx = 1'b1;
         end
         previous_common = common;
+      end
+
+      // the words and crossing counter of the tick cycle, for the row of the next strobe
+      if (u_dut.tick) begin
+        for (int link = 0; link < NumLinks; link++) word_at_tick[link] = rx.word[link];
+        bx_at_tick = timing.bx;
       end
     end
   end
@@ -401,6 +444,11 @@ module tb_sey_aligner;
   int wrap_step;
   int measured_arrival[NumLinks];
   int readmit_before;
+  int errored_before[NumLinks];
+  int latest;
+  int range_before;
+  int total_declarations;
+  int total_flags;
   logic [BxW-1:0] reference_bx_before;
 
   task automatic check_alignment(input int offset, input string label);
@@ -441,7 +489,7 @@ module tb_sey_aligner;
       tb_arrival[link] = modulo(Base + ArrivalOffset[link]);
     end
     compute_expected(tb_arrival, all_locked);
-    check(expected_auto[LatestLink] == AlignGuard, "stimulus: latest link has delay 2");
+    check(expected_auto[LatestLink] == InitialGuard, "stimulus: latest link has delay 2");
     check(!expected_span[MisplacedLink], "stimulus: misplaced link outside the span");
 
     wait_aligned(8 * Orbit);
@@ -640,7 +688,7 @@ module tb_sey_aligner;
     reference_bx_before = stat.reference_bx;
     origin_step = crossing + 1 + Orbit / 3;
     bx_origin = bx_origin + origin_step;
-    wait_crossings(2);
+    wait_crossings(3);
     check(
         stat.reference_bx == BxW'(modulo(int'(reference_bx_before) - origin_step)), $sformatf(
         "crossing-counter reset: reference bx %0d, was %0d", stat.reference_bx, reference_bx_before
@@ -739,6 +787,152 @@ module tb_sey_aligner;
     check(int'(stat.reference_arrival) == expected_reference, $sformatf(
           "wrap: reference %0d, expected %0d", stat.reference_arrival, expected_reference));
     check_alignment(NewOffset, "wrap");
+
+    // pattern words replace one link's word in the output row for exactly the rows driven
+    @(negedge clk);
+    while (!timing.xing) @(negedge clk);
+    inject.row[InjectLink] = InjectWord;
+    inject.replace[InjectLink] = 1'b1;
+    wait_crossings(InjectRows);
+    @(negedge clk);
+    inject.replace[InjectLink] = 1'b0;
+    inject.row[InjectLink] = '0;
+    wait_crossings(4);
+    check(inject_rows == InjectRows, $sformatf(
+          "inject: %0d rows carry the pattern word, expected %0d", inject_rows, InjectRows));
+    check(stat.link_state[InjectLink] == 2'd1, "inject: link state untouched");
+
+    // a link in PRBS mode is masked like a disabled link and comes back through the search
+    for (int link = 0; link < NumLinks; link++) errored_before[link] = errored_rows[link];
+    readmit_before = int'(stat.counter[PrbsLink][AlignCntReadmit]);
+    monitor_on = 1'b1;
+    previous_common = -1;
+    @(negedge clk);
+    cfg.prbs_enable[PrbsLink] = 1'b1;
+    wait_crossings(4);
+    check(stat.link_state[PrbsLink] == 2'd3 && stat.masked[PrbsLink],
+          "prbs: link masked and shown disabled");
+    wait_crossings(Orbit / 2);
+    check(masked_rows[PrbsLink] > 0, "prbs: masked rows delivered");
+    @(negedge clk);
+    cfg.prbs_enable[PrbsLink] = 1'b0;
+    wait_crossings(OddOrbit + 8);
+    check(
+        stat.link_state[PrbsLink] == 2'd1 &&
+          int'(stat.counter[PrbsLink][AlignCntReadmit]) == readmit_before + 1,
+        "prbs: readmitted after leaving PRBS mode");
+    for (int link = 0; link < NumLinks; link++) begin
+      if (link != PrbsLink) begin
+        check(errored_rows[link] == errored_before[link], $sformatf(
+              "prbs: link %0d undisturbed", link));
+      end
+    end
+    check(inconsistent_rows == 0, "prbs: rows consistent across links");
+    monitor_on = 1'b0;
+
+    // guard 0: the latest link gets delay 0
+    @(negedge clk);
+    cfg.guard = '0;
+    tb_guard = 0;
+    cfg.realign = 1'b1;
+    @(negedge clk);
+    cfg.realign = 1'b0;
+    wait_crossings(4);
+    wait_aligned(3 * OddOrbit);
+    wait_crossings(4);
+    for (int link = 0; link < NumLinks; link++) measured_arrival[link] = int'(stat.arrival[link]);
+    compute_expected(measured_arrival, all_locked);
+    latest = -1;
+    for (int link = 0; link < NumLinks; link++) begin
+      if (expected_span[link] && expected_auto[link] == 0) latest = link;
+    end
+    check(latest >= 0, "guard 0: a link with automatic delay 0");
+    check_alignment(NewOffset, "guard 0");
+    if (latest < 0) latest = LatestLink;
+
+    // lock loss and return with unchanged timing: readmitted at guard 0
+    readmit_before = int'(stat.counter[latest][AlignCntReadmit]);
+    range_before   = out_of_range_pulses;
+    @(negedge clk);
+    restart_until[latest] = input_index + RestartCrossings;
+    wait_crossings(RestartCrossings + 4);
+    check(stat.masked[latest], "guard 0, same timing: latest link masked after its restart");
+    wait_crossings(OddOrbit + 16);
+    check(
+        stat.link_state[latest] == 2'd1 &&
+          int'(stat.counter[latest][AlignCntReadmit]) == readmit_before + 1,
+        "guard 0, same timing: latest link readmitted");
+    check(int'(stat.delay[latest]) == NewOffset, $sformatf(
+          "guard 0, same timing: delay %0d, expected %0d", stat.delay[latest], NewOffset));
+    check(out_of_range_pulses == range_before, "guard 0, same timing: no out-of-range pulse");
+
+    // a return one crossing later stays masked and out of range, and is counted once
+    @(negedge clk);
+    restart_until[latest] = input_index + RestartCrossings;
+    link_phase[latest] = link_phase[latest] - 1;
+    wait_crossings(2 * OddOrbit + 16);
+    check(stat.link_state[latest] == 2'd2 && stat.masked[latest] && stat.out_of_range[latest],
+          "guard 0, late return: masked and out of range");
+    check(out_of_range_pulses == range_before + 1, $sformatf(
+          "guard 0, late return: %0d out-of-range pulses, expected 1",
+          out_of_range_pulses - range_before
+          ));
+    for (int link = 0; link < NumLinks; link++) begin
+      if (link != latest && link != MisplacedLink) begin
+        check(stat.link_state[link] == 2'd1, $sformatf(
+              "guard 0, late return: link %0d aligned", link));
+      end
+    end
+
+    // back at its old timing the link is found in range and readmitted
+    @(negedge clk);
+    restart_until[latest] = input_index + RestartCrossings;
+    link_phase[latest] = link_phase[latest] + 1;
+    wait_crossings(OddOrbit + 2 * RestartCrossings + 16);
+    check(stat.link_state[latest] == 2'd1, "guard 0: readmitted at its old timing");
+    check_alignment(NewOffset, "guard 0 after the late return");
+
+    // guards 0 to 3 with a skew of 63 crossings, the largest span
+    for (int guard = 0; guard <= AlignGuardMax; guard++) begin
+      @(negedge clk);
+      for (int link = 0; link < NumLinks; link++) begin
+        if (link != MisplacedLink) link_phase[link] = link_phase[0] - (link == SkewLink ? 63 : 0);
+      end
+      cfg.guard = AlignGuardW'(guard);
+      tb_guard = guard;
+      cfg.realign = 1'b1;
+      @(negedge clk);
+      cfg.realign = 1'b0;
+      wait_crossings(4);
+      wait_aligned(3 * OddOrbit);
+      wait_crossings(4);
+      for (int link = 0; link < NumLinks; link++) begin
+        measured_arrival[link] = int'(stat.arrival[link]);
+      end
+      compute_expected(measured_arrival, all_locked);
+      check(expected_auto[SkewLink] == guard && expected_auto[0] == 63 + guard, $sformatf(
+            "stimulus: skew 63 at guard %0d gives delays %0d and %0d",
+            guard,
+            expected_auto[SkewLink],
+            expected_auto[0]
+            ));
+      check_alignment(NewOffset, $sformatf("skew 63, guard %0d", guard));
+      check(int'(stat.delay[0]) == 63 + guard + NewOffset, $sformatf(
+            "skew 63, guard %0d: link 0 total delay %0d", guard, stat.delay[0]));
+    end
+
+    // every out-of-sync declaration flagged in its row
+    total_declarations = 0;
+    total_flags = 0;
+    for (int link = 0; link < NumLinks; link++) begin
+      total_declarations += int'(stat.counter[link][AlignCntOutOfSync]);
+      total_flags += out_of_sync_flags[link];
+    end
+    check(total_flags == total_declarations && total_flags > 0, $sformatf(
+          "out-of-sync flags: %0d rows flagged, %0d declarations", total_flags, total_declarations
+          ));
+    check(flag_errors == 0, $sformatf(
+          "out-of-sync flags only on errored words (%0d bad)", flag_errors));
 
     $display("rows: %0d delay-0 latency checks, %0d corrected-error pulses, %0d discontinuities",
              latency_checks, ecc_single_pulses, discontinuity_rows);
