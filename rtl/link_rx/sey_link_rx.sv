@@ -105,7 +105,11 @@ module sey_link_rx
       .mismatch_o(rx_order_slip_seu)
   );
 
+  // PRBS mode, taken like the threshold
+  logic rx_prbs_sync;
+  logic rx_prbs_last_q;
   logic rx_prbs;
+  logic rx_prbs_seu;
 
   sey_sync #(
       .Width(1)
@@ -113,7 +117,26 @@ module sey_link_rx
       .clk_i (rx_clk_i),
       .rst_ni(rx_rst_n),
       .d_i   (prbs_i),
-      .q_o   (rx_prbs)
+      .q_o   (rx_prbs_sync)
+  );
+
+  always_ff @(posedge rx_clk_i) begin
+    if (!rx_rst_n) begin
+      rx_prbs_last_q <= 1'b0;
+    end else begin
+      rx_prbs_last_q <= rx_prbs_sync;
+    end
+  end
+
+  sey_tmr_reg #(
+      .Width(1)
+  ) u_prbs (
+      .clk_i     (rx_clk_i),
+      .rst_ni    (rx_rst_n),
+      .en_i      (rx_prbs_sync == rx_prbs_last_q),
+      .d_i       (rx_prbs_sync),
+      .q_o       (rx_prbs),
+      .mismatch_o(rx_prbs_seu)
   );
 
   // status decode and word pairing
@@ -137,7 +160,7 @@ module sey_link_rx
       .sd_i           (rx_sd_i),
       .order_slip_i   (rx_order_slip),
       .prbs_i         (rx_prbs),
-      .seu_i          (fifo_wr_seu || rx_order_slip_seu),
+      .seu_i          (fifo_wr_seu || rx_order_slip_seu || rx_prbs_seu),
       .entry_valid_o  (rx_entry_valid),
       .stub_o         (rx_entry.stub),
       .status_first_o (rx_entry.status_first),
@@ -198,21 +221,21 @@ module sey_link_rx
   } read_state_e;
 
   typedef struct packed {
-    read_state_e         state;
-    logic                after_xing;
-    logic [LevelW-1:0]   seen;
-    logic [SampleW-1:0]  samples;
-    logic [GapW-1:0]     gap;
-    logic                last_phase;
-    logic                early;
-    logic                proven;
+    read_state_e           state;
+    logic                  after_xing;
+    logic [LevelW-1:0]     seen;
+    logic [SampleW-1:0]    samples;
+    logic [GapW-1:0]       gap;
+    logic                  last_phase;
+    logic                  early;
+    logic                  proven;
     logic [CountdownW-1:0] countdown;
-    logic                read_phase;
-    logic                underflow;
-    logic                kept;
-    logic                kept_early;
-    logic [LagW-1:0]     kept_lag;
-    logic                kept_proven;
+    logic                  read_phase;
+    logic                  underflow;
+    logic                  kept;
+    logic                  kept_early;
+    logic [LagW-1:0]       kept_lag;
+    logic                  kept_proven;
   } read_t;
 
   localparam read_t ReadReset = '{
@@ -233,25 +256,25 @@ module sey_link_rx
       kept_proven: 1'b0
   };
 
-  read_t               read_q;
-  read_t               read_d;
-  logic                read_seu;
-  logic                cycle_phase;
-  logic                increment;
-  logic                slot;
-  logic                level_low;
-  logic                level_high;
-  logic                level_bad;
-  logic                sample_early;
-  logic                sample_proven;
-  logic                chosen_early;
-  logic [LagW-1:0]     chosen_lag;
-  logic                chosen_proven;
-  logic [CountdownW-1:0] chosen_countdown;
-  logic                word_load;
-  rx_stub_t            word_d;
-  rx_stub_t            word_q;
-  rx_stub_t            data_word;
+  read_t                     read_q;
+  read_t                     read_d;
+  logic                      read_seu;
+  logic                      cycle_phase;
+  logic                      increment;
+  logic                      slot;
+  logic                      level_low;
+  logic                      level_high;
+  logic                      level_bad;
+  logic                      sample_early;
+  logic                      sample_proven;
+  logic                      chosen_early;
+  logic     [      LagW-1:0] chosen_lag;
+  logic                      chosen_proven;
+  logic     [CountdownW-1:0] chosen_countdown;
+  logic                      word_load;
+  rx_stub_t                  word_d;
+  rx_stub_t                  word_q;
+  rx_stub_t                  data_word;
 
   // phase 0 is the xing cycle, every other cycle counts as phase 1
   assign cycle_phase = !xing_i;
@@ -305,14 +328,14 @@ module sey_link_rx
 
   // data word of the entry at the read pointer
   always_comb begin
-    data_word              = RestartWord;
-    data_word.present      = 1'b1;
-    data_word.restart      = 1'b0;
+    data_word = RestartWord;
+    data_word.present = 1'b1;
+    data_word.restart = 1'b0;
     data_word.rx_error     = (fifo_entry.status_first != RxNormal) ||
                              (fifo_entry.status_second != RxNormal);
-    data_word.order_error  = fifo_entry.order_error;
+    data_word.order_error = fifo_entry.order_error;
     data_word.parity_error = fifo_parity_error;
-    data_word.stub         = fifo_entry.stub;
+    data_word.stub = fifo_entry.stub;
   end
 
   always_comb begin
@@ -426,13 +449,13 @@ module sey_link_rx
     // a restart request flushes at this edge and starts a new choice of read point,
     // because it follows a re-phase
     if (restart_req_i) begin
-      read_d           = ReadReset;
+      read_d            = ReadReset;
       read_d.after_xing = xing_i;
-      read_d.seen      = fifo_written;
-      fifo_pop         = 1'b0;
-      fifo_flush       = 1'b1;
-      word_load        = 1'b1;
-      word_d           = RestartWord;
+      read_d.seen       = fifo_written;
+      fifo_pop          = 1'b0;
+      fifo_flush        = 1'b1;
+      word_load         = 1'b1;
+      word_d            = RestartWord;
     end
   end
 

@@ -39,6 +39,7 @@ module sey_roc_top
   sey_rx_mon_if rx_mon ();
   sey_aligned_if aligned ();
   sey_aligned_if injected ();
+  sey_inject_if inject ();
   sey_align_stat_if align_stat ();
   sey_pattern_access_if pattern_access ();
   sey_row_if latency_row ();
@@ -64,6 +65,7 @@ module sey_roc_top
         .rx_sd_i        (rx_sd_i[link]),
         .xing_i         (timing.xing),
         .order_slip_i   (cfg.order_slip),
+        .prbs_i         (cfg.prbs_enable[link]),
         .restart_req_i  (rx.restart_req[link]),
         .word_o         (rx.word[link]),
         .locked_o       (rx.locked[link]),
@@ -106,23 +108,26 @@ module sey_roc_top
   logic align_ecc_double;
   logic align_link_error;
   logic align_out_of_sync;
+  logic align_out_of_range;
   logic align_timeout;
   logic align_seu;
 
   sey_aligner u_aligner (
-      .clk_i        (clk_core_i),
-      .rst_ni       (rst_n),
-      .timing       (timing),
-      .cfg          (cfg),
-      .rx           (rx),
-      .aligned      (aligned),
-      .stat         (align_stat),
-      .ecc_single_o (align_ecc_single),
-      .ecc_double_o (align_ecc_double),
-      .link_error_o (align_link_error),
-      .out_of_sync_o(align_out_of_sync),
-      .timeout_o    (align_timeout),
-      .seu_o        (align_seu)
+      .clk_i         (clk_core_i),
+      .rst_ni        (rst_n),
+      .timing        (timing),
+      .cfg           (cfg),
+      .rx            (rx),
+      .aligned       (aligned),
+      .inject        (inject),
+      .stat          (align_stat),
+      .ecc_single_o  (align_ecc_single),
+      .ecc_double_o  (align_ecc_double),
+      .link_error_o  (align_link_error),
+      .out_of_sync_o (align_out_of_sync),
+      .out_of_range_o(align_out_of_range),
+      .timeout_o     (align_timeout),
+      .seu_o         (align_seu)
   );
 
   // pattern injection and trigger path
@@ -144,10 +149,15 @@ module sey_roc_top
       .seu_o       (pattern_seu)
   );
 
+  // the pattern multiplexer sits in the aligner's output stage; until the pattern
+  // unit drives it, no word is replaced
+  assign inject.row = '0;
+  assign inject.replace = '0;
+
   sey_selector u_selector (
       .clk_i   (clk_core_i),
       .rst_ni  (rst_n),
-      .aligned (injected),
+      .aligned (aligned),
       .frame_o (trig_frame_o),
       .strobe_o(trig_strobe_o)
   );
@@ -173,7 +183,7 @@ module sey_roc_top
       .rst_ni      (rst_n),
       .timing      (timing),
       .cfg         (cfg),
-      .aligned     (injected),
+      .aligned     (aligned),
       .row         (latency_row),
       .ecc_single_o(latency_ecc_single),
       .ecc_double_o(latency_ecc_double),
@@ -286,6 +296,7 @@ module sey_roc_top
     mon.event_pulse[MonRephase] = timing.rephase;
     mon.event_pulse[MonBc0Mismatch] = bc0_mismatch;
     mon.event_pulse[MonAlignTimeout] = align_timeout;
+    mon.event_pulse[MonOutOfRange] = align_out_of_range;
     mon.event_pulse[MonRxError] = |rx_mon.error_event;
   end
 
