@@ -62,29 +62,33 @@ module tb_aligner_spec;
   sey_cfg_if cfg ();
   sey_rx_if rx ();
   sey_aligned_if aligned ();
+  sey_inject_if pattern ();
   sey_align_stat_if stat ();
 
   logic ecc_single;
   logic ecc_double;
   logic link_error;
   logic out_of_sync;
+  logic out_of_range;
   logic align_timeout;
   logic seu;
 
   sey_aligner dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .timing       (timing),
-      .cfg          (cfg),
-      .rx           (rx),
-      .aligned      (aligned),
-      .stat         (stat),
-      .ecc_single_o (ecc_single),
-      .ecc_double_o (ecc_double),
-      .link_error_o (link_error),
-      .out_of_sync_o(out_of_sync),
-      .timeout_o    (align_timeout),
-      .seu_o        (seu)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .timing        (timing),
+      .cfg           (cfg),
+      .rx            (rx),
+      .aligned       (aligned),
+      .inject        (pattern),
+      .stat          (stat),
+      .ecc_single_o  (ecc_single),
+      .ecc_double_o  (ecc_double),
+      .link_error_o  (link_error),
+      .out_of_sync_o (out_of_sync),
+      .out_of_range_o(out_of_range),
+      .timeout_o     (align_timeout),
+      .seu_o         (seu)
   );
 
   // bookkeeping of the run
@@ -134,6 +138,12 @@ module tb_aligner_spec;
   int c_consecutive = 8;
   int c_in_span = 16;
   int c_timeout = 2000;
+  // the guard a realign-all takes in the crossing in which it starts
+  int c_guard = 2;
+  int h_guard[HistDepth];
+  int rl_guard = 2;
+  int m_guard = 2;
+  int al_guard = 2;
 
   // requests from the tests, applied at the next crossing
   bit req_reset;
@@ -149,6 +159,7 @@ module tb_aligner_spec;
 
   // timing state
   int k_cur = -1;
+  int k_row = -1;
   int cycles_left;
   int reset_left;
   bit prev_reset = 1'b1;
@@ -402,7 +413,8 @@ module tb_aligner_spec;
         if (diff > m) m = diff;
       end
     end
-    al_ref = mod(p[best] + m + AlignGuard, c_orbit);
+    al_guard = rl_guard;
+    al_ref   = mod(p[best] + m + al_guard, c_orbit);
     for (int n = 0; n < NumLinks; n++) begin
       if (al_span[n]) al_auto[n] = mod(al_ref - p[n], c_orbit);
     end
@@ -559,7 +571,7 @@ module tb_aligner_spec;
       cb = (cb < 0) ? 0 : cb;
     end
     auto_delay = mod(m_ref - cb, m_orbit);
-    if (auto_delay > AutoDelayMax)
+    if (auto_delay > AlignSkewMax + m_guard)
       fail($sformatf(
            "k %0d link %0d readmitted with automatic delay %0d out of range", kc, n, auto_delay));
     if (t < rs + m_orbit - 1 - Slack)
@@ -606,6 +618,7 @@ module tb_aligner_spec;
 
   function automatic void apply_alignment(int kc);
     m_ref = al_ref;
+    m_guard = al_guard;
     m_orbit = al_orbit;
     m_offset = al_offset;
     for (int n = 0; n < NumLinks; n++) begin
@@ -642,7 +655,8 @@ module tb_aligner_spec;
     rx_stub_t w;
     s  = mod(kc, HistDepth);
     sp = mod(kc - 1, HistDepth);
-    if (h_reset[s]) begin
+    // the row of the crossing before a core reset would go out in the reset's first cycle
+    if (h_reset[s] || h_reset[mod(kc+1, HistDepth)]) begin
       for (int n = 0; n < NumLinks; n++) m_mode[n] = ModeOff;
       return;
     end
@@ -853,6 +867,7 @@ module tb_aligner_spec;
     if (h_trig[s]) begin
       rl_active = 1'b1;
       rl_trig = k;
+      rl_guard = h_guard[s];
       rl_wait_end = -1;
       rl_left_aligned = 1'b0;
     end
@@ -878,9 +893,10 @@ module tb_aligner_spec;
         rl_active = 1'b0;
       end
     end
-    if (o_ecc_single[s]) p_ecc_single++;
-    if (o_ecc_double[s]) p_ecc_double++;
-    if (pipe < 0 && al_valid && k >= al_k) learn_pipe(k);
+    // the pulses of a crossing come after its end
+    if (o_ecc_single[mod(k-1, HistDepth)]) p_ecc_single++;
+    if (o_ecc_double[mod(k-1, HistDepth)]) p_ecc_double++;
+    if (pipe < 0 && al_valid && k - 1 >= al_k) learn_pipe(k - 1);
     run_checker(k - CheckLag);
   endfunction
 
@@ -907,6 +923,7 @@ module tb_aligner_spec;
     h_resync[s] = req_resync && !rst_now;
     stretch = req_rephase;
     h_enable[s] = c_enable;
+    h_guard[s] = c_guard;
     o_strobes[s] = 0;
     o_disc[s] = 1'b0;
     o_ecc_single[s] = 1'b0;
@@ -952,7 +969,8 @@ module tb_aligner_spec;
     cycles++;
     if (cycles > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycles);
     if (k_cur >= 0 && rst_n) begin
-      s = mod(k_cur, HistDepth);
+      // a row and its event pulses come after the tick of the crossing they belong to
+      s = mod(k_row, HistDepth);
       if (aligned.strobe) begin
         o_row[s] = aligned.row;
         o_strobes[s]++;
@@ -972,6 +990,7 @@ module tb_aligner_spec;
       if (ecc_double) o_ecc_double[s] = 1'b1;
       if (seu) p_seu++;
     end
+    if (dut.tick) k_row = k_cur;
     if (cycles_left > 1) begin
       cycles_left--;
       timing.phase <= 1'b1;
@@ -1007,6 +1026,7 @@ module tb_aligner_spec;
       cfg.link_enable <= c_enable;
       cfg.orbit <= BxW'(c_orbit);
       cfg.global_offset <= GlobalOffsetW'(c_offset);
+      cfg.guard <= AlignGuardW'(c_guard);
       cfg.err_consecutive <= 8'(c_consecutive);
       cfg.err_in_span <= 8'(c_in_span);
       cfg.align_timeout <= 16'(c_timeout);
@@ -1033,6 +1053,10 @@ module tb_aligner_spec;
     timing.ecr = 1'b0;
     timing.test_pulse = 1'b0;
     cfg_reset_values();
+    cfg.prbs_enable = '0;
+    cfg.guard = AlignGuardW'(c_guard);
+    pattern.row = '0;
+    pattern.replace = '0;
   end
 
   // test helpers
@@ -1115,6 +1139,7 @@ module tb_aligner_spec;
     c_consecutive = 8;
     c_in_span = 16;
     c_timeout = 2000;
+    c_guard = 2;
     tight_readmit = 1'b0;
     req_apply = 1'b0;
     apply_armed = 1'b0;
@@ -1313,7 +1338,7 @@ module tb_aligner_spec;
       end
       if (state[n] == StOutOfRange && mod(
               int'(stat.reference_arrival) - int'(stat.arrival[n]), m_orbit
-          ) <= AutoDelayMax)
+          ) <= AlignSkewMax + m_guard)
         fail($sformatf(
              "%s: link %0d out of range but reference %0d less arrival %0d is in range",
              what,
@@ -1442,7 +1467,7 @@ module tb_aligner_spec;
   // the link whose automatic delay is the guard
   function automatic int latest_link();
     for (int n = 0; n < NumLinks; n++)
-    if (m_mode[n] == ModeAligned && m_delay[n] - m_offset == AlignGuard) return n;
+    if (m_mode[n] == ModeAligned && m_delay[n] - m_offset == m_guard) return n;
     return 0;
   endfunction
 
@@ -1497,9 +1522,10 @@ module tb_aligner_spec;
   task automatic t_orbit_odd();
     int arrival[NumLinks];
     int state  [NumLinks];
-    begin_test("orbit_130_offset_31", 14);
+    begin_test("orbit_130_offset_31_guard_3", 14);
     c_orbit  = 130;
     c_offset = 31;
+    c_guard  = 3;
     spread(arrival, 10, 63);
     arrival[0] = 10;
     arrival[1] = 73;
@@ -1508,7 +1534,7 @@ module tb_aligner_spec;
     xings(4 * c_orbit);
     all_states(state, StAligned);
     expect_states("steady", state);
-    if (int'(stat.delay[0]) != AutoDelayMax + 31)
+    if (int'(stat.delay[0]) != AlignSkewMax + 3 + 31)
       fail($sformatf("link 0 total delay %0d", stat.delay[0]));
     end_test();
   endtask
@@ -2087,7 +2113,7 @@ module tb_aligner_spec;
         2: begin
           auto_delay = m_delay[link] - m_offset;
           shift = 0;
-          while (shift == 0 || auto_delay - shift < 0 || auto_delay - shift > AutoDelayMax)
+          while (shift == 0 || auto_delay - shift < 0 || auto_delay - shift > AlignSkewMax + m_guard)
           shift = rnd_below(13) - 6;
           note($sformatf("link %0d: transmitter slip %0d at link crossing %0d", link, shift, lc));
           wait_lc(link, lc);
