@@ -528,24 +528,42 @@ The trigger latency of the latest link, the link whose arrival sets the referenc
 ``rx_clk_i[n]`` edge that samples the second word of one of its stubs to the core edge at which the frame
 of that stub is presented. For every other link only its skew to the latest link is taken off: its
 latency is measured in the same way, less its automatic delay minus the guard, in crossings. With the
-guard and the global offset at 0 the latency is constant while the link stays aligned and is at most four
-crossings (100 ns) at every receive clock phase. The guard and the global offset add to it, a crossing
-each.
+guard and the global offset at 0 the latency is constant while the link stays aligned and is at most
+eight core cycles (100 ns) at every receive clock phase. The guard and the global offset add to it, a
+crossing each.
 
-.. list-table:: Latency budget (core cycles)
+The budget below counts core cycles from the sampling receive clock edge for a link with a total delay
+of 0. The receive clock phase is the time from the FIFO write to the next core edge, more than 0 and up
+to one cycle. The read point and the wait for the row edge are fixed for each link when its FIFO starts
+(see `Link receiver`_), so only the sum of the phase and the wait varies between links, and the total
+lies above 6 and at most 8 cycles.
+
+.. list-table:: Latency budget (core cycles from the sampling receive clock edge)
    :header-rows: 1
 
    * - Stage
      - Cycles
-   * - rx input register, stub assembly, FIFO write, pointer synchronizer and read (the FIFO starts one
-       entry deep), from the sampling rx edge to the core edge, depending on the rx clock phase
-     - 3 to 5
-   * - aligner check and delay line (delays below two crossings served from registers)
+   * - input register and word pairing, the entry is written into the FIFO at the next receive clock
+       edge
      - 1
-   * - pattern multiplexer
+   * - receive clock phase, up to the first synchronizer flop of the write pointer
+     - 0 to 1
+   * - second synchronizer flop, after which the entry is seen written
      - 1
-   * - selector and output register
+   * - read point: one cycle of margin for a late pointer sample, then the read into the word register
+     - 2
+   * - wait for the row edge, 0 when the link reads in phase 0 and 1 when it reads in phase 1
+     - 0 or 1
+   * - aligner: word checks, delays of 0 and 1 served from registers, pattern multiplexer and the
+       output register of the row
      - 1
+   * - selector and frame output register
+     - 1
+
+``make link_rx`` measures the receiver's part, from the nominal sampling edge to the edge that loads
+the row, at random phases and at every 10 ps within 100 ps either side of a core edge with 20 ps of
+jitter on every receive clock edge. It stays constant through receive resets and clock stops and lies
+between 5 and 7 cycles, widened by up to the jitter where an early sample set the read point.
 
 Pattern injection
 ~~~~~~~~~~~~~~~~~
@@ -660,22 +678,47 @@ as an order error.
 
 Each stub is written with its two word statuses, its order check and a parity bit into an 8-entry
 asynchronous FIFO. Every start of the FIFO (core reset, rx reset, overflow, underflow, a re-phase) goes
-through a flush request from the core and an acknowledge from the receive side. After the acknowledge the
-core side waits until the FIFO holds one entry, then reads one entry in every crossing. From the flush
-request until the first entry is read, the link's words are delivered errored with the restart flag.
+through a flush request from the core and an acknowledge from the receive side. From the flush request
+until the first entry is read, the link's words are delivered errored with the restart flag.
 Entries already read from the FIFO before the flush request still travel through the delay line, so the
 words sampled at the pins up to the end of the crossing in which a restart begins can reach the rows as
 sent, errored or masked. Later words are never delivered as sent before the link is readmitted.
 An overflow or underflow is a slip: it is counted, reported to the aligner and restarts the FIFO.
 
+The core side reads one entry in every crossing, in a core cycle of the crossing that it chooses when
+the FIFO starts, and holds the word for the aligner until the cycle after xing. After the acknowledge
+it follows the write pointer and notes, for each of the next eight entries, the crossing phase of the
+cycle in which the synchronized pointer first shows it. When the receive clock edge is close to a core
+edge, a pointer sample lands one cycle late now and then. Two entries shown one cycle apart end on a
+sample that was not late, and two entries shown three cycles apart start on one, which gives the early
+phase, the phase in which an entry shows without a late sample. When all eight entries show in one
+phase, that phase is taken as the early phase. The read point is the cycle after the early phase, so an
+entry is read one cycle after it is seen, or in the cycle in which it is seen after a late sample.
+
+One late sample therefore never moves the read point and is neither a slip nor a restart. An underflow
+is an empty FIFO at the read point. It counts as a slip only if the receive side is still seen writing
+in the cycle after it, because the end of writing can be sampled one cycle late. An overflow is a level
+above four at the read point, or a full FIFO seen by the receive side.
+
+A start after a core reset or a re-phase chooses the read point afresh. Any other start keeps the read
+point of the link and the number of cycles between its early phase and its read point, so a link whose
+receive clock phase has not changed returns its words to the same rows. The new samples change this
+only when they and the kept choice each saw entries in both phases and give different early phases, or
+when the kept choice saw a single phase and the new samples prove the other one early. In the first
+case the read point is chosen afresh, in the second it stays and is one cycle more after the early
+phase.
+
 Order markers are checked only on words with normal status, and an error-propagation word does not end a
 non-data period. When the slip threshold is reached, the word that completes it (order marker 1) opens the
 next pair. A move of the word phase while the FIFO runs restarts the FIFO. Only an underflow or overflow
 counts as a FIFO slip; an rx reset, a word-phase move or a restart requested by the core restarts the FIFO
-without counting. An empty FIFO is counted as an underflow only if the receive side is still seen writing
-in the first cycle of the crossing that reports it, because the end of writing can be sampled one cycle
-late. A latched status bit stays set when a new event meets its clear in the same cycle,
+without counting. A latched status bit stays set when a new event meets its clear in the same cycle,
 whereas a counter cleared in the cycle of an increment reads 0.
+
+``order_slip`` and the link's ``PRBS_ENABLE`` bit reach the receive side through two synchronizer flops
+and are taken when the same value is seen in two consecutive receive clock cycles. In PRBS mode the
+receiver checks no order marker and neither sets nor moves the word phase, and its entries go through
+the FIFO with their statuses as usual.
 
 Alignment
 ---------
@@ -694,11 +737,13 @@ follows.
    ``(p(j) - p(i)) mod orbit`` below 64.
 2. The span with the most links is taken. Among equal counts, the span of the lowest link index wins.
 3. ``R = (p(i) + m + g) mod orbit``, where ``m`` is the largest ``(p(j) - p(i)) mod orbit`` in the span
-   and ``g`` is the guard (``ALIGN_CONTROL``, 0 to 3) in force when the arrivals are recorded.
+   and ``g`` is the guard (``ALIGN_CONTROL``, 0 to 3) in force in the crossing in which the realign-all
+   starts. The realign-all after a core reset takes the reset value 0.
 
 Each link in the span gets the automatic delay ``(R - p(n)) mod orbit``, which lies between ``g`` and
 ``63 + g``, and the total delay of that plus the global offset. Links outside the span stay masked and are
-reported out of range. The latest link of the span gets the guard as its automatic delay, so the guard
+reported out of range, without a count by monitor event 31. The latest link of the span gets the guard
+as its automatic delay, so the guard
 adds ``g`` crossings to the trigger latency of every link. In return a link that comes back up to ``g``
 crossings later than before can be realigned without moving the reference. With the reset value of 0 a
 link that comes back later than the reference stays masked and out of range until the next realign-all,
@@ -758,12 +803,13 @@ delay-line input and its delay becomes ``(R - p(n)) mod orbit`` plus the global 
 link's delay changes. Clean data is counted at the input as a run of words with normal status and
 consecutive crossing LSBs, where the crossing after the last of the orbit is crossing 0, so its LSBs are 00
 whatever the orbit length. The link is readmitted when its new arrival is known, its automatic delay is
-between 0 and ``63 + g`` and the run has reached one orbit. That happens within two orbits of the start of clean
-data. A link whose new delay is out of range stays masked, reports it in ``LINK_OUT_OF_RANGE`` and
-``LINK_STATUS``, and is counted by monitor event 31 in the crossing in which it is found. It stays so
-until a realign-all, a Resync or a new clean run restarts its search. A Resync restarts the search on
+between 0 and ``63 + g``, with the guard of the last realign-all, and the run has reached one orbit. That
+happens within two orbits of the start of clean data. A link whose new delay is out of range stays
+masked, reports it in ``LINK_OUT_OF_RANGE`` and ``LINK_STATUS``, and is counted by monitor event 31 in
+the crossing in which it is found. It stays so until a realign-all, a Resync or a new clean run restarts
+its search, and a search that finds it out of range again counts again. A Resync restarts the search on
 every masked link. A disabled link is masked and takes no part in alignment. A link in PRBS mode is
-masked in the same way (see `PRBS mode`_).
+masked in the same way and shows state 3 in ``LINK_STATUS`` (see `PRBS mode`_).
 
 The following details complete the rules above.
 

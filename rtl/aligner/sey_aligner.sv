@@ -69,6 +69,7 @@ module sey_aligner
     logic resync;
     logic restart;
     logic held;
+    logic discontinuity;
   } pulse_t;
 
   localparam control_t ControlReset = '{
@@ -99,19 +100,22 @@ module sey_aligner
   // is checked and registered with its pattern word in the cycle after it. The row
   // goes out at the next xing, and waits through the third cycle of a stretched
   // crossing so that the latency buffer keeps its write in phase 0.
-  pulse_t       pulse_q;
-  pulse_t       pulse_d;
-  logic   [1:0] mismatch;
-  logic         tick;
-  logic         write;
-  logic         strobe;
-  logic         realign_request;
-  logic         resync_request;
+  pulse_t         pulse_q;
+  pulse_t         pulse_d;
+  control_t       control;
+  control_t       next;
+  logic     [1:0] mismatch;
+  logic           tick;
+  logic           write;
+  logic           strobe;
+  logic           realign_request;
+  logic           resync_request;
 
   always_comb begin
     pulse_d.capture = timing.xing;
     pulse_d.restart = timing.rephase;
     pulse_d.held    = tick | (pulse_q.held & ~timing.xing);
+    pulse_d.discontinuity = tick ? control.discontinuity : pulse_q.discontinuity;
     // a Resync comes in the tick cycle and acts from the next crossing
     pulse_d.resync  = timing.resync | (pulse_q.resync & ~tick);
     if (tick) begin
@@ -140,12 +144,10 @@ module sey_aligner
   assign resync_request  = pulse_q.resync;
 
   // active configuration
-  control_t                  control;
-  control_t                  next;
-  logic     [       BxW-1:0] orbit_active;
-  logic                      orbit_changed;
-  logic     [ThresholdW-1:0] err_consecutive;
-  logic     [ThresholdW-1:0] err_in_span;
+  logic [       BxW-1:0] orbit_active;
+  logic                  orbit_changed;
+  logic [ThresholdW-1:0] err_consecutive;
+  logic [ThresholdW-1:0] err_in_span;
 
   assign orbit_active = (cfg.orbit < BxW'(OrbitMin)) ? BxW'(OrbitMin) : cfg.orbit;
   assign orbit_changed = orbit_active != control.orbit;
@@ -422,7 +424,6 @@ module sey_aligner
       BxW'(reference_bx_raw + {1'b0, control.orbit}) : reference_bx_raw[BxW-1:0];
 
   // row markers travel with the row registered in the same tick
-  logic                row_discontinuity_q;
   logic [NumLinks-1:0] row_out_of_sync_q;
   logic [     BxW-1:0] bx_q;
   logic [     BxW-1:0] reference_bx_q;
@@ -431,14 +432,12 @@ module sey_aligner
   // crossing-counter reset or an offset change shows with its first row
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      row_discontinuity_q <= 1'b0;
-      row_out_of_sync_q   <= '0;
-      bx_q                <= '0;
-      reference_bx_q      <= '0;
+      row_out_of_sync_q <= '0;
+      bx_q              <= '0;
+      reference_bx_q    <= '0;
     end else if (tick) begin
-      row_discontinuity_q <= control.discontinuity;
-      row_out_of_sync_q   <= lane_out_of_sync;
-      bx_q                <= bx_xing_q;
+      row_out_of_sync_q <= lane_out_of_sync;
+      bx_q              <= bx_xing_q;
       if (running || admit) begin
         reference_bx_q <= reference_bx_next;
       end
@@ -447,7 +446,7 @@ module sey_aligner
 
   assign aligned.strobe = strobe;
   assign aligned.bx = bx_q;
-  assign aligned.discontinuity = strobe & row_discontinuity_q;
+  assign aligned.discontinuity = strobe & pulse_q.discontinuity;
   assign aligned.out_of_sync = row_out_of_sync_q;
 
   assign rx.restart_req = {NumLinks{pulse_q.restart}};

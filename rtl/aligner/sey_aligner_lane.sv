@@ -67,6 +67,7 @@ module sey_aligner_lane
     logic [BlockCountW-1:0]  in_block;
     logic                    missing_zero;
     logic [MarkerCountW-1:0] markers;
+    logic [DelayW-1:0]       selected;
   } lane_t;
 
   localparam int LaneW = $bits(lane_t);
@@ -104,7 +105,6 @@ module sey_aligner_lane
 
   // delay line: written in the xing cycle, read in the tick cycle that follows it
   logic          [    DelayW-1:0] total_delay;
-  logic          [    DelayW-1:0] selected_q;
   logic          [DelayAddrW-1:0] write_addr;
   logic          [DelayAddrW-1:0] read_addr;
   logic                           read_req;
@@ -175,24 +175,15 @@ module sey_aligner_lane
 
   assign stored = aligned_word_t'(decoded);
 
-  // the output of the next tick uses the delay this tick's read was made with
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      selected_q <= '0;
-    end else if (tick_i) begin
-      selected_q <= total_delay;
-    end
-  end
-
   // delay-line output
   aligned_word_t delayed;
   logic          from_ram;
 
   always_comb begin
     from_ram = 1'b0;
-    if (selected_q == DelayW'(0)) begin
+    if (current.selected == DelayW'(0)) begin
       delayed = in_word;
-    end else if (selected_q == DelayW'(1)) begin
+    end else if (current.selected == DelayW'(1)) begin
       delayed = held_q;
     end else begin
       delayed  = stored;
@@ -321,16 +312,21 @@ module sey_aligner_lane
   logic searching;
   logic readmit;
   logic admitted;
+  logic found_out_of_range;
 
   assign searching = (current.state == LinkMasked) | (current.state == LinkOutOfRange);
 
   always_comb begin
-    next     = current;
-    readmit  = 1'b0;
-    admitted = 1'b0;
+    next               = current;
+    readmit            = 1'b0;
+    admitted           = 1'b0;
+    found_out_of_range = 1'b0;
+
+    // the output of the next tick uses the delay this tick's read was made with
+    next.selected      = total_delay;
 
     // arrival of the marker at the delay-line input
-    next.run = run_next;
+    next.run           = run_next;
     if (clean_in && stub_bc0(word_i.stub) && !freeze_i) begin
       next.arrival = arrival_count_i;
       next.known   = 1'b1;
@@ -381,6 +377,7 @@ module sey_aligner_lane
       end else if (current.known) begin
         if (!auto_in_range) begin
           next.state = LinkOutOfRange;
+          found_out_of_range = current.state != LinkOutOfRange;
         end else begin
           // the delay follows the arrival while the link is masked and must
           // have settled one tick before the link is admitted, so the read
@@ -481,7 +478,6 @@ module sey_aligner_lane
   assign ecc_single_o = tick_i & aligned_now & from_ram & stored_single;
   assign ecc_double_o = tick_i & aligned_now & from_ram & stored_double;
   assign out_of_sync_o = tick_i & out_of_sync;
-  assign out_of_range_o = tick_i & (next.state == LinkOutOfRange) &
-      (current.state != LinkOutOfRange);
+  assign out_of_range_o = tick_i & found_out_of_range;
 
 endmodule
