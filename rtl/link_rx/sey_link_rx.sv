@@ -472,7 +472,7 @@ module sey_link_rx
   );
 
   // delivered word, held until the next read
-  logic error_event_q;
+  logic error_event;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -487,18 +487,13 @@ module sey_link_rx
     if (read_q.underflow && fifo_writing) word_o.slip = 1'b1;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      error_event_q <= 1'b0;
-    end else begin
-      error_event_q <= read_q.after_xing && (!word_o.present || word_o.rx_error ||
+  // in the cycle in which the aligner takes the word
+  assign error_event = read_q.after_xing && (!word_o.present || word_o.rx_error ||
                                              word_o.order_error || word_o.parity_error ||
                                              word_o.restart || word_o.slip);
-    end
-  end
 
-  assign locked_o      = fifo_open && word_o.present && !word_o.rx_error;
-  assign error_event_o = error_event_q;
+  assign locked_o = fifo_open && word_o.present && !word_o.rx_error;
+  assign error_event_o = error_event;
 
   // counters and latched statuses
   logic                                 core_alive;

@@ -130,7 +130,7 @@ module tb_link_rx;
       #(rx_phase + Period - JitterMax);
       /* verilator lint_on ZERODLY */
       rx_running = 1'b1;
-      rx_cycles = 0;
+      rx_cycles  = 0;
       // stop only after an even number of cycles, so the words keep their crossing
       while (rx_enable || rx_cycles[0]) begin
         rx_cycles++;
@@ -411,13 +411,13 @@ module tb_link_rx;
       if (word.present && word != last_word && !last_slot) begin
         error("word read outside the two cycles after a crossing start");
       end
+      expect_event = after_xing && (!word.present || word.rx_error || word.order_error ||
+                              word.parity_error || word.restart || word.slip);
       if (error_event != expect_event) begin
         error($sformatf("error event %b, expected %b", error_event, expect_event));
       end
       if (error_event) error_events++;
       if (seu) seu_pulses++;
-      expect_event = after_xing && (!word.present || word.rx_error || word.order_error ||
-                              word.parity_error || word.restart || word.slip);
       last_word = word;
       last_slot = xing || after_xing;
     end else begin
@@ -1253,8 +1253,13 @@ module tb_link_rx;
         if (reference < 0) begin
           reference = latency_low;
         end else if (latency_low != reference) begin
-          error($sformatf("%s: latency %0d ps after restart %0d, %0d ps at the start", label,
-                          latency_low, trial, reference));
+          error($sformatf(
+                "%s: latency %0d ps after restart %0d, %0d ps at the start",
+                label,
+                latency_low,
+                trial,
+                reference
+                ));
         end
       end
       note($sformatf("read point at %s", label));
