@@ -472,24 +472,19 @@ module sey_aligner
     assign stat.out_of_range[link] = lane_state[link] == StateOutOfRange;
   end
 
-  // event pulses
+  // event pulses, in the tick of the row they belong to
+  assign ecc_single_o   = |lane_ecc_single;
+  assign ecc_double_o   = |lane_ecc_double;
+  assign link_error_o   = |lane_errored;
+  assign out_of_sync_o  = |lane_out_of_sync;
+  assign out_of_range_o = |lane_out_of_range;
+  assign timeout_o      = tick & timeout_event & ~realign_start;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      ecc_single_o   <= 1'b0;
-      ecc_double_o   <= 1'b0;
-      link_error_o   <= 1'b0;
-      out_of_sync_o  <= 1'b0;
-      out_of_range_o <= 1'b0;
-      timeout_o      <= 1'b0;
-      seu_o          <= 1'b0;
+      seu_o <= 1'b0;
     end else begin
-      ecc_single_o   <= |lane_ecc_single;
-      ecc_double_o   <= |lane_ecc_double;
-      link_error_o   <= |lane_errored;
-      out_of_sync_o  <= |lane_out_of_sync;
-      out_of_range_o <= |lane_out_of_range;
-      timeout_o      <= tick & timeout_event & ~realign_start;
-      seu_o          <= (|mismatch) | (|lane_seu);
+      seu_o <= (|mismatch) | (|lane_seu);
     end
   end
 

@@ -8,6 +8,8 @@ module sey_aligner_wrap
     input logic resync_i,
     input logic rephase_i,
     input logic [NumLinks-1:0] link_enable_i,
+    input logic [NumLinks-1:0] prbs_enable_i,
+    input logic [AlignGuardW-1:0] guard_i,
     input logic [BxW-1:0] orbit_i,
     input logic [GlobalOffsetW-1:0] global_offset_i,
     input logic [7:0] err_consecutive_i,
@@ -17,11 +19,14 @@ module sey_aligner_wrap
     input logic clear_counters_i,
     input rx_stub_t [NumLinks-1:0] word_i,
     input logic [NumLinks-1:0] locked_i,
+    input aligned_row_t inject_row_i,
+    input logic [NumLinks-1:0] inject_replace_i,
     output logic [NumLinks-1:0] restart_req_o,
     output aligned_row_t row_o,
     output logic strobe_o,
     output logic [BxW-1:0] bx_o,
     output logic discontinuity_o,
+    output logic [NumLinks-1:0] row_out_of_sync_o,
     output logic [1:0] state_o,
     output logic timeout_o,
     output logic done_o,
@@ -38,6 +43,7 @@ module sey_aligner_wrap
     output logic ecc_double_o,
     output logic link_error_o,
     output logic out_of_sync_o,
+    output logic found_out_of_range_o,
     output logic align_timeout_o,
     output logic seu_o
 );
@@ -46,6 +52,7 @@ module sey_aligner_wrap
   sey_cfg_if cfg ();
   sey_rx_if rx ();
   sey_aligned_if aligned ();
+  sey_inject_if inject ();
   sey_align_stat_if stat ();
 
   // the unit reads the crossing strobe and number, Resync and the rephase request
@@ -88,6 +95,13 @@ module sey_aligner_wrap
     cfg.pattern_stop          = 1'b0;
     cfg.clear_counters        = clear_counters_i;
     cfg.clear_latched         = 1'b0;
+    cfg.guard                 = guard_i;
+    cfg.prbs_enable           = prbs_enable_i;
+    cfg.spy_link              = '0;
+    cfg.spy_source            = spy_source_e'(0);
+    cfg.spy_pretrigger        = '0;
+    cfg.spy_arm               = 1'b0;
+    cfg.spy_trigger           = 1'b0;
   end
 
   assign rx.word             = word_i;
@@ -98,6 +112,9 @@ module sey_aligner_wrap
   assign strobe_o            = aligned.strobe;
   assign bx_o                = aligned.bx;
   assign discontinuity_o     = aligned.discontinuity;
+  assign row_out_of_sync_o   = aligned.out_of_sync;
+  assign inject.row          = inject_row_i;
+  assign inject.replace      = inject_replace_i;
 
   assign state_o             = stat.state;
   assign timeout_o           = stat.timeout;
@@ -113,19 +130,21 @@ module sey_aligner_wrap
   assign stat.counter_clear  = counter_clear_i;
 
   sey_aligner u_aligner (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .timing       (timing),
-      .cfg          (cfg),
-      .rx           (rx),
-      .aligned      (aligned),
-      .stat         (stat),
-      .ecc_single_o (ecc_single_o),
-      .ecc_double_o (ecc_double_o),
-      .link_error_o (link_error_o),
-      .out_of_sync_o(out_of_sync_o),
-      .timeout_o    (align_timeout_o),
-      .seu_o        (seu_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .timing        (timing),
+      .cfg           (cfg),
+      .rx            (rx),
+      .aligned       (aligned),
+      .inject        (inject),
+      .stat          (stat),
+      .ecc_single_o  (ecc_single_o),
+      .ecc_double_o  (ecc_double_o),
+      .link_error_o  (link_error_o),
+      .out_of_sync_o (out_of_sync_o),
+      .out_of_range_o(found_out_of_range_o),
+      .timeout_o     (align_timeout_o),
+      .seu_o         (seu_o)
   );
 
 endmodule

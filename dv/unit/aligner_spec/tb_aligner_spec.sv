@@ -893,9 +893,8 @@ module tb_aligner_spec;
         rl_active = 1'b0;
       end
     end
-    // the pulses of a crossing come after its end
-    if (o_ecc_single[mod(k-1, HistDepth)]) p_ecc_single++;
-    if (o_ecc_double[mod(k-1, HistDepth)]) p_ecc_double++;
+    if (o_ecc_single[s]) p_ecc_single++;
+    if (o_ecc_double[s]) p_ecc_double++;
     if (pipe < 0 && al_valid && k - 1 >= al_k) learn_pipe(k - 1);
     run_checker(k - CheckLag);
   endfunction
@@ -969,7 +968,7 @@ module tb_aligner_spec;
     cycles++;
     if (cycles > WatchdogCycles) $fatal(1, "watchdog: %0d cycles", cycles);
     if (k_cur >= 0 && rst_n) begin
-      // a row and its event pulses come after the tick of the crossing they belong to
+      // a row comes after the tick of the crossing it belongs to
       s = mod(k_row, HistDepth);
       if (aligned.strobe) begin
         o_row[s] = aligned.row;
@@ -986,8 +985,8 @@ module tb_aligner_spec;
       if (out_of_sync) p_oos++;
       if (link_error) p_err++;
       if (align_timeout) p_timeout++;
-      if (ecc_single) o_ecc_single[s] = 1'b1;
-      if (ecc_double) o_ecc_double[s] = 1'b1;
+      if (ecc_single) o_ecc_single[mod(k_cur, HistDepth)] = 1'b1;
+      if (ecc_double) o_ecc_double[mod(k_cur, HistDepth)] = 1'b1;
       if (seu) p_seu++;
     end
     if (dut.tick) k_row = k_cur;
