@@ -11,6 +11,10 @@ module sey_link_rx_chk
     input logic                xing_i,
     input rx_stub_t            word_o,
     input logic                restart_req_i,
+    input logic     [     1:0] read_state,
+    input logic                read_slot,
+    input logic                read_proven,
+    input logic                read_kept,
     input logic                rd_flush,
     input logic                rd_pop,
     input logic     [PtrW-1:0] rd_ptr,
@@ -64,9 +68,31 @@ module sey_link_rx_chk
   end
 
   word_read_point_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $changed(word_o) && word_o.present |-> $past(xing_i) || $past(after_xing_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
+      word_o
+  ) && word_o.present |-> $past(
+      xing_i
+  ) || $past(
+      after_xing_q
+  ))
   else $error("link %0d: word read outside the two cycles after a crossing start", LinkIndex);
+
+  // once running, one read per crossing at the chosen cycle
+  localparam logic [1:0] ReadRun = 2'd3;
+  localparam logic [1:0] ReadMeasure = 2'd1;
+
+  read_at_point_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_pop && (read_state == ReadRun) |-> read_slot)
+  else $error("link %0d: read outside the read point", LinkIndex);
+
+  // a start that saw a late pointer sample, and a start that kept an earlier read point
+  late_sample_seen_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      (read_state == ReadMeasure) && read_proven);
+
+  read_point_kept_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (read_state == ReadMeasure) && read_kept);
 
   crossing_length_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) xing_i |=> !xing_i)
