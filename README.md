@@ -29,11 +29,16 @@ The specification is [doc/interface.rst](doc/interface.rst). The review record i
 
 - 16 link receivers, each on its own recovered clock: status decode (loss of signal, idle, carrier
   extend, error propagation), free-running word pairing that a single bad order marker cannot move, an
-  8-entry asynchronous FIFO with parity and a flush handshake, latched statuses and saturating counters.
+  8-entry asynchronous FIFO with parity and a flush handshake, a read point chosen per link at FIFO start
+  from eight pointer samples so that a late synchronizer sample neither slips nor restarts the link and a
+  restart with unchanged receive clock phase returns to the same rows, PRBS mode that holds the word
+  phase, latched statuses and saturating counters.
 - Aligner with a 256 x 41 SECDED delay line per link: realign-all from BC0 markers with the reference
-  taken from the 64-crossing span that holds the most links, a guard of two crossings, a 5-bit global
-  offset, per-word checks, out-of-sync detection (slip, misplaced marker, consecutive errors, errors within
-  a 64-crossing block), masking and readmission of one link without touching the others.
+  taken from the 64-crossing span that holds the most links, a programmable guard of 0 to 3 crossings
+  (reset value 0), a 5-bit global offset, per-word checks, out-of-sync detection (slip, misplaced marker,
+  consecutive errors, errors within a 64-crossing block) flagged in the row, masking and readmission of
+  one link without touching the others, out-of-range reporting and counting, PRBS links masked, and the
+  pattern multiplexer in its output stage.
 - Pattern injector with a 256-word SECDED pattern memory per link, playback on command or test pulse.
 - Best-stub selector: top four stubs by quality, ties to the lower link, one cycle plus the output register.
 - 1,024-crossing SECDED latency buffer with shadowed depth and stale-row marking after a core reset or an
@@ -156,11 +161,14 @@ laid out unit by unit.
   unpredicted when its aligned crossing is 0 or within two crossings of the end of the shorter orbit or
   past it, because the specification does not say which orbit that row counts in. `top_shadow`
   applies its change away from the orbit end, so that case is not run.
-- The receiver FIFO starts one entry deep to fit the latency budget. At a receive clock phase within
-  about 50 ps of a core edge each later entry becomes visible in the very cycle that reads it, so one
-  late synchronizer sample reads as an underflow and restarts the link. Starting on a level seen one
-  cycle earlier removes this but made the trigger latency 4.04 to 4.48 crossings in `make top_latency`,
-  over the four-crossing limit, so it was not kept.
+- A receiver FIFO start keeps the read point of the link unless the new pointer samples contradict it.
+  After a change of the receive clock phase without a re-phase or core reset, the kept read point can
+  lie one cycle later than a fresh choice would put it, and in the worst case the latency is then one
+  core cycle over the specification's eight. When all eight samples at a start after a core reset or
+  re-phase are late (a receive clock edge a few picoseconds before a core edge, with jitter), the read
+  point lies one cycle late in the same way, and later restarts keep it there so that the rows do not
+  move; the latency is then up to the jitter over eight cycles. `make link_rx` checks the receiver
+  latency from the nominal receive clock edge, within the 20 ps of jitter it applies.
 - No top-level test writes `THROTTLE`, `SYNC_CONTROL`, `RX_CONTROL` or `ALIGN_TIMEOUT` in mid-run, and
   the reference model does not model the last two. No top-level test writes a shadowed register in a
   stretched crossing. A ring double error that pushes a word past the truncation limit is checked in the
