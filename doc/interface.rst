@@ -702,11 +702,10 @@ above four at the read point, or a full FIFO seen by the receive side.
 
 A start after a core reset or a re-phase chooses the read point afresh. Any other start keeps the read
 point of the link and the number of cycles between its early phase and its read point, so a link whose
-receive clock phase has not changed returns its words to the same rows. The new samples change this
-only when they and the kept choice each saw entries in both phases and give different early phases, or
-when the kept choice saw a single phase and the new samples prove the other one early. In the first
-case the read point is chosen afresh, in the second it stays and is one cycle more after the early
-phase.
+receive clock phase has not changed returns its words to the same rows. When the new samples give a
+different early phase and only they saw entries in both phases, the read point stays and lies one cycle
+more after the early phase, up to three cycles. When both or neither of the two choices saw entries in
+both phases, a different early phase chooses the read point afresh.
 
 Order markers are checked only on words with normal status, and an error-propagation word does not end a
 non-data period. When the slip threshold is reached, the word that completes it (order marker 1) opens the
