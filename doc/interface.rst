@@ -768,9 +768,18 @@ masked in the same way (see `PRBS mode`_).
 The following details complete the rules above.
 
 * A change of the orbit length, like one of the global offset, takes effect through the shadow registers,
-  and an orbit change also starts a realign-all. With the new orbit taking effect in crossing ``A``, that
-  realign-all starts in crossing ``A + 1`` and every enabled link is masked from the row of ``A + 1`` until
-  the realign-all admits it. The row of ``A`` is still delivered through the old delays.
+  and an orbit change also starts a realign-all in the crossing ``A`` in which it takes effect (see
+  `Realign-all timing`_). Every enabled link is masked from the row of ``A + 1`` until the realign-all
+  admits it.
+* The row of ``A`` is delivered through the old delays and counts entirely in the old orbit. Its aligned
+  crossing number is that of the row of ``A - 1`` plus one, modulo the old orbit length, even when the
+  number is at or beyond the new length, and its crossing LSB and BC0 position checks use that number.
+  No link is declared out of sync in the row of ``A``, so an orbit whose last crossing falls in that row
+  is not judged by the marker rule. This holds wherever ``A`` falls, at the last crossing of the old or
+  the new orbit and at the crossings before it included.
+* The crossing counter ``bx`` of crossing ``A`` also counts in the old orbit, and the step to crossing
+  ``A + 1`` is the first to use the new length: ``bx`` is 0 in crossing ``A + 1`` when its value in
+  ``A`` is at or above the new length minus 1.
 * A realign-all that records no arrival at all returns to waiting for lock.
 * Lock is judged no earlier than 8 crossings into the wait, and arrivals are measured no earlier than 127
   crossings after the core reset.
@@ -780,6 +789,36 @@ The following details complete the rules above.
   errored word only. Links admitted by a realign-all are not counted as readmissions.
 * The monitor events for delay-line ECC and out-of-sync declarations count crossings, so several links
   hit in one crossing count once.
+
+Realign-all timing
+~~~~~~~~~~~~~~~~~~
+
+A realign-all starts in crossing ``S`` when its ``COMMAND`` bit or a new orbit length takes effect in
+``S``, and in the crossing after a stretched crossing for a re-phase. The first realign-all after a core
+reset behaves as one started in crossing -1. Every enabled link is masked from the row of ``S + 1``, and
+the row of ``S`` is delivered through the old delays and declares no link out of sync. A realign-all
+that starts while another runs restarts it.
+
+The wait for lock counts crossings, and in crossing ``S + k`` its count is ``k - 1``. In every crossing
+from ``S + 9`` on, that is with a count of 8 or more, the wait ends when every enabled link is locked in
+that crossing. Otherwise it ends with a timeout in the first crossing whose count is at least
+``ALIGN_TIMEOUT`` as in force in that crossing, so a value ``T`` of 8 or more times out in crossing
+``S + T + 1`` and smaller values act as 8. The count stops at 65,535, so 0xFFFF times out in crossing
+``S + 65536``. The crossing in which the wait ends is called ``E`` below. The timeout bit of
+``ALIGN_STATUS``, the alarm and monitor event 29 belong to crossing ``E``. The links locked in ``E`` and
+enabled take part, and every other link stays masked.
+
+A link's arrival is recorded when a clean word with the BC0 marker enters its delay line, and is
+forgotten when its clean run at the input restarts. The arrival counter holds ``w mod orbit`` in crossing
+``w`` after a core reset. With a new orbit length taking effect in crossing ``A``, the step from crossing
+``A + 1`` to ``A + 2`` is the first to use it, and a count at or above the new length minus 1 goes to 0
+at that step. Only arrivals recorded in crossing ``E`` or later count. The measurement ends in the first
+crossing ``M`` after ``E``, and no earlier than crossing 127 after the core reset, in which every link
+that takes part and is still enabled has an arrival recorded in a crossing before ``M``, or in crossing
+``E + orbit + 2`` if that comes first. If no arrival is recorded, a new wait starts as if the realign-all
+had started in crossing ``M``. Otherwise the reference is formed and the links in the span are admitted
+in crossing ``M + 20``. ``ALIGN_STATUS`` shows done from that crossing, and the row of ``M + 21`` is the
+first row with the admitted links and the first row counted after the discontinuity (see `Stale rows`_).
 
 Readout
 -------
@@ -1123,23 +1162,160 @@ The register header ``sw/sey_roc_regs.h`` gives the same map to software.
 Configuration timing
 ~~~~~~~~~~~~~~~~~~~~
 
-A register write takes effect in the core crossing after the one in which its last data bit is
-sampled, except for the shadowed registers.
+A register write is committed at the end of the last cycle of the crossing ``X`` in which its last data
+bit is sampled, whatever the phase of the sampling cycle. A write sampled in a phase-0 cycle, or in the
+middle cycle of a stretched crossing, waits in a staging register for that last cycle. The units see the
+new value from the first cycle of crossing ``S = X + 1``, and a ``COMMAND`` bit or a write-one-to-clear
+acts from that first cycle. The shadowed registers follow their own rule, given after the table.
+
+The table gives, for a write taking effect in crossing ``S``, the first row, crossing or accept that shows
+it. The row of crossing ``w`` is the aligned row of core crossing ``w`` as the selector and the latency
+buffer receive it, after pattern injection (see `Trigger path`_). Every entry holds at either phase of the
+sampling cycle and in a stretched crossing. A status that is said to change in a crossing can be read
+with its new value from the second cycle of that crossing.
+
+.. list-table:: First effect of a write taking effect in crossing S
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Register
+     - Field
+     - First effect
+   * - ``LINK_ENABLE``
+     - bit ``n`` cleared
+     - Row of ``S + 1``: link ``n`` is masked and ``LINK_STATUS`` shows it disabled. The row of ``S`` is
+       delivered as before. From crossing ``S`` on the link takes no part in the lock test or the
+       arrivals of a realign-all.
+   * - ``LINK_ENABLE``
+     - bit ``n`` set
+     - Row of ``S + 1``: link ``n`` is masked and searching. Its clean run at the delay-line input starts
+       with the word that enters in crossing ``S``, and only a marker entering in ``S`` or later gives
+       its arrival. It is readmitted by the rules of `Alignment`_, at the earliest in the row of
+       ``S + orbit + 1``.
+   * - ``PRBS_ENABLE``
+     - bit ``n`` set
+     - As a ``LINK_ENABLE`` clear in ``S``. The checker takes the pair read from the FIFO in crossing
+       ``S`` as its first, unlocked. The receiver keeps its word phase for every word judged with the new
+       value, with the same bound as ``RX_CONTROL``.
+   * - ``PRBS_ENABLE``
+     - bit ``n`` cleared
+     - As a ``LINK_ENABLE`` set in ``S``. The checker checks no pair read in crossing ``S`` or later and
+       is unlocked from crossing ``S``, without counting a lock loss.
+   * - ``PATTERN_ENABLE``
+     - bit ``n``
+     - Row of ``S``: from that row on, link ``n`` is replaced, or no longer replaced, in every row that
+       playback injects.
+   * - ``SYNC_CONTROL``
+     - ``err_consecutive``, ``err_in_span``
+     - Row of ``S``: its out-of-sync test uses the new value. The counts of errored crossings gathered
+       before ``S`` are kept.
+   * - ``RX_CONTROL``
+     - ``order_slip``
+     - Receive side. A word sampled at the pins more than four core cycles after crossing ``S`` starts
+       is judged with the new value, a word sampled at most three cycles after it with the old value,
+       and a word in between with either. The count of crossings with both markers wrong is kept, so a
+       lower value completes a slip at the next such crossing when the count already reaches it.
+   * - ``TRUNC_LIMIT``
+     -
+     - Accept of crossing ``S`` on. A fragment of an earlier accept keeps the limit of its accept.
+   * - ``THROTTLE``
+     - ``throttle_high``, ``throttle_low``
+     - Compared with the entries in use from the first cycle of ``S``, so ``throttle_o`` can change from
+       the second cycle of ``S``. Monitor event 18 and ``READOUT_STATUS`` bit 8 follow ``throttle_o``.
+   * - ``PATTERN_CONTROL``
+     - 7:0 last address, 8 loop
+     - The step made after the row of ``S + 1``. If the address played in the row of ``S + 1`` is at or
+       above the new last address, the row of ``S + 2`` gets address 0 when the new bit 8 is set and
+       passes unchanged otherwise.
+   * - ``PATTERN_CONTROL``
+     - 9 start on test pulse
+     - Test pulse of crossing ``S`` on.
+   * - ``ALIGN_TIMEOUT``
+     -
+     - Compared with the wait count in crossing ``S`` on (see `Realign-all timing`_).
+   * - ``ALIGN_CONTROL``
+     - guard
+     - Realign-all that starts in crossing ``S`` or later. A realign-all takes the guard in the crossing
+       in which it starts, and the readmission bound ``63 + g`` uses the guard of the last realign-all.
+   * - ``SPY_CONTROL``
+     -
+     - Arm command that takes effect in crossing ``S`` or later.
+   * - ``IRQ_MASK``
+     -
+     - ``irq_o`` from the second cycle of ``S``.
+   * - ``ALARM``
+     - bits written 1
+     - Cleared at the end of the first cycle of ``S``. A bit whose source is signalled in crossing ``S``
+       or later stays set. ``irq_o`` shows the clear from crossing ``S + 1``.
+   * - ``LINK_LATCHED n``
+     - bits written 1
+     - Cleared at the end of the first cycle of ``S``. A bit stays set when its event reaches the core
+       in crossing ``S`` or later, which is the case for a word sampled at the pins at most three core
+       cycles before crossing ``S`` starts, or later. An event of a word sampled five or more cycles
+       before it does not keep the bit set.
+   * - ``COMMAND``
+     - 0 realign-all
+     - Row of ``S + 1``: every enabled link is masked. The row of ``S`` is delivered through the old
+       delays and declares no link out of sync. The wait starts in crossing ``S + 1``.
+   * - ``COMMAND``
+     - 1 pattern start
+     - Row of ``S + 2`` gets address 0. ``READOUT_STATUS`` bit 10 is set from crossing ``S``.
+   * - ``COMMAND``
+     - 2 pattern stop
+     - Row of ``S + 2`` passes unchanged. The row of ``S + 1`` is the last one injected.
+   * - ``COMMAND``
+     - 3 clear all counters
+     - Every counter reads 0 through crossing ``S`` and counts the events signalled in crossing
+       ``S + 1`` and later (see `Counters`_).
+   * - ``COMMAND``
+     - 4 clear latched statuses
+     - As a write of all ones to every ``LINK_LATCHED`` register.
+   * - ``COMMAND``
+     - 5 spy arm
+     - ``SPY_CONTROL`` in force in crossing ``S`` is taken. ``SPY_STATUS`` shows armed from crossing
+       ``S + 1``, and the row of ``S + 2`` is the first row written.
+   * - ``COMMAND``
+     - 6 spy trigger
+     - Row of ``S + 2`` is the trigger row of source 0.
+   * - ``COUNTER_CLEAR``
+     - index
+     - As ``COMMAND`` bit 3, for the one counter.
+   * - ``PATTERN_ADDR``
+     -
+     - The word is read from the memory in crossing ``S`` and is in ``PATTERN_DATA`` from crossing
+       ``S + 2``.
+   * - ``PATTERN_DATA``
+     - write
+     - The memory is written in crossing ``S``, after the playback read of that crossing. The word is
+       played from the row of ``S + 2`` on.
+   * - ``LATENCY_DEPTH``, ``WINDOW_SIZE``
+     - shadowed
+     - Accept of crossing ``A`` on.
+   * - ``ORBIT_LENGTH``
+     - shadowed
+     - Crossing counter of crossing ``A + 1`` on. Every enabled link is masked from the row of
+       ``A + 1``, and the row of ``A + 2`` is the first counted after the discontinuity. The row of
+       ``A`` counts in the old orbit (see `Alignment`_).
+   * - ``GLOBAL_OFFSET``
+     - shadowed
+     - Row of ``A + 2``, the first row through the new delays and the first counted after the
+       discontinuity.
 
 ``LATENCY_DEPTH``, ``WINDOW_SIZE``, ``ORBIT_LENGTH`` and ``GLOBAL_OFFSET`` are written into shadow
-copies. A Resync arms them. They take effect in the crossing after the first crossing, from the Resync's
-crossing on, in which no window is open or pending, counting a window opened by an accept in that
-crossing. ``SHADOW_STATUS`` bit 0 is then set. Depth and window size apply to the accepts of that crossing
-on, so no window ever straddles a change of either.
+copies. A Resync arms them. They take effect in the crossing ``A`` after the first crossing, from the
+Resync's crossing on, in which no window is open or pending, counting a window opened by an accept in
+that crossing. ``SHADOW_STATUS`` bit 0 is then set. The values applied are those of the writes that take
+effect in crossing ``A - 1`` or earlier. A shadow write that would take effect in crossing ``A`` itself
+stays pending until the next Resync. Depth and window size apply to the accepts of crossing ``A`` on, so
+no window ever straddles a change of either.
 
-A new global offset or orbit length reaches the aligned stream two crossings later. With the shadow values
-taking effect in crossing ``A``, the row of crossing ``A + 2`` is the first row through the new delays and
-the first row counted after the discontinuity (see `Stale rows`_), and the rows of ``A`` and ``A + 1``
-still come through the old delays. A new orbit length also masks every link from the row of ``A + 1``
-(see `Alignment`_). The delay was chosen because the aligner reads a row's word from its
-delay line in the crossing before that row, when the quiet test of the crossing before ``A`` is not yet
-decided. The aligned stream has a discontinuity only when the applied global offset or orbit length
-differs from the value before, so a Resync with no new shadow values marks no row stale.
+A new global offset or orbit length reaches the aligned stream two crossings later. The rows of ``A`` and
+``A + 1`` still come through the old delays, and the row of ``A + 2`` is the first row through the new
+delays and the first row counted after the discontinuity (see `Stale rows`_). The delay was chosen
+because the aligner reads a row's word from its delay line in the crossing before that row, when the
+quiet test of the crossing before ``A`` is not yet decided. The aligned stream has a discontinuity only
+when the applied global offset or orbit length differs from the value before, so a Resync with no new
+shadow values marks no row stale.
 
 Pattern access
 ~~~~~~~~~~~~~~
@@ -1147,8 +1323,8 @@ Pattern access
 Writing ``PATTERN_DATA`` writes the word at ``PATTERN_ADDR``. Writing ``PATTERN_ADDR`` reads that word
 into ``PATTERN_DATA``, where it is ready before any I2C master can read it. With ``PATTERN_ADDR`` bit 31
 set, every read or write of ``PATTERN_DATA`` moves the address to the next word and reads that word into
-``PATTERN_DATA``. A pattern word written in crossing ``X`` is played from the row of crossing ``X + 2``
-on. An access is served in the
+``PATTERN_DATA``. A pattern word written by a write that takes effect in crossing ``S`` is played from the
+row of crossing ``S + 2`` on. An access is served in the
 phase in which playback does not read, so an access to the word that playback reads in the same crossing
 does not disturb it: playback gets the old word and the write lands after it. A word read back with a
 double error is returned as stored and counted as uncorrectable. The ECC event of a word read back
@@ -1229,6 +1405,47 @@ clear in the same cycle as an increment wins. ``COMMAND`` bit 3 clears every cou
      - crossings with an errored pair on any locked PRBS checker
    * - 33
      - crossings with a lock loss on any PRBS checker
+
+A clear by ``COMMAND`` bit 3 or ``COUNTER_CLEAR`` that takes effect in crossing ``S`` holds the counter at 0
+in every cycle of ``S``, so it counts exactly the events signalled in crossing ``S + 1`` and later. An
+alarm bit cleared in ``S`` stays set for a source signalled in ``S`` or later (see `Alarms`_). The crossing
+in which an event is signalled is given below.
+
+.. list-table:: Crossing in which an event is signalled
+   :header-rows: 1
+
+   * - Counters
+     - Crossing
+   * - link receiver ``k`` = 0 to 4
+     - Receive side. After a clear taking effect in ``S``, the event of a word sampled at the pins at
+       most three core cycles before crossing ``S + 1`` starts, or later, is counted, and that of a word
+       sampled five or more cycles before it is not.
+   * - link receiver ``k`` = 5, monitor event 30
+     - the crossing in which the word is read from the FIFO
+   * - aligner, monitor events 1, 2, 20, 21, 31
+     - the crossing of the row
+   * - monitor events 3, 4 during playback
+     - the crossing after the row
+   * - monitor events 5, 6
+     - the crossing in which the row is read, ``w + D`` for the row of ``w``
+   * - monitor events 13, 14
+     - the crossing after the accept
+   * - monitor event 18
+     - a crossing whose first cycle has ``throttle_o`` set
+   * - monitor events 22, 23, 24, 28
+     - the crossing of the strobe that carries the byte
+   * - monitor event 25
+     - the crossing whose strobe is missing
+   * - monitor event 26
+     - the crossing of the cycle after the misplaced strobe
+   * - monitor event 27
+     - the stretched crossing
+   * - monitor event 29
+     - the crossing ``E`` in which the wait of a realign-all times out
+   * - monitor events 32, 33, PRBS counters
+     - the crossing in which the pair is read
+   * - monitor events 0, 7 to 12, 15 to 17, 19, and 3, 4 for a read-back
+     - the cycle of the event, which depends on the output, the I2C accesses or the upset
 
 Alarms
 ~~~~~~
