@@ -817,8 +817,9 @@ crossing ``M`` after ``E``, and no earlier than crossing 127 after the core rese
 that takes part and is still enabled has an arrival recorded in a crossing before ``M``, or in crossing
 ``E + orbit + 2`` if that comes first. If no arrival is recorded, a new wait starts as if the realign-all
 had started in crossing ``M``. Otherwise the reference is formed and the links in the span are admitted
-in crossing ``M + 20``. ``ALIGN_STATUS`` shows done from that crossing, and the row of ``M + 21`` is the
-first row with the admitted links and the first row counted after the discontinuity (see `Stale rows`_).
+in crossing ``M + 20``, except a link whose clean run restarts before then, which stays masked.
+``ALIGN_STATUS`` shows done from that crossing, and the row of ``M + 21`` is the first row with the
+admitted links and the first row counted after the discontinuity (see `Stale rows`_).
 
 Readout
 -------
@@ -903,7 +904,41 @@ Every RAM word is SECDED protected with a Hsiao code. Check-bit column ``i`` is 
 the check width that has three set bits, in ascending order, then those with five, then seven. Reads
 correct single errors and count them. A double error makes the affected link word errored, or the
 affected pattern word errored, and is counted. The descriptor queue keeps two copies in separate macros.
-The builder uses a copy that decodes and sets the descriptor-error flag only when both fail.
+The builder uses a copy that decodes and sets the descriptor-error flag only when both fail. The raw code
+words that the delay lines and the pattern memory hold in registers between the read and the decode are
+protected in the same way, and an error in them is corrected and counted as one in the memory.
+
+Each memory has its own pair of monitor events, corrected and uncorrectable (see `Counters`_). An event is
+counted once per unit of the table below, however many words of that unit have errors. A unit with both a
+single and a double error counts once in each event.
+
+.. list-table:: ECC events
+   :header-rows: 1
+
+   * - Memory
+     - Counted once per
+     - Words included
+   * - 0 delay lines
+     - crossing
+     - the word of each aligned link read for the row from its delay line. Words with a total delay of 0
+       or 1 come from registers, and words of masked links are not included.
+   * - 1 pattern
+     - injected row, and word read back
+     - the words that replace a link word in the row (``PATTERN_ENABLE`` set), and each word loaded into
+       ``PATTERN_DATA``
+   * - 2 latency buffer
+     - row read
+     - the 16 words of a row that is not stale
+   * - 3 row ring
+     - row read for a window
+     - the 16 words of the row. A row shared by two windows is read, and counted, once for each.
+   * - 4 descriptors
+     - descriptor read
+     - both halves of both copies. An uncorrectable event is counted when any half of either copy fails,
+       even when the other copy decodes and the fragment has no descriptor-error flag.
+   * - 5 spy
+     - word read
+     - each word read after the capture is done
 
 A word of the event buffer ring with a double error is sent as an errored stub word. Header 1 and header
 2 are sent before the rows are read, so they describe the rows as written and do not show the change.
@@ -911,10 +946,130 @@ Trailer 0 then has the ring-error flag set. The limit counts the words present i
 sent, and the truncated flag in trailer 0 is set when words were dropped, even if the stub count in header
 2 does not exceed the limit.
 
-All state machines and all control state are triplicated with majority voters, and the voted value is
-written back into all three copies every cycle. The SEU counter counts the core cycles in which any voter
-sees a mismatch, so two upsets corrected in the same cycle count once. Data pipeline registers and
-monitoring counters are not triplicated.
+Triplicated state
+~~~~~~~~~~~~~~~~~
+
+All state machines and all control state are triplicated with majority voters: FSM states, RAM and FIFO
+pointers, credits and run entries, the crossing phase, the crossing and event counters, the aligner's
+delays, arrivals and reference, every configuration register, the register file's staging and command
+pulses, the I2C target, the alarm register and the framing bits (crossing word, last word) of the ring
+words on their way to the builder. The voted value is written back into all three copies every cycle, so
+an upset copy is corrected at the next edge and the vote never shows it.
+
+Each unit reports a voter mismatch to the monitor in the cycle of the mismatch, or one cycle later from
+the aligner, the trigger matcher, the event buffer and the slow control. A receive-side voter reports
+through its link's event synchronizer, a few core cycles later. The SEU counter counts the core
+cycles that carry a report, so an upset of one copy, or of two copies of one register in one cycle, counts
+exactly once. Upsets in several units in one cycle count once for each different reporting delay among
+them.
+
+An upset of two copies of one register in one cycle wins the vote, and the upset value is then written
+back into the third copy. The register holds that value exactly as if its logic had written it at that
+edge, and nothing but the one SEU count reveals it. The outcome depends on the state.
+
+.. list-table:: Upset of two copies of one register
+   :header-rows: 1
+
+   * - State
+     - Outcome
+     - Restored by
+   * - configuration register
+     - as a write of the upset value, seen by the units from the next cycle instead of at a crossing
+       boundary. An active shadow value acts as an applied shadow change, so a new offset or orbit marks
+       a discontinuity and a new orbit starts a realign-all.
+     - a write, a core reset
+   * - register-file staging and command pulses
+     - one register write lost, added or changed, or one command bit acting once
+     - nothing needed
+   * - I2C target and line filters
+     - the transfer in progress is corrupted (wrong register, data or acknowledge), and SDA can stay
+       pulled low until the master clocks SCL
+     - the next START, or SCL pulses
+   * - crossing phase
+     - crossings lengthened or shortened by a cycle, or, from the acquisition state, none until the next
+       strobe, whose byte is ignored. A phase left off the strobe is corrected by a re-phase, with its
+       FIFO restarts and realign-all.
+     - automatic
+   * - crossing counter, event counter
+     - the counter goes on from the upset value. The first fragment after an event counter change has
+       the event-mismatch flag.
+     - a crossing-counter reset, an event-counter reset or Resync
+   * - receiver, FIFO and link read state
+     - a restart of that link: errored words, out of sync, readmission by the normal search
+     - automatic
+   * - aligner state of one link
+     - that link only: errored words, out of sync, then readmitted or reported out of range
+     - automatic, a Resync or realign-all
+   * - aligner sequencer, counters and reference
+     - every link can go out of sync and be readmitted with delays formed from the upset reference. The
+       links stay aligned to one another, and the trigger latency of all of them moves by the same
+       number of crossings.
+     - the next realign-all
+   * - pattern playback
+     - playback starts, stops or jumps to another address
+     - the next command
+   * - latency buffer pointers and row count
+     - the reads of up to ``D`` crossings return rows of other crossings, or are marked stale or not
+     - automatic after ``D`` crossings
+   * - trigger matcher, event buffer and builder
+     - fragments can be lost, duplicated, merged, cut short or wrongly flagged, credits can be lost, and
+       the readout can stop (for example a builder sent into its body state with no window being read)
+     - a core reset only
+   * - alarm register
+     - an alarm bit set or cleared
+     - a write-one-to-clear
+
+A core reset restores every guarantee of this specification. Until then an upset of two copies of
+readout control state leaves no guarantee of one fragment per accept, of accept order or of progress on
+the output.
+
+Unprotected state
+~~~~~~~~~~~~~~~~~
+
+Data pipeline registers, monitoring counters, synchronizers and the receiver FIFO, which has a parity bit
+per entry, are not triplicated. One upset of this state changes at most what the table gives, and never
+stops the block.
+
+.. list-table:: Upset of one unprotected flop
+   :header-rows: 1
+
+   * - State
+     - Worst outcome
+   * - receiver input, pairing and read registers
+     - one word of that link changed, errored or lost, or a restart of that link
+   * - receiver FIFO entry
+     - the word is delivered errored by the parity check. Two upsets in one entry change the word
+       unflagged.
+   * - FIFO pointer and flush handshake synchronizers
+     - one word of that link changed, and a restart of that link
+   * - receive-side event synchronizers and count bases
+     - one link receiver counter changed by up to 8, a latched bit set, or one SEU count
+   * - aligner input, held, output and delay-select registers
+     - one word of one link in one row. A changed delay select can deliver the link's word of another
+       crossing, unflagged when the two are a multiple of four crossings apart.
+   * - row discontinuity markers of the aligner and the pattern injector
+     - the latency buffer restarts its row count, so the reads of the next ``D - 1`` crossings are stale
+   * - pattern injection flags
+     - one or two rows of the pattern-enabled links injected or left unchanged
+   * - span registers of the aligner during a realign-all
+     - a wrong reference, as an upset of two copies of the reference
+   * - selector output
+     - one trigger frame, or ``trig_strobe_o`` missing or added in one crossing
+   * - latency buffer, matcher, ring and builder data registers
+     - one word, one header field or one flag of the fragments whose windows hold it. An upset of the CRC
+       register gives a wrong CRC word.
+   * - descriptor registers (before the queue is written and after it is read)
+     - one descriptor. A window can read other rows or another number of rows, and a run can yield another
+       number of lost-event fragments, up to 16,777,215.
+   * - output registers
+     - one word, or the last flag of one word
+   * - register-file staging data, I2C shift and byte registers, pattern and counter port data
+     - one register write or read with a wrong value
+   * - counters, latched bits, event pulse and ``irq_o`` registers
+     - one counter changed by a bit flip, one latched bit, one event counted or missed, or ``irq_o`` for
+       one cycle
+   * - reset synchronizers
+     - a reset of that domain for one cycle, with the outcome given in `Resets`_
 
 Slow control
 ------------

@@ -339,12 +339,11 @@ task automatic test_seu();
   accept_percent = 30;
   desc_ready_percent = 50;
   item_ready_percent = 60;
-  repeat (12) begin
+  // every register in turn, twice
+  for (int upset = 0; upset < 18; upset++) begin
     wait_crossings($urandom_range(10, 40));
     @(negedge clk);
-    case ($urandom_range(
-        7
-    ))
+    case (upset % 9)
       0: `TB_UPSET(u_matcher.gen_slot[0].u_slot.copy_q[1])
       1: `TB_UPSET(u_matcher.u_write_address.copy_q[0])
       2: `TB_UPSET(u_matcher.u_runs.u_run.copy_q[2])
@@ -352,6 +351,7 @@ task automatic test_seu();
       4: `TB_UPSET(u_buffer.u_credit.copy_q[2])
       5: `TB_UPSET(u_buffer.u_desc_queue.u_queue.copy_q[0])
       6: `TB_UPSET(u_buffer.u_desc_queue.u_kind.copy_q[1])
+      7: `TB_UPSET(u_buffer.u_ring.u_framing.copy_q[1])
       default: `TB_UPSET(u_buffer.u_ring.u_read.copy_q[2])
     endcase
     seu_upsets++;

@@ -59,17 +59,36 @@ module sey_ebuf_ring
     logic spare_valid;
   } skid_t;
 
-  read_t                read_q;
-  read_t                read_d;
-  skid_t                skid_q;
-  skid_t                skid_d;
-  logic  [         1:0] seu;
+  typedef struct packed {
+    logic is_xing;
+    logic last;
+  } framing_t;
 
-  logic                 ram_read;
-  logic                 ram_req;
-  logic  [RowAddrW-1:0] ram_address;
-  logic  [    RowW-1:0] write_code;
-  logic  [    RowW-1:0] read_code;
+  typedef struct packed {
+    logic [StreamW-1:0]  data;
+    logic                errored;
+    logic [LinkIdxW-1:0] link;
+    logic                ring_error;
+  } payload_t;
+
+  typedef struct packed {
+    framing_t head;
+    framing_t spare;
+  } skid_framing_t;
+
+  read_t                        read_q;
+  read_t                        read_d;
+  skid_t                        skid_q;
+  skid_t                        skid_d;
+  skid_framing_t                framing_q;
+  skid_framing_t                framing_d;
+  logic          [         2:0] seu;
+
+  logic                         ram_read;
+  logic                         ram_req;
+  logic          [RowAddrW-1:0] ram_address;
+  logic          [    RowW-1:0] write_code;
+  logic          [    RowW-1:0] read_code;
 
   // encode
   for (genvar link = 0; link < Links; link++) begin : gen_encode
@@ -238,9 +257,11 @@ module sey_ebuf_ring
   end
 
   // item skid: two entries, so item_ready never reaches the ram
-  item_t head_q;
-  item_t spare_q;
-  logic  pop;
+  payload_t head_q;
+  payload_t spare_q;
+  payload_t item_payload;
+  framing_t item_framing;
+  logic pop;
 
   assign skid_ready = !skid_q.spare_valid;
   assign pop = skid_q.head_valid && item_ready_i;
@@ -267,25 +288,58 @@ module sey_ebuf_ring
       .mismatch_o(seu[1])
   );
 
+  assign item_payload = '{
+          data: item.data,
+          errored: item.errored,
+          link: item.link,
+          ring_error: item.ring_error
+      };
+  assign item_framing = '{is_xing: item.is_xing, last: item.last};
+
   always_ff @(posedge clk_i) begin
     if (pop) begin
-      head_q <= skid_q.spare_valid ? spare_q : item;
+      head_q <= skid_q.spare_valid ? spare_q : item_payload;
     end else if (push && !skid_q.head_valid) begin
-      head_q <= item;
+      head_q <= item_payload;
     end
     if (push && skid_q.head_valid && !pop) begin
-      spare_q <= item;
+      spare_q <= item_payload;
     end
   end
 
+  // The last flag ends the window for both the builder and the read state, so a flipped flag
+  // would stall the readout. The framing bits of the skid entries are therefore voted.
+  always_comb begin
+    framing_d = framing_q;
+    if (pop) begin
+      framing_d.head = skid_q.spare_valid ? framing_q.spare : item_framing;
+    end else if (push && !skid_q.head_valid) begin
+      framing_d.head = item_framing;
+    end
+    if (push && skid_q.head_valid && !pop) begin
+      framing_d.spare = item_framing;
+    end
+  end
+
+  sey_tmr_reg #(
+      .Width($bits(skid_framing_t))
+  ) u_framing (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (framing_d),
+      .q_o       (framing_q),
+      .mismatch_o(seu[2])
+  );
+
   assign item_valid_o      = skid_q.head_valid;
-  assign item_is_xing_o    = head_q.is_xing;
-  assign item_last_o       = head_q.last;
+  assign item_is_xing_o    = framing_q.head.is_xing;
+  assign item_last_o       = framing_q.head.last;
   assign item_data_o       = head_q.data;
   assign item_errored_o    = head_q.errored;
   assign item_link_o       = head_q.link;
   assign item_ring_error_o = head_q.ring_error;
-  assign done_o            = pop && head_q.last;
+  assign done_o            = pop && framing_q.head.last;
   assign busy_o            = read_q.busy;
   assign seu_o             = |seu;
 
