@@ -560,8 +560,8 @@ status valid when the stub valid bit is set and empty otherwise. A pattern word 
 delivered errored. The injected rows feed both the selector and the latency buffer.
 
 A stop in crossing ``S`` lets the rows from ``S + 2`` on pass unchanged. A start and a stop in the same
-crossing leave playback stopped. Lowering the last address below the current one ends playback at the
-next step. Pattern ECC events count only words that replace a link word and words read back.
+crossing leave playback stopped. Lowering the last address to or below the address being played ends
+the pass at the next step, after which playback stops, or starts again at address 0 when bit 8 is set. Pattern ECC events count only words that replace a link word and words read back.
 ``READOUT_STATUS`` bit 10 is set while a start is pending or playback runs. A start is pending from the
 crossing of its command or test pulse until its first row, and ``PATTERN_CONTROL`` bit 9 alone does not
 make one pending. The pattern memories are not cleared by any reset.
@@ -644,7 +644,8 @@ and discards the old one. A spy trigger command while not armed does nothing. A 
 idle (all status bits 0).
 
 Writing ``SPY_ADDR`` reads the word at its address. With bit 31 set, every read of ``SPY_DATA`` moves the
-address to the next word (63 wraps to 0) and reads that word. A read while the spy is not done does not
+address to the next word (63 wraps to 0) and reads that word. The address moves when the first byte of ``SPY_DATA``
+is sent, and the next word is in ``SPY_DATA`` five core cycles later. A read while the spy is not done does not
 touch the memory: ``SPY_DATA`` reads 0, the status bits read 0 and ``SPY_ADDR`` bit 29 is set, and the
 capture goes on undisturbed. A read after done returns the stored word, corrected when it has a single
 error. A word with a double error is returned as stored, with ``SPY_ADDR`` bit 30 set. Both are counted as
@@ -801,7 +802,9 @@ that starts while another runs restarts it.
 
 The wait for lock counts crossings, and in crossing ``S + k`` its count is ``k - 1``. In every crossing
 from ``S + 9`` on, that is with a count of 8 or more, the wait ends when every enabled link is locked in
-that crossing. Otherwise it ends with a timeout in the first crossing whose count is at least
+that crossing. A link is locked in a crossing when its FIFO runs and the word it delivers in that
+crossing, the one entering its delay line, has both word statuses normal. A link whose FIFO is being
+restarted is not locked. Otherwise it ends with a timeout in the first crossing whose count is at least
 ``ALIGN_TIMEOUT`` as in force in that crossing, so a value ``T`` of 8 or more times out in crossing
 ``S + T + 1`` and smaller values act as 8. The count stops at 65,535, so 0xFFFF times out in crossing
 ``S + 65536``. The crossing in which the wait ends is called ``E`` below. The timeout bit of
@@ -816,8 +819,11 @@ at that step. Only arrivals recorded in crossing ``E`` or later count. The measu
 crossing ``M`` after ``E``, and no earlier than crossing 127 after the core reset, in which every link
 that takes part and is still enabled has an arrival recorded in a crossing before ``M``, or in crossing
 ``E + orbit + 2`` if that comes first. If no arrival is recorded, a new wait starts as if the realign-all
-had started in crossing ``M``. Otherwise the reference is formed and the links in the span are admitted
-in crossing ``M + 20``, except a link whose clean run restarts before then, which stays masked.
+had started in crossing ``M``. Otherwise the reference is formed from the recorded arrivals, and the links
+in the span are admitted in crossing ``M + 20``, except a link whose clean run restarts before then. A
+link without a recorded arrival when the measurement ends, and a link whose run restarted, stay masked
+and search with the new reference by the rules above. A recorded link outside the span is out of
+range.
 ``ALIGN_STATUS`` shows done from that crossing, and the row of ``M + 21`` is the first row with the
 admitted links and the first row counted after the discontinuity (see `Stale rows`_).
 
@@ -1345,8 +1351,11 @@ with its new value from the second cycle of that crossing.
      - bit ``n`` set
      - Row of ``S + 1``: link ``n`` is masked and searching. Its clean run at the delay-line input starts
        with the word that enters in crossing ``S``, and only a marker entering in ``S`` or later gives
-       its arrival. It is readmitted by the rules of `Alignment`_, at the earliest in the row of
-       ``S + orbit + 1``.
+       its arrival. It is readmitted by the rules of `Alignment`_. With a clean input from crossing ``S``
+       on and no realign-all running, the first row with the link is the row of ``S + orbit + 1`` when
+       its arrival is the one it had before, and otherwise the row after the later of crossings
+       ``S + orbit`` and ``b + 2``, ``b`` being the crossing in which its first marker from ``S`` on
+       enters the delay line.
    * - ``PRBS_ENABLE``
      - bit ``n`` set
      - As a ``LINK_ENABLE`` clear in ``S``. The checker takes the pair read from the FIFO in crossing
@@ -1401,7 +1410,8 @@ with its new value from the second cycle of that crossing.
    * - ``ALARM``
      - bits written 1
      - Cleared at the end of the first cycle of ``S``. A bit whose source is signalled in crossing ``S``
-       or later stays set. ``irq_o`` shows the clear from crossing ``S + 1``.
+       or later stays set. ``ALARM`` shows the clear from the second cycle of ``S`` and ``irq_o`` one
+       cycle later.
    * - ``LINK_LATCHED n``
      - bits written 1
      - Cleared at the end of the first cycle of ``S``. A bit stays set when its event reaches the core
@@ -1432,13 +1442,19 @@ with its new value from the second cycle of that crossing.
    * - ``COMMAND``
      - 6 spy trigger
      - Row of ``S + 2`` is the trigger row of source 0.
+   * - ``SPY_ADDR``
+     - write
+     - The word is read in the second cycle of ``S``, or bit 29 is set when the spy is not done in that
+       cycle. The answer is in ``SPY_DATA`` and ``SPY_ADDR`` from the fifth core cycle counted from the
+       first cycle of ``S``.
    * - ``COUNTER_CLEAR``
      - index
      - As ``COMMAND`` bit 3, for the one counter.
    * - ``PATTERN_ADDR``
      -
-     - The word is read from the memory in crossing ``S`` and is in ``PATTERN_DATA`` from crossing
-       ``S + 2``.
+     - The word is read from the memory in the second cycle of ``S`` and is in ``PATTERN_DATA`` from the
+       fifth core cycle counted from the first cycle of ``S`` (the first cycle of ``S + 2`` when no
+       crossing is stretched).
    * - ``PATTERN_DATA``
      - write
      - The memory is written in crossing ``S``, after the playback read of that crossing. The word is
