@@ -45,6 +45,7 @@ rtl/slow_control/sey_i2c_target.sv
 rtl/slow_control/sey_regfile.sv
 rtl/slow_control/sey_counter_port.sv
 rtl/slow_control/sey_pattern_port.sv
+rtl/slow_control/sey_spy_port.sv
 rtl/slow_control/sey_slow_control.sv
 rtl/monitor/sey_monitor.sv
 rtl/top/sey_roc_top.sv

@@ -23,6 +23,9 @@ bind sey_regfile sey_regfile_chk #(
           throttle_low_q,
           pattern_control_q,
           align_timeout_q,
+          guard_q,
+          prbs_enable_q,
+          spy_control_q,
           irq_mask_q,
           counter_select_q
         }
@@ -47,6 +50,9 @@ bind sey_regfile sey_regfile_chk #(
       throttle_low_q,
       pattern_control_q,
       align_timeout_q,
+      guard_q,
+      prbs_enable_q,
+      spy_control_q,
       irq_mask_q,
       counter_select_q
     }),
@@ -71,6 +77,14 @@ bind sey_pattern_port sey_pattern_port_chk u_pattern_port_chk (
     .addr_i (access.addr),
     .wdata_i(access.wdata),
     .ack_i  (access.ack)
+);
+
+bind sey_spy_port sey_spy_port_chk u_spy_port_chk (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .req_i (access.req),
+    .addr_i(access.addr),
+    .ack_i (access.ack)
 );
 
 bind sey_monitor sey_monitor_chk u_monitor_chk (

@@ -67,6 +67,8 @@ module sey_monitor
     source[AlarmDescError] = event_hit[MonDescError];
     source[AlarmEvtMismatch] = event_hit[MonEvtMismatch];
     source[AlarmThrottle] = event_hit[MonThrottle];
+    source[AlarmPrbs] = event_hit[MonPrbsError] | event_hit[MonPrbsLockLoss];
+    source[AlarmOutOfRange] = event_hit[MonOutOfRange];
   end
 
   // sticky alarms, a source beats a clear in the same cycle

@@ -13,20 +13,33 @@ module sey_counter_port
     output logic [    NumLinks-1:0][AlignCountersPerLink-1:0]               align_clear_o,
     input  logic [NumMonEvents-1:0][            CounterW-1:0]               mon_counter_i,
     output logic [NumMonEvents-1:0]                                         mon_clear_o,
+    input  logic [    NumLinks-1:0][            CounterW-1:0]               prbs_error_i,
+    output logic [    NumLinks-1:0]                                         prbs_error_clear_o,
+    input  logic [    NumLinks-1:0][            CounterW-1:0]               prbs_lock_loss_i,
+    output logic [    NumLinks-1:0]                                         prbs_lock_loss_clear_o,
     output logic [    CounterW-1:0]                                         data_o
 );
 
   localparam int NumRx = NumLinks * RxCountersPerLink;
   localparam int NumAlign = NumLinks * AlignCountersPerLink;
-  localparam int NumUsed = NumRx + NumAlign + NumMonEvents;
+  localparam int MonEnd = CounterBaseMonitor + NumMonEvents;
+  localparam int NumUnused = CounterBasePrbsError - MonEnd;
+  localparam int NumPrbs = NumCounters - CounterBasePrbsError;
 
-  // the packed counter arrays are already in index order: 6n + k, then 4n + k
+  // the packed counter arrays are already in index order: 6n + k, then 4n + k,
+  // and the gap after the monitor events reads 0
   logic [NumCounters-1:0][CounterW-1:0] counters;
-  logic [NumUsed-1:0] clear;
+  logic [MonEnd-1:0] clear_low;
+  logic [NumPrbs-1:0] clear_prbs;
   logic [CounterW-1:0] data_q;
 
   assign counters = {
-    {(NumCounters - NumUsed) * CounterW{1'b0}}, mon_counter_i, align_counter_i, rx_counter_i
+    prbs_lock_loss_i,
+    prbs_error_i,
+    {NumUnused * CounterW{1'b0}},
+    mon_counter_i,
+    align_counter_i,
+    rx_counter_i
   };
 
   always_ff @(posedge clk_i) begin
@@ -39,12 +52,26 @@ module sey_counter_port
     end
   end
 
-  // clear decode
-  assign clear = clear_all_i ? '1 : (clear_one_i ? (NumUsed'(1) << clear_index_i) : '0);
+  // clear decode, the counters below the gap and the PRBS counters above it
+  always_comb begin
+    clear_low  = '0;
+    clear_prbs = '0;
+    if (clear_all_i) begin
+      clear_low  = '1;
+      clear_prbs = '1;
+    end else if (clear_one_i) begin
+      clear_low = MonEnd'(1) << clear_index_i;
+      if (clear_index_i >= CounterSelW'(CounterBasePrbsError)) begin
+        clear_prbs = NumPrbs'(1) << (clear_index_i - CounterSelW'(CounterBasePrbsError));
+      end
+    end
+  end
 
-  assign rx_clear_o = clear[CounterBaseRx+:NumRx];
-  assign align_clear_o = clear[CounterBaseAlign+:NumAlign];
-  assign mon_clear_o = clear[CounterBaseMonitor+:NumMonEvents];
+  assign rx_clear_o = clear_low[CounterBaseRx+:NumRx];
+  assign align_clear_o = clear_low[CounterBaseAlign+:NumAlign];
+  assign mon_clear_o = clear_low[CounterBaseMonitor+:NumMonEvents];
+  assign prbs_error_clear_o = clear_prbs[0+:NumLinks];
+  assign prbs_lock_loss_clear_o = clear_prbs[NumLinks+:NumLinks];
   assign data_o = data_q;
 
 endmodule

@@ -34,9 +34,17 @@ module sey_regfile
     input  logic              [   CounterW-1:0]                        counter_data_i,
     output logic                                                       pattern_addr_write_o,
     output logic                                                       pattern_data_write_o,
-    output logic              [       RegW-1:0]                        pattern_wdata_o,
+    output logic              [       RegW-1:0]                        access_wdata_o,
     input  logic              [       RegW-1:0]                        pattern_addr_i,
     input  logic              [       RegW-1:0]                        pattern_data_i,
+    input  logic              [   NumLinks-1:0]                        prbs_locked_i,
+    input  logic                                                       spy_armed_i,
+    input  logic                                                       spy_triggered_i,
+    input  logic                                                       spy_done_i,
+    input  logic              [        BxW-1:0]                        spy_trigger_bx_i,
+    output logic                                                       spy_addr_write_o,
+    input  logic              [       RegW-1:0]                        spy_addr_i,
+    input  logic              [       RegW-1:0]                        spy_data_i,
     output logic                                                       seu_o
 );
 
@@ -52,11 +60,17 @@ module sey_regfile
   localparam int PatternLastW = 8;
   localparam int PatternControlW = PatternLastW + 2;
   localparam int TimeoutW = 16;
-  localparam int CommandW = CmdBitClearLatched + 1;
+  localparam int SpyControlW = 14;
+  localparam int SpyLinkLo = 0;
+  localparam int SpySourceLo = 4;
+  localparam int SpyPretriggerLo = 8;
+  localparam int SpyBxLo = 16;
+  localparam logic [SpyControlW-1:0] SpyControlMask = 14'h3F7F;
+  localparam int CommandW = CmdBitSpyTrigger + 1;
   localparam int ShadowStatusW = 2;
   localparam int ShadowApplied = 0;
   localparam int ShadowPending = 1;
-  localparam int NumVoters = 22;
+  localparam int NumVoters = 26;
   localparam int LatchedW = NumLinks * RxCountersPerLink;
   localparam int LatchedIndexW = $clog2(LatchedW);
 
@@ -88,6 +102,12 @@ module sey_regfile
     logic [AlarmW-1:0]            alarm_clear;
   } pulse_t;
 
+  typedef struct packed {
+    logic                   clear_all;
+    logic                   clear_one;
+    logic [CounterSelW-1:0] clear_index;
+  } counter_clear_t;
+
   logic [NumVoters-1:0] mismatch;
 
   pending_t pending_q;
@@ -101,6 +121,8 @@ module sey_regfile
 
   pulse_t pulse_q;
   pulse_t pulse_d;
+  counter_clear_t counter_clear_q;
+  counter_clear_t counter_clear_d;
   logic [LatchedIndexW-1:0] latched_offset;
   logic [LatchedW-1:0] latched_one;
 
@@ -121,6 +143,9 @@ module sey_regfile
   logic [ThrottleW-1:0] throttle_low_q;
   logic [PatternControlW-1:0] pattern_control_q;
   logic [TimeoutW-1:0] align_timeout_q;
+  logic [AlignGuardW-1:0] guard_q;
+  logic [EnableW-1:0] prbs_enable_q;
+  logic [SpyControlW-1:0] spy_control_q;
   logic [AlarmW-1:0] irq_mask_q;
   logic [CounterSelW-1:0] counter_select_q;
   logic [ShadowStatusW-1:0] shadow_status_q;
@@ -136,9 +161,11 @@ module sey_regfile
   endfunction
 
   function automatic logic reg_mapped(logic [RegAddrW-1:0] addr);
-    return (addr inside {[RegId : RegAlignTimeout]}) ||
+    return (addr inside {[RegId : RegAlignControl]}) ||
         (addr inside {[RegShadowStatus : RegSeuCount]}) ||
         (addr inside {[RegPatternAddr : RegCounterClear]}) ||
+        (addr inside {[RegPrbsEnable : RegPrbsStatus]}) ||
+        (addr inside {[RegSpyControl : RegSpyData]}) ||
         is_link_page(addr, RegLinkStatusBase) || is_link_page(addr, RegLinkLatchedBase);
   endfunction
 
@@ -278,6 +305,39 @@ module sey_regfile
       .d_i       (write_data[TimeoutW-1:0]),
       .q_o       (align_timeout_q),
       .mismatch_o(mismatch[9])
+  );
+
+  sey_tmr_reg #(
+      .Width(AlignGuardW)
+  ) u_guard (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegAlignControl)),
+      .d_i       (write_data[AlignGuardW-1:0]),
+      .q_o       (guard_q),
+      .mismatch_o(mismatch[22])
+  );
+
+  sey_tmr_reg #(
+      .Width(EnableW)
+  ) u_prbs_enable (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegPrbsEnable)),
+      .d_i       (write_data[EnableW-1:0]),
+      .q_o       (prbs_enable_q),
+      .mismatch_o(mismatch[23])
+  );
+
+  sey_tmr_reg #(
+      .Width(SpyControlW)
+  ) u_spy_control (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegSpyControl)),
+      .d_i       (write_data[SpyControlW-1:0] & SpyControlMask),
+      .q_o       (spy_control_q),
+      .mismatch_o(mismatch[24])
   );
 
   sey_tmr_reg #(
@@ -466,14 +526,44 @@ module sey_regfile
   assign alarm_clear_o = pulse_q.alarm_clear;
   assign irq_mask_o = irq_mask_q;
   assign counter_select_o = counter_select_q;
-  assign counter_clear_all_o = pulse_q.command[CmdBitClearCounters];
-  assign counter_clear_one_o = pulse_q.clear_one;
-  assign counter_clear_index_o = pulse_q.clear_index;
 
-  // pattern access registers live beside the access port
+  // Counter clears hold to the end of their crossing, a stretched one included, so
+  // that every counter starts with the events of the next crossing whichever cycle
+  // its unit signals them in.
+  always_comb begin
+    counter_clear_d = counter_clear_q;
+    if (timing.phase) begin
+      counter_clear_d = '0;
+    end else if (pulse_q.command[CmdBitClearCounters] || pulse_q.clear_one) begin
+      counter_clear_d = '{
+          clear_all: pulse_q.command[CmdBitClearCounters],
+          clear_one: pulse_q.clear_one,
+          clear_index: pulse_q.clear_index
+      };
+    end
+  end
+
+  sey_tmr_reg #(
+      .Width($bits(counter_clear_t))
+  ) u_counter_clear (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (counter_clear_d),
+      .q_o       (counter_clear_q),
+      .mismatch_o(mismatch[25])
+  );
+
+  assign counter_clear_all_o = pulse_q.command[CmdBitClearCounters] | counter_clear_q.clear_all;
+  assign counter_clear_one_o = pulse_q.clear_one | counter_clear_q.clear_one;
+  assign counter_clear_index_o = pulse_q.clear_one ? pulse_q.clear_index :
+      counter_clear_q.clear_index;
+
+  // pattern and spy access registers live beside their access ports
   assign pattern_addr_write_o = hit(RegPatternAddr);
   assign pattern_data_write_o = hit(RegPatternData);
-  assign pattern_wdata_o = write_data;
+  assign spy_addr_write_o = hit(RegSpyAddr);
+  assign access_wdata_o = write_data;
 
   // configuration to the units, with the out-of-range values mapped
   always_comb begin
@@ -524,15 +614,14 @@ module sey_regfile
     cfg.pattern_stop = pulse_q.command[CmdBitPatternStop];
     cfg.clear_latched = pulse_q.command[CmdBitClearLatched];
     cfg.clear_counters = pulse_q.command[CmdBitClearCounters];
+    cfg.spy_arm = pulse_q.command[CmdBitSpyArm];
+    cfg.spy_trigger = pulse_q.command[CmdBitSpyTrigger];
 
-    // registers not yet in the map hold their reset values
-    cfg.guard = '0;
-    cfg.prbs_enable = '0;
-    cfg.spy_link = '0;
-    cfg.spy_source = SpyOnCommand;
-    cfg.spy_pretrigger = '0;
-    cfg.spy_arm = 1'b0;
-    cfg.spy_trigger = 1'b0;
+    cfg.guard = guard_q;
+    cfg.prbs_enable = prbs_enable_q;
+    cfg.spy_link = spy_control_q[SpyLinkLo+:LinkIdxW];
+    cfg.spy_source = spy_source_e'(spy_control_q[SpySourceLo+:SpySourceW]);
+    cfg.spy_pretrigger = spy_control_q[SpyPretriggerLo+:SpyAddrW];
   end
 
   // read multiplexer, registered; the target samples it long after the pointer settles
@@ -557,6 +646,7 @@ module sey_regfile
       end
       RegPatternControl: read_value[PatternControlW-1:0] = pattern_control_q;
       RegAlignTimeout: read_value[TimeoutW-1:0] = align_timeout_q;
+      RegAlignControl: read_value[AlignGuardW-1:0] = guard_q;
       RegShadowStatus: read_value[ShadowStatusW-1:0] = shadow_status_q;
       RegAlignStatus: read_value[3:0] = {align_done_i, align_timeout_i, align_state_i};
       RegAlignReference: begin
@@ -580,6 +670,15 @@ module sey_regfile
       RegPatternData: read_value = pattern_data_i;
       RegCounterSelect: read_value[CounterSelW-1:0] = counter_select_q;
       RegCounterData: read_value[CounterW-1:0] = counter_data_i;
+      RegPrbsEnable: read_value[EnableW-1:0] = prbs_enable_q;
+      RegPrbsStatus: read_value[NumLinks-1:0] = prbs_locked_i;
+      RegSpyControl: read_value[SpyControlW-1:0] = spy_control_q;
+      RegSpyStatus: begin
+        read_value[2:0] = {spy_done_i, spy_triggered_i, spy_armed_i};
+        read_value[SpyBxLo+:BxW] = spy_trigger_bx_i;
+      end
+      RegSpyAddr: read_value = spy_addr_i;
+      RegSpyData: read_value = spy_data_i;
       default: begin
         if (is_link_page(addr_i, RegLinkStatusBase)) begin
           read_value[DelayW-1:0] = link_delay_i[link_sel];

@@ -12,6 +12,8 @@ module sey_slow_control
            sey_rx_mon_if.ctrl               rx_mon,
            sey_align_stat_if.ctrl           align_stat,
            sey_pattern_access_if.ctrl       pattern_access,
+           sey_prbs_if.ctrl                 prbs,
+           sey_spy_if.ctrl                  spy,
            sey_mon_if.ctrl                  mon,
            sey_status_if.ctrl               status,
     output logic                            seu_o
@@ -32,13 +34,18 @@ module sey_slow_control
 
   logic pattern_addr_write;
   logic pattern_data_write;
-  logic [RegW-1:0] pattern_wdata;
+  logic [RegW-1:0] access_wdata;
   logic [RegW-1:0] pattern_addr_reg;
   logic [RegW-1:0] pattern_data_reg;
+
+  logic spy_addr_write;
+  logic [RegW-1:0] spy_addr_reg;
+  logic [RegW-1:0] spy_data_reg;
 
   logic target_seu;
   logic regfile_seu;
   logic pattern_seu;
+  logic spy_seu;
   logic seu_q;
 
   sey_i2c_target u_target (
@@ -91,26 +98,38 @@ module sey_slow_control
       .counter_data_i       (counter_data),
       .pattern_addr_write_o (pattern_addr_write),
       .pattern_data_write_o (pattern_data_write),
-      .pattern_wdata_o      (pattern_wdata),
+      .access_wdata_o       (access_wdata),
       .pattern_addr_i       (pattern_addr_reg),
       .pattern_data_i       (pattern_data_reg),
+      .prbs_locked_i        (prbs.locked),
+      .spy_armed_i          (spy.armed),
+      .spy_triggered_i      (spy.triggered),
+      .spy_done_i           (spy.done),
+      .spy_trigger_bx_i     (spy.trigger_bx),
+      .spy_addr_write_o     (spy_addr_write),
+      .spy_addr_i           (spy_addr_reg),
+      .spy_data_i           (spy_data_reg),
       .seu_o                (regfile_seu)
   );
 
   sey_counter_port u_counter_port (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .select_i       (counter_select),
-      .clear_all_i    (counter_clear_all),
-      .clear_one_i    (counter_clear_one),
-      .clear_index_i  (counter_clear_index),
-      .rx_counter_i   (rx_mon.counter),
-      .rx_clear_o     (rx_mon.counter_clear),
-      .align_counter_i(align_stat.counter),
-      .align_clear_o  (align_stat.counter_clear),
-      .mon_counter_i  (mon.counter),
-      .mon_clear_o    (mon.counter_clear),
-      .data_o         (counter_data)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .select_i              (counter_select),
+      .clear_all_i           (counter_clear_all),
+      .clear_one_i           (counter_clear_one),
+      .clear_index_i         (counter_clear_index),
+      .rx_counter_i          (rx_mon.counter),
+      .rx_clear_o            (rx_mon.counter_clear),
+      .align_counter_i       (align_stat.counter),
+      .align_clear_o         (align_stat.counter_clear),
+      .mon_counter_i         (mon.counter),
+      .mon_clear_o           (mon.counter_clear),
+      .prbs_error_i          (prbs.error_count),
+      .prbs_error_clear_o    (prbs.error_clear),
+      .prbs_lock_loss_i      (prbs.lock_loss_count),
+      .prbs_lock_loss_clear_o(prbs.lock_loss_clear),
+      .data_o                (counter_data)
   );
 
   sey_pattern_port u_pattern_port (
@@ -119,18 +138,30 @@ module sey_slow_control
       .addr_write_i(pattern_addr_write),
       .data_write_i(pattern_data_write),
       .data_read_i (reg_read && reg_addr == RegPatternData),
-      .wdata_i     (pattern_wdata),
+      .wdata_i     (access_wdata),
       .addr_reg_o  (pattern_addr_reg),
       .data_reg_o  (pattern_data_reg),
       .access      (pattern_access),
       .seu_o       (pattern_seu)
   );
 
+  sey_spy_port u_spy_port (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .addr_write_i(spy_addr_write),
+      .data_read_i (reg_read && reg_addr == RegSpyData),
+      .wdata_i     (access_wdata),
+      .addr_reg_o  (spy_addr_reg),
+      .data_reg_o  (spy_data_reg),
+      .access      (spy),
+      .seu_o       (spy_seu)
+  );
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       seu_q <= 1'b0;
     end else begin
-      seu_q <= target_seu | regfile_seu | pattern_seu;
+      seu_q <= target_seu | regfile_seu | pattern_seu | spy_seu;
     end
   end
 

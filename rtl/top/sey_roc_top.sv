@@ -41,6 +41,8 @@ module sey_roc_top
   sey_aligned_if injected ();
   sey_align_stat_if align_stat ();
   sey_pattern_access_if pattern_access ();
+  sey_prbs_if prbs ();
+  sey_spy_if spy ();
   sey_row_if latency_row ();
   sey_ring_if ring ();
   sey_ebuf_if ebuf ();
@@ -236,6 +238,8 @@ module sey_roc_top
       .rx_mon        (rx_mon),
       .align_stat    (align_stat),
       .pattern_access(pattern_access),
+      .prbs          (prbs),
+      .spy           (spy),
       .mon           (mon),
       .status        (status),
       .seu_o         (control_seu)
@@ -247,6 +251,21 @@ module sey_roc_top
       .mon   (mon),
       .irq_o (irq_o)
   );
+
+  // PRBS checkers and spy not yet in the pattern unit: never locked, never done
+  always_comb begin
+    prbs.locked = '0;
+    prbs.error_count = '0;
+    prbs.lock_loss_count = '0;
+    spy.armed = 1'b0;
+    spy.triggered = 1'b0;
+    spy.done = 1'b0;
+    spy.trigger_bx = '0;
+    spy.ack = spy.req;
+    spy.rdata = '0;
+    spy.rdata_error = 1'b0;
+    spy.not_ready = 1'b1;
+  end
 
   // status gathered for the register file
   assign status.bx = timing.bx;

@@ -29,11 +29,18 @@ module sey_control_wrap
     output logic pattern_loop_o,
     output logic pattern_on_test_pulse_o,
     output logic [15:0] align_timeout_o,
+    output logic [AlignGuardW-1:0] guard_o,
+    output logic [NumLinks-1:0] prbs_enable_o,
+    output logic [LinkIdxW-1:0] spy_link_o,
+    output spy_source_e spy_source_o,
+    output logic [SpyAddrW-1:0] spy_pretrigger_o,
     output logic realign_o,
     output logic pattern_start_o,
     output logic pattern_stop_o,
     output logic clear_counters_o,
     output logic clear_latched_o,
+    output logic spy_arm_o,
+    output logic spy_trigger_o,
     // link receiver counters
     input logic [NumLinks-1:0][RxCountersPerLink-1:0][CounterW-1:0] rx_counter_i,
     input logic [NumLinks-1:0][RxCountersPerLink-1:0] rx_latched_i,
@@ -61,6 +68,23 @@ module sey_control_wrap
     input logic pattern_ack_i,
     input stub_t pattern_rdata_i,
     input logic pattern_rdata_error_i,
+    // PRBS checkers
+    input logic [NumLinks-1:0] prbs_locked_i,
+    input logic [NumLinks-1:0][CounterW-1:0] prbs_error_count_i,
+    input logic [NumLinks-1:0][CounterW-1:0] prbs_lock_loss_count_i,
+    output logic [NumLinks-1:0] prbs_error_clear_o,
+    output logic [NumLinks-1:0] prbs_lock_loss_clear_o,
+    // spy status and read access
+    input logic spy_armed_i,
+    input logic spy_triggered_i,
+    input logic spy_done_i,
+    input logic [BxW-1:0] spy_trigger_bx_i,
+    output logic spy_req_o,
+    output logic [SpyAddrW-1:0] spy_addr_o,
+    input logic spy_ack_i,
+    input aligned_word_t spy_rdata_i,
+    input logic spy_rdata_error_i,
+    input logic spy_not_ready_i,
     // monitor events and status
     input logic [NumMonEvents-1:0] event_pulse_i,
     input logic [BxW-1:0] status_bx_i,
@@ -76,6 +100,8 @@ module sey_control_wrap
   sey_rx_mon_if rx_mon ();
   sey_align_stat_if align_stat ();
   sey_pattern_access_if pattern_access ();
+  sey_prbs_if prbs ();
+  sey_spy_if spy ();
   sey_mon_if mon ();
   sey_status_if status ();
 
@@ -112,6 +138,13 @@ module sey_control_wrap
   assign pattern_loop_o               = cfg.pattern_loop;
   assign pattern_on_test_pulse_o      = cfg.pattern_on_test_pulse;
   assign align_timeout_o              = cfg.align_timeout;
+  assign guard_o                      = cfg.guard;
+  assign prbs_enable_o                = cfg.prbs_enable;
+  assign spy_link_o                   = cfg.spy_link;
+  assign spy_source_o                 = cfg.spy_source;
+  assign spy_pretrigger_o             = cfg.spy_pretrigger;
+  assign spy_arm_o                    = cfg.spy_arm;
+  assign spy_trigger_o                = cfg.spy_trigger;
   assign realign_o                    = cfg.realign;
   assign pattern_start_o              = cfg.pattern_start;
   assign pattern_stop_o               = cfg.pattern_stop;
@@ -146,6 +179,23 @@ module sey_control_wrap
   assign pattern_access.rdata         = pattern_rdata_i;
   assign pattern_access.rdata_error   = pattern_rdata_error_i;
 
+  assign prbs.locked                  = prbs_locked_i;
+  assign prbs.error_count             = prbs_error_count_i;
+  assign prbs.lock_loss_count         = prbs_lock_loss_count_i;
+  assign prbs_error_clear_o           = prbs.error_clear;
+  assign prbs_lock_loss_clear_o       = prbs.lock_loss_clear;
+
+  assign spy.armed                    = spy_armed_i;
+  assign spy.triggered                = spy_triggered_i;
+  assign spy.done                     = spy_done_i;
+  assign spy.trigger_bx               = spy_trigger_bx_i;
+  assign spy_req_o                    = spy.req;
+  assign spy_addr_o                   = spy.addr;
+  assign spy.ack                      = spy_ack_i;
+  assign spy.rdata                    = spy_rdata_i;
+  assign spy.rdata_error              = spy_rdata_error_i;
+  assign spy.not_ready                = spy_not_ready_i;
+
   assign mon.event_pulse              = event_pulse_i;
   assign status.bx                    = status_bx_i;
   assign status.evt                   = status_evt_i;
@@ -166,6 +216,8 @@ module sey_control_wrap
       .rx_mon        (rx_mon),
       .align_stat    (align_stat),
       .pattern_access(pattern_access),
+      .prbs          (prbs),
+      .spy           (spy),
       .mon           (mon),
       .status        (status),
       .seu_o         (seu_o)

@@ -33,6 +33,7 @@ static const struct reg_entry reg_table[] = {
     {SEY_REG_PATTERN_CONTROL, KIND_RW, SEY_PATTERN_CONTROL_RESET,
      SEY_PATTERN_LAST_MASK | SEY_PATTERN_LOOP | SEY_PATTERN_ON_TEST_PULSE},
     {SEY_REG_ALIGN_TIMEOUT, KIND_RW, SEY_ALIGN_TIMEOUT_RESET, SEY_ALIGN_TIMEOUT_MASK},
+    {SEY_REG_ALIGN_CONTROL, KIND_RW, SEY_ALIGN_CONTROL_RESET, SEY_ALIGN_GUARD_MASK},
     {SEY_REG_SHADOW_STATUS, KIND_RO, SEY_SHADOW_STATUS_RESET, 0},
     {SEY_REG_ALIGN_STATUS, KIND_RO, SEY_ALIGN_STATUS_RESET, 0},
     {SEY_REG_ALIGN_REFERENCE, KIND_RO, SEY_ALIGN_REFERENCE_RESET, 0},
@@ -50,6 +51,13 @@ static const struct reg_entry reg_table[] = {
     {SEY_REG_COUNTER_SELECT, KIND_RW, SEY_COUNTER_SELECT_RESET, SEY_COUNTER_INDEX_MASK},
     {SEY_REG_COUNTER_DATA, KIND_RO, SEY_COUNTER_DATA_RESET, 0},
     {SEY_REG_COUNTER_CLEAR, KIND_WO, SEY_COUNTER_CLEAR_RESET, 0},
+    {SEY_REG_PRBS_ENABLE, KIND_RW, SEY_PRBS_ENABLE_RESET, SEY_LINK_BITS_MASK},
+    {SEY_REG_PRBS_STATUS, KIND_RO, SEY_PRBS_STATUS_RESET, 0},
+    {SEY_REG_SPY_CONTROL, KIND_RW, SEY_SPY_CONTROL_RESET,
+     SEY_SPY_LINK_MASK | SEY_SPY_SOURCE_MASK | SEY_SPY_PRETRIGGER_MASK},
+    {SEY_REG_SPY_STATUS, KIND_RO, SEY_SPY_STATUS_RESET, 0},
+    {SEY_REG_SPY_ADDR, KIND_RW, SEY_SPY_ADDR_RESET, SEY_SPY_WORD_MASK | SEY_SPY_AUTO_INCREMENT},
+    {SEY_REG_SPY_DATA, KIND_RO, SEY_SPY_DATA_RESET, 0},
 };
 
 static const struct reg_entry *find(uint32_t addr) {
@@ -149,6 +157,39 @@ unsigned sey_pack_readout_status(unsigned in_use, unsigned throttle, unsigned qu
          (playing ? SEY_READOUT_PATTERN_PLAYING : 0u);
 }
 
+unsigned sey_pack_spy_status(unsigned armed, unsigned triggered, unsigned done, unsigned bx) {
+  return (armed ? SEY_SPY_ARMED : 0u) | (triggered ? SEY_SPY_TRIGGERED : 0u) |
+         (done ? SEY_SPY_DONE : 0u) |
+         ((bx << SEY_SPY_TRIGGER_BX_SHIFT) & SEY_SPY_TRIGGER_BX_MASK);
+}
+
+unsigned sey_pack_spy_addr(unsigned word, unsigned status, unsigned not_ready, unsigned read_error,
+                           unsigned auto_increment) {
+  return ((word << SEY_SPY_WORD_SHIFT) & SEY_SPY_WORD_MASK) |
+         ((status << SEY_SPY_WORD_STATUS_SHIFT) & SEY_SPY_WORD_STATUS_MASK) |
+         (not_ready ? SEY_SPY_NOT_READY : 0u) | (read_error ? SEY_SPY_READ_ERROR : 0u) |
+         (auto_increment ? SEY_SPY_AUTO_INCREMENT : 0u);
+}
+
+unsigned sey_spy_depth(void) { return SEY_SPY_DEPTH; }
+
+/* SPY_CONTROL fields as the spy unit sees them */
+unsigned sey_spy_link(unsigned value) {
+  return (value & SEY_SPY_LINK_MASK) >> SEY_SPY_LINK_SHIFT;
+}
+
+unsigned sey_spy_source(unsigned value) {
+  return (value & SEY_SPY_SOURCE_MASK) >> SEY_SPY_SOURCE_SHIFT;
+}
+
+unsigned sey_spy_pretrigger(unsigned value) {
+  return (value & SEY_SPY_PRETRIGGER_MASK) >> SEY_SPY_PRETRIGGER_SHIFT;
+}
+
+unsigned sey_align_guard(unsigned value) {
+  return (value & SEY_ALIGN_GUARD_MASK) >> SEY_ALIGN_GUARD_SHIFT;
+}
+
 unsigned sey_pack_pattern_addr(unsigned link, unsigned word, unsigned auto_increment) {
   return ((word << SEY_PATTERN_WORD_SHIFT) & SEY_PATTERN_WORD_MASK) |
          ((link << SEY_PATTERN_LINK_SHIFT) & SEY_PATTERN_LINK_MASK) |
@@ -163,6 +204,10 @@ int sey_counter_align(int link, int kind) {
 }
 
 int sey_counter_mon(int event) { return (int)SEY_CNT_MON((unsigned)event); }
+
+int sey_counter_prbs_error(int link) { return (int)SEY_CNT_PRBS_ERROR((unsigned)link); }
+
+int sey_counter_prbs_lock_loss(int link) { return (int)SEY_CNT_PRBS_LOCK_LOSS((unsigned)link); }
 
 int sey_num_counters(void) { return (int)SEY_NUM_COUNTERS; }
 
@@ -190,6 +235,9 @@ unsigned sey_alarm_for_event(int event) {
     case SEY_MON_STROBE_MISPLACED: return SEY_ALARM_STROBE;
     case SEY_MON_BC0_MISMATCH: return SEY_ALARM_BC0_MISMATCH;
     case SEY_MON_ALIGN_TIMEOUT: return SEY_ALARM_ALIGN_TIMEOUT;
+    case SEY_MON_OUT_OF_RANGE: return SEY_ALARM_OUT_OF_RANGE;
+    case SEY_MON_PRBS_ERROR: return SEY_ALARM_PRBS;
+    case SEY_MON_PRBS_LOCK_LOSS: return SEY_ALARM_PRBS;
     default: return 0u;
   }
 }
@@ -197,8 +245,11 @@ unsigned sey_alarm_for_event(int event) {
 /* command bits */
 unsigned sey_command_bits(void) {
   return SEY_COMMAND_REALIGN | SEY_COMMAND_PATTERN_START | SEY_COMMAND_PATTERN_STOP |
-         SEY_COMMAND_CLEAR_COUNTERS | SEY_COMMAND_CLEAR_LATCHED;
+         SEY_COMMAND_CLEAR_COUNTERS | SEY_COMMAND_CLEAR_LATCHED | SEY_COMMAND_SPY_ARM |
+         SEY_COMMAND_SPY_TRIGGER;
 }
+
+unsigned sey_alarm_mask(void) { return SEY_ALARM_MASK; }
 
 unsigned sey_shadow_applied(void) { return SEY_SHADOW_APPLIED; }
 unsigned sey_shadow_pending(void) { return SEY_SHADOW_PENDING; }

@@ -50,6 +50,27 @@ module tb_slow_control;
     input int kind
   );
   import "DPI-C" function int sey_counter_mon(input int event_index);
+  import "DPI-C" function int sey_counter_prbs_error(input int link);
+  import "DPI-C" function int sey_counter_prbs_lock_loss(input int link);
+  import "DPI-C" function int unsigned sey_alarm_mask();
+  import "DPI-C" function int unsigned sey_pack_spy_status(
+    input int unsigned armed,
+    input int unsigned triggered,
+    input int unsigned done,
+    input int unsigned bx
+  );
+  import "DPI-C" function int unsigned sey_pack_spy_addr(
+    input int unsigned word,
+    input int unsigned status,
+    input int unsigned not_ready,
+    input int unsigned read_error,
+    input int unsigned auto_increment
+  );
+  import "DPI-C" function int unsigned sey_spy_depth();
+  import "DPI-C" function int unsigned sey_spy_link(input int unsigned value);
+  import "DPI-C" function int unsigned sey_spy_source(input int unsigned value);
+  import "DPI-C" function int unsigned sey_spy_pretrigger(input int unsigned value);
+  import "DPI-C" function int unsigned sey_align_guard(input int unsigned value);
   import "DPI-C" function int sey_num_counters();
   import "DPI-C" function int unsigned sey_alarm_for_event(input int event_index);
   import "DPI-C" function int unsigned sey_command_bits();
@@ -101,6 +122,8 @@ module tb_slow_control;
   sey_rx_mon_if rx_mon ();
   sey_align_stat_if align_stat ();
   sey_pattern_access_if pattern_access ();
+  sey_prbs_if prbs ();
+  sey_spy_if spy ();
   sey_mon_if mon ();
   sey_status_if status ();
 
@@ -119,6 +142,8 @@ module tb_slow_control;
       .rx_mon        (rx_mon),
       .align_stat    (align_stat),
       .pattern_access(pattern_access),
+      .prbs          (prbs),
+      .spy           (spy),
       .mon           (mon),
       .status        (status),
       .seu_o         (control_seu)
@@ -173,6 +198,15 @@ module tb_slow_control;
   logic [NumLinks-1:0][RxCountersPerLink-1:0] rx_latched;
   logic [NumLinks-1:0][AlignCountersPerLink-1:0][CounterW-1:0] align_counter;
   logic [NumMonEvents-1:0] tb_events;
+  logic [NumLinks-1:0][CounterW-1:0] prbs_error_count;
+  logic [NumLinks-1:0][CounterW-1:0] prbs_lock_loss_count;
+
+  always @(posedge clk) begin
+    for (int link = 0; link < NumLinks; link++) begin
+      if (prbs.error_clear[link]) prbs_error_count[link] <= '0;
+      if (prbs.lock_loss_clear[link]) prbs_lock_loss_count[link] <= '0;
+    end
+  end
 
   always @(posedge clk) begin
     if ((|rx_mon.counter_clear) || (|rx_mon.latched_clear) || (|align_stat.counter_clear)) begin
@@ -193,6 +227,8 @@ module tb_slow_control;
     rx_mon.latched = rx_latched;
     rx_mon.error_event = '0;
     align_stat.counter = align_counter;
+    prbs.error_count = prbs_error_count;
+    prbs.lock_loss_count = prbs_lock_loss_count;
     mon.event_pulse = tb_events;
     mon.event_pulse[MonSeu] = tb_events[MonSeu] | control_seu;
   end
@@ -224,6 +260,45 @@ module tb_slow_control;
         pattern_wait <= $urandom_range(0, 3);
       end else begin
         pattern_wait <= pattern_wait - 1;
+      end
+    end
+  end
+
+  // spy RAM stand-in: answers not ready at once while the capture runs, and
+  // the stored word after a random wait once it is done
+  aligned_word_t spy_memory[SpyDepth];
+  logic spy_memory_error[SpyDepth];
+  bit spy_ready;
+  int spy_wait;
+  int spy_reads;
+
+  initial begin
+    spy.ack = 1'b0;
+    spy.rdata = '0;
+    spy.rdata_error = 1'b0;
+    spy.not_ready = 1'b0;
+    spy_ready = 1'b0;
+    spy_wait = 0;
+    spy_reads = 0;
+  end
+
+  always @(posedge clk) begin
+    spy.ack <= 1'b0;
+    if (spy.req && !spy.ack) begin
+      if (!spy_ready) begin
+        spy.ack <= 1'b1;
+        spy.not_ready <= 1'b1;
+        spy.rdata <= aligned_word_t'($urandom());
+        spy.rdata_error <= 1'($urandom());
+      end else if (spy_wait == 0) begin
+        spy.ack <= 1'b1;
+        spy.not_ready <= 1'b0;
+        spy.rdata <= spy_memory[spy.addr];
+        spy.rdata_error <= spy_memory_error[spy.addr];
+        spy_reads <= spy_reads + 1;
+        spy_wait <= $urandom_range(0, 3);
+      end else begin
+        spy_wait <= spy_wait - 1;
       end
     end
   end
@@ -312,6 +387,13 @@ module tb_slow_control;
     rx_counter = '0;
     rx_latched = '0;
     align_counter = '0;
+    prbs_error_count = '0;
+    prbs_lock_loss_count = '0;
+    prbs.locked = '0;
+    spy.armed = 1'b0;
+    spy.triggered = 1'b0;
+    spy.done = 1'b0;
+    spy.trigger_bx = '0;
     tb_events = '0;
     apply_shadow = 1'b0;
     align_stat.state = '0;
@@ -351,9 +433,12 @@ module tb_slow_control;
   realtime change_time;
   int change_count;
   logic [NumLinks-1:0] link_enable_seen;
-  int pulse_count[5];
-  int unsigned pulse_crossing[5];
-  bit pulse_phase[5];
+  localparam int NumCommandBits = CmdBitSpyTrigger + 1;
+  localparam int CrossingCycles = 2;
+
+  int pulse_count[NumCommandBits];
+  int unsigned pulse_crossing[NumCommandBits];
+  bit pulse_phase[NumCommandBits];
   int clear_all_count;
   int latched_all_count;
 
@@ -366,7 +451,7 @@ module tb_slow_control;
   end
 
   always @(negedge clk) begin
-    logic [4:0] pulses;
+    logic [NumCommandBits-1:0] pulses;
     if (rst_n) begin
       if (u_slow_control.u_target.write_o) begin
         commit_crossing = crossing;
@@ -380,16 +465,23 @@ module tb_slow_control;
         change_count++;
       end
       pulses = {
-        cfg.clear_latched, cfg.clear_counters, cfg.pattern_stop, cfg.pattern_start, cfg.realign
+        cfg.spy_trigger,
+        cfg.spy_arm,
+        cfg.clear_latched,
+        cfg.clear_counters,
+        cfg.pattern_stop,
+        cfg.pattern_start,
+        cfg.realign
       };
-      for (int index = 0; index < 5; index++) begin
+      for (int index = 0; index < NumCommandBits; index++) begin
         if (pulses[index]) begin
           pulse_count[index]++;
           pulse_crossing[index] = crossing;
           pulse_phase[index] = phase_q;
         end
       end
-      if ((&rx_mon.counter_clear) && (&align_stat.counter_clear) && (&mon.counter_clear)) begin
+      if ((&rx_mon.counter_clear) && (&align_stat.counter_clear) && (&mon.counter_clear) &&
+          (&prbs.error_clear) && (&prbs.lock_loss_clear)) begin
         clear_all_count++;
       end
       if (&rx_mon.latched_clear) latched_all_count++;
@@ -398,7 +490,7 @@ module tb_slow_control;
   end
 
   task automatic clear_pulse_records();
-    for (int index = 0; index < 5; index++) begin
+    for (int index = 0; index < NumCommandBits; index++) begin
       pulse_count[index] = 0;
       pulse_crossing[index] = 0;
       pulse_phase[index] = 1'b0;
@@ -429,7 +521,14 @@ module tb_slow_control;
         check(cfg.pattern_on_test_pulse == value[9], {what, ": pattern_on_test_pulse"});
       end
       8'h0D: check(cfg.align_timeout == value[15:0], {what, ": align_timeout"});
-      8'h19: check(mon.irq_mask == value[15:0], {what, ": irq_mask"});
+      8'h0E: check(32'(cfg.guard) == sey_align_guard(value), {what, ": guard"});
+      8'h19: check(32'(mon.irq_mask) == (value & sey_alarm_mask()), {what, ": irq_mask"});
+      8'h28: check(cfg.prbs_enable == value[15:0], {what, ": prbs_enable"});
+      8'h2C: begin
+        check(32'(cfg.spy_link) == sey_spy_link(value), {what, ": spy_link"});
+        check(32'(cfg.spy_source) == sey_spy_source(value), {what, ": spy_source"});
+        check(32'(cfg.spy_pretrigger) == sey_spy_pretrigger(value), {what, ": spy_pretrigger"});
+      end
       default: ;
     endcase
   endtask
@@ -456,14 +555,21 @@ module tb_slow_control;
 
   // every mapped address, in the order of the map
   function automatic bit is_plain_rw(input int addr);
-    return sey_reg_kind(addr) == KindRw && addr != 32'h20 && addr != 32'h21;
+    return sey_reg_kind(addr) == KindRw && !(addr inside {32'h20, 32'h21, 32'h2E});
   endfunction
 
   task automatic test_reset_values(input string what);
     words_t words;
     bit ok;
-    int ranges[4][2] = '{'{8'h00, 8'h0D}, '{8'h10, 8'h1A}, '{8'h20, 8'h24}, '{8'h40, 8'h4F}};
-    for (int range = 0; range < 4; range++) begin
+    int ranges[6][2] = '{
+        '{8'h00, 8'h0E},
+        '{8'h10, 8'h1A},
+        '{8'h20, 8'h24},
+        '{8'h28, 8'h29},
+        '{8'h2C, 8'h2F},
+        '{8'h40, 8'h4F}
+    };
+    for (int range = 0; range < 6; range++) begin
       int first = ranges[range][0];
       int count = ranges[range][1] - ranges[range][0] + 1;
       master.read_words(8'(first), count, words, ok);
@@ -490,7 +596,7 @@ module tb_slow_control;
 
   task automatic test_read_write(input string what);
     word_t value;
-    for (int addr = 0; addr < 8'h20; addr++) begin
+    for (int addr = 0; addr < 8'h30; addr++) begin
       if (is_plain_rw(addr)) begin
         value = $urandom();
         if (addr == 8'h0A && value[0]) value[7:0] = 8'd129 + 8'($urandom_range(0, 126));
@@ -560,8 +666,10 @@ module tb_slow_control;
 
   task automatic test_command(input string what);
     word_t bits;
-    for (int trial = quick ? 4 : 0; trial < 7; trial++) begin
-      bits = (trial < 5) ? (32'd1 << trial) : (trial == 5 ? sey_command_bits() : 32'hFFFF_FFFF);
+    for (int trial = quick ? 5 : 0; trial < NumCommandBits + 2; trial++) begin
+      if (trial < NumCommandBits) bits = 32'd1 << trial;
+      else if (trial == NumCommandBits) bits = sey_command_bits();
+      else bits = 32'hFFFF_FFFF;
       for (int link = 0; link < NumLinks; link++) begin
         rx_counter[link] = '1;
         rx_latched[link] = '1;
@@ -570,7 +678,7 @@ module tb_slow_control;
       clear_pulse_records();
       reg_write(8'h01, bits);
       settle();
-      for (int index = 0; index < 5; index++) begin
+      for (int index = 0; index < NumCommandBits; index++) begin
         if (bits[index]) begin
           check(
               pulse_count[index] == 1 && pulse_crossing[index] == commit_crossing + 1 &&
@@ -580,7 +688,8 @@ module tb_slow_control;
           check(pulse_count[index] == 0, $sformatf("%s: command bit %0d quiet", what, index));
         end
       end
-      check(clear_all_count == (bits[3] ? 1 : 0), {what, ": clear all counters strobes"});
+      check(clear_all_count == (bits[3] ? CrossingCycles : 0), $sformatf(
+            "%s: clear all counters held for the crossing (%0d cycles)", what, clear_all_count));
       check(latched_all_count == (bits[4] ? 1 : 0), {what, ": clear latched strobes"});
       check((rx_counter == '0) == bits[3], {what, ": receiver counters cleared"});
       check((align_counter == '0) == bits[3], {what, ": aligner counters cleared"});
@@ -617,23 +726,27 @@ module tb_slow_control;
   endtask
 
   task automatic test_unmapped(input string what);
-    logic [7:0] unmapped[10] = '{
-        8'h0E,
+    logic [7:0] unmapped[14] = '{
         8'h0F,
         8'h1B,
         8'h1F,
         8'h25,
+        8'h27,
+        8'h2A,
+        8'h2B,
         8'h30,
         8'h3F,
         8'h60,
         8'hA5,
-        8'hFF
+        8'hFF,
+        8'h26,
+        8'h1C
     };
     bit acked;
     words_t words;
     bit ok;
     word_t value;
-    for (int index = 0; index < (quick ? 3 : 10); index++) begin
+    for (int index = 0; index < (quick ? 3 : 14); index++) begin
       check(!sey_reg_mapped(int'(unmapped[index])), {what, ": address list unmapped"});
       master.start();
       master.write_byte(device_byte(1'b0), acked);
@@ -646,18 +759,19 @@ module tb_slow_control;
       master.stop();
     end
 
-    // auto-increment runs from the last timing register into the hole after it
-    words[0] = 32'h0000_1234;
+    // auto-increment runs from the last configuration register into the hole after it
+    words[0] = 32'h0000_1232;
     words[1] = 32'h0000_5678;
-    master.write_words(8'h0D, words, 2, ok);
+    master.write_words(8'h0E, words, 2, ok);
     check(!ok, {what, ": write into the unmapped register refused"});
-    reg_read(8'h0D, value);
-    check(value == 32'h0000_1234, {what, ": register before the hole written"});
-    reg_write(8'h0D, 32'h4000);
+    reg_read(8'h0E, value);
+    check(value == (32'h0000_1232 & sey_reg_rw_mask(8'h0E)), {
+          what, ": register before the hole written"});
+    reg_write(8'h0E, 32'h0);
 
     // read bursts that run into the hole after a block and past the last link page
-    master.read_words(8'h0D, 2, words, ok);
-    check(ok && words[0] == 32'h0000_4000, {what, ": read before the hole"});
+    master.read_words(8'h0E, 2, words, ok);
+    check(ok && words[0] == 32'h0, {what, ": read before the hole"});
     check(words[1] == 32'hFFFF_FFFF, $sformatf("%s: read in the hole gives 0x%08h", what, words[1]
           ));
     master.read_words(8'h5F, 2, words, ok);
@@ -828,7 +942,7 @@ module tb_slow_control;
     logic [15:0] written;
     written = 16'hA55A;
     reg_write(8'h02, {16'h0, written});
-    reg_write(8'h18, 32'hFFFF);
+    reg_write(8'h18, sey_alarm_mask());
     reg_read(8'h1A, seu_before);
     for (int copy = 0; copy < 3; copy++) begin
       upset_link_enable(copy, ~written);
@@ -884,7 +998,7 @@ module tb_slow_control;
       check(u_slow_control.u_regfile.u_link_enable.copy_q[copy] == 16'h0FF0, $sformatf(
             "%s: copy %0d holds the write", what, copy));
     end
-    reg_write(8'h18, 32'hFFFF);
+    reg_write(8'h18, sey_alarm_mask());
   endtask
 
   task automatic test_shadow(input string what);
@@ -1025,7 +1139,7 @@ module tb_slow_control;
   endtask
 
   task automatic test_counters(input string what);
-    int indices  [10];
+    int indices  [18];
     int expected;
 
     // every counter from a known start
@@ -1037,18 +1151,24 @@ module tb_slow_control;
       for (int kind = 0; kind < AlignCountersPerLink; kind++) begin
         align_counter[link][kind] = 16'(16'h2000 + 16'(sey_counter_align(link, kind)));
       end
+      prbs_error_count[link] = 16'(16'h3000 + 16'(sey_counter_prbs_error(link)));
+      prbs_lock_loss_count[link] = 16'(16'h4000 + 16'(sey_counter_prbs_lock_loss(link)));
     end
     for (int pulse = 0; pulse < 5; pulse++) pulse_event(MonAccept);
     for (int pulse = 0; pulse < 2; pulse++) pulse_event(MonAlignTimeout);
 
-    indices = '{0, 5, 6, 95, 96, 99, 159, 160, 173, 189};
-    for (int slot = 0; slot < 10; slot++) begin
+    indices = '{0, 5, 6, 95, 96, 99, 159, 160, 173, 189, 194, 199, 200, 215, 216, 231, 232, 255};
+    for (int slot = 0; slot < 18; slot++) begin
       int index = indices[slot];
+      expected = 0;
       if (index < 96) expected = 16'h1000 + index;
       else if (index < 160) expected = 16'h2000 + index;
       else if (index == sey_counter_mon(MonAccept)) expected = 5;
       else if (index == sey_counter_mon(MonAlignTimeout)) expected = 2;
-      else expected = 0;
+      for (int link = 0; link < NumLinks; link++) begin
+        if (index == sey_counter_prbs_error(link)) expected = 16'h3000 + index;
+        if (index == sey_counter_prbs_lock_loss(link)) expected = 16'h4000 + index;
+      end
       reg_write(8'h22, 32'(index));
       expect_reg(8'h22, 32'(index), {what, ": select reads back"});
       expect_reg(8'h23, 32'(expected), $sformatf("%s: counter %0d", what, index));
@@ -1070,10 +1190,122 @@ module tb_slow_control;
     expect_reg(8'h23, 32'h0, {what, ": monitor counter cleared"});
     reg_write(8'h22, 32'(sey_counter_mon(MonAlignTimeout)));
     expect_reg(8'h23, 32'h2, {what, ": neighbouring monitor counter kept"});
+    reg_write(8'h24, 32'(sey_counter_prbs_error(9)));
+    reg_write(8'h24, 32'(sey_counter_prbs_lock_loss(2)));
+    reg_write(8'h24, 32'd197);
+    reg_write(8'h24, 32'd240);
+    settle();
+    check(
+        prbs_error_count[9] == '0 && prbs_error_count[8] != '0 && prbs_error_count[10] != '0 &&
+              prbs_lock_loss_count[9] != '0,
+        {what, ": one PRBS error counter cleared"});
+    check(
+        prbs_lock_loss_count[2] == '0 && prbs_lock_loss_count[1] != '0 &&
+              prbs_lock_loss_count[3] != '0 && prbs_error_count[2] != '0,
+        {what, ": one PRBS lock-loss counter cleared"});
+    check(prbs_lock_loss_count[15] != '0 && prbs_error_count[0] != '0, {
+          what, ": clears outside the map touch nothing"});
+    reg_write(8'h22, 32'(sey_counter_prbs_error(9)));
+    expect_reg(8'h23, 32'h0, {what, ": cleared PRBS counter reads 0"});
     reg_write(8'h01, 32'h8);
     settle();
     check(rx_counter == '0 && align_counter == '0, {what, ": command clears every counter"});
+    check(prbs_error_count == '0 && prbs_lock_loss_count == '0, {
+          what, ": command clears the PRBS counters"});
     expect_reg(8'h23, 32'h0, {what, ": command clears monitor counters"});
+  endtask
+
+  task automatic test_prbs(input string what);
+    word_t value;
+    prbs.locked = 16'($urandom());
+    expect_reg(8'h29, 32'(prbs.locked), {what, ": PRBS_STATUS"});
+    value = 32'(prbs.locked);
+    reg_write(8'h29, ~value);
+    expect_reg(8'h29, value, {what, ": PRBS_STATUS ignores a write"});
+    prbs.locked = '0;
+    reg_write(8'h28, 32'hFFFF_FFFF);
+    settle();
+    check(cfg.prbs_enable == '1, {what, ": every link in PRBS mode"});
+    expect_reg(8'h28, sey_reg_rw_mask(8'h28), {what, ": PRBS_ENABLE unused bits read 0"});
+    reg_write(8'h28, 32'h0);
+    settle();
+    check(cfg.prbs_enable == '0, {what, ": PRBS mode off"});
+  endtask
+
+  // expected SPY_ADDR after a read of word w that found the capture done
+  function automatic word_t spy_addr_done(input int word, input bit auto_increment);
+    return sey_pack_spy_addr(word, 32'(spy_memory[word].status), 0, 32'(spy_memory_error[word]),
+                             32'(auto_increment));
+  endfunction
+
+  task automatic test_spy(input string what);
+    int start;
+    int reads;
+    word_t value;
+
+    // control and status
+    reg_write(8'h2C, 32'hFFFF_FFFF);
+    settle();
+    check_cfg(8'h2C, 32'hFFFF_FFFF, {what, ": SPY_CONTROL all ones"});
+    expect_reg(8'h2C, sey_reg_rw_mask(8'h2C), {what, ": SPY_CONTROL unused bits read 0"});
+    reg_write(8'h2C, 32'h0);
+    for (int trial = 0; trial < 4; trial++) begin
+      spy.armed = 1'($urandom());
+      spy.triggered = 1'($urandom());
+      spy.done = 1'($urandom());
+      spy.trigger_bx = 12'($urandom());
+      expect_reg(8'h2D, sey_pack_spy_status(
+                 32'(spy.armed), 32'(spy.triggered), 32'(spy.done), 32'(spy.trigger_bx)), {
+                 what, ": SPY_STATUS"});
+    end
+    spy.armed = 1'b0;
+    spy.triggered = 1'b0;
+    spy.done = 1'b0;
+    spy.trigger_bx = '0;
+
+    for (int word = 0; word < SpyDepth; word++) begin
+      spy_memory[word] = aligned_word_t'({$urandom(), $urandom()});
+      spy_memory_error[word] = ($urandom_range(0, 3) == 0);
+    end
+
+    // a read while the capture runs answers not ready and leaves the memory alone
+    spy_ready = 1'b0;
+    reads = spy_reads;
+    reg_write(8'h2E, 32'h0000_0005);
+    expect_reg(8'h2E, sey_pack_spy_addr(5, 0, 1, 0, 0), {what, ": not ready"});
+    expect_reg(8'h2F, 32'h0, {what, ": SPY_DATA reads 0 while not ready"});
+    check(spy_reads == reads, {what, ": no memory read while not ready"});
+
+    // auto-increment wraps from the last word to the first
+    spy_ready = 1'b1;
+    start = int'(sey_spy_depth()) - 3;
+    reg_write(8'h2E, 32'h8000_0000 | 32'(start));
+    for (int step = 0; step < 6; step++) begin
+      int word = (start + step) % SpyDepth;
+      expect_reg(8'h2E, spy_addr_done(word, 1'b1), $sformatf("%s: SPY_ADDR at word %0d", what, word
+                 ));
+      expect_reg(8'h2F, spy_memory[word].stub, $sformatf("%s: SPY_DATA word %0d", what, word));
+    end
+    settle();
+    check(spy_reads == reads + 7, $sformatf(
+          "%s: one memory read per address write and per data read (%0d)", what, spy_reads - reads
+          ));
+
+    // a fixed address reads the same word again
+    reg_write(8'h2E, 32'h7FFF_FF00 | 32'd17);
+    for (int step = 0; step < 2; step++) begin
+      expect_reg(8'h2F, spy_memory[17].stub, {what, ": fixed address read"});
+      expect_reg(8'h2E, spy_addr_done(17, 1'b0), {what, ": fixed address kept"});
+    end
+    reg_write(8'h2F, 32'h1234_5678);
+    expect_reg(8'h2F, spy_memory[17].stub, {what, ": SPY_DATA ignores a write"});
+
+    // not ready again after a new arm
+    spy_ready = 1'b0;
+    reg_write(8'h2E, 32'h8000_0000 | 32'd40);
+    expect_reg(8'h2F, 32'h0, {what, ": not ready after a new arm"});
+    expect_reg(8'h2E, sey_pack_spy_addr(41, 0, 1, 0, 1), {what, ": not ready moves the address"});
+    reg_write(8'h2E, 32'h0);
   endtask
 
   task automatic test_latched(input string what);
@@ -1144,12 +1376,13 @@ module tb_slow_control;
 
   task automatic test_alarms(input string what);
     word_t value;
-    reg_write(8'h19, 32'hFFFF);
-    reg_write(8'h18, 32'hFFFF);
+    reg_write(8'h19, sey_alarm_mask());
+    reg_write(8'h18, sey_alarm_mask());
     expect_reg(8'h18, 32'h0, {what, ": alarms clear"});
     for (int event_index = 0; event_index < NumMonEvents; event_index++) begin
       if (quick && !(event_index inside {MonSeu, MonEccBase + 2 * MemRing + 1, MonAccept,
-                                          MonThrottle, MonStrobeMisplaced})) begin
+                                          MonThrottle, MonStrobeMisplaced, MonOutOfRange,
+                                          MonPrbsLockLoss})) begin
         continue;
       end
       pulse_event(event_index);
@@ -1157,7 +1390,7 @@ module tb_slow_control;
       expect_reg(8'h18, sey_alarm_for_event(event_index), $sformatf(
                  "%s: event %0d raises its alarm", what, event_index));
       check(!irq, {what, ": masked alarm keeps irq low"});
-      reg_write(8'h18, 32'hFFFF);
+      reg_write(8'h18, sey_alarm_mask());
     end
 
     // masking and irq
@@ -1165,7 +1398,7 @@ module tb_slow_control;
     pulse_event(MonLost);
     settle();
     check(!irq, {what, ": all masked"});
-    reg_write(8'h19, 32'hFFFF & ~sey_alarm_for_event(MonLost));
+    reg_write(8'h19, sey_alarm_mask() & ~sey_alarm_for_event(MonLost));
     settle();
     check(irq, {what, ": unmasked alarm raises irq"});
     reg_write(8'h18, sey_alarm_for_event(MonFcmdDouble));
@@ -1189,8 +1422,8 @@ module tb_slow_control;
     settle();
     expect_reg(8'h18, sey_alarm_for_event(MonLost), {what, ": source beats W1C"});
     check(irq, {what, ": irq stays with the source"});
-    reg_write(8'h18, 32'hFFFF);
-    reg_write(8'h19, 32'hFFFF);
+    reg_write(8'h18, sey_alarm_mask());
+    reg_write(8'h19, sey_alarm_mask());
     settle();
     check(!irq, {what, ": irq low at the end"});
   endtask
@@ -1233,6 +1466,21 @@ module tb_slow_control;
     join
     settle();
     check(mon.counter[MonFragment] == 16'h0, {what, ": clear wins over increment"});
+
+    // an event in the last cycle of the clear's crossing is not counted either
+    pulse_event(MonFragment);
+    fork
+      reg_write(8'h24, 32'(sey_counter_mon(MonFragment)));
+      begin
+        @(negedge clk iff mon.counter_clear[MonFragment]);
+        @(negedge clk);
+        tb_events[MonFragment] = 1'b1;
+        @(negedge clk);
+        tb_events[MonFragment] = 1'b0;
+      end
+    join
+    settle();
+    check(mon.counter[MonFragment] == 16'h0, {what, ": clear holds to the end of its crossing"});
     pulse_event(MonFragment);
     settle();
     check(mon.counter[MonFragment] == 16'h1, {what, ": counts again after clear"});
@@ -1265,6 +1513,8 @@ module tb_slow_control;
       test_counters(name);
       test_latched(name);
       test_status(name);
+      test_prbs(name);
+      test_spy(name);
     end
     test_alarms(name);
     test_spikes(name);
