@@ -52,12 +52,13 @@ and wraps from ``orbit - 1`` to 0.
 Resets
 ------
 
-Each clock domain has its own active-low reset pin. ``rst_core_ni`` is synchronized by two core flops and
-used synchronously. ``rx_rst_ni[n]`` is synchronized by two ``rx_clk_i[n]`` flops and resets only the
-receive side of link ``n``. The synchronizer flops have no reset of their own, so at power-up a domain
-is reset from its third clock edge with the pin low, and its outputs are undefined before that edge.
-"While it is held" below means from that edge on. A reset pin must be held low for at least 32 cycles of
-its own clock.
+Each clock domain has its own active-low reset pin. ``rst_core_ni`` resets the core domain and
+``rx_rst_ni[n]`` resets only the receive side of link ``n``. A pin low asserts the reset of its domain at
+once, and the domain is reset at every clock edge with the pin low, from the first edge on and at
+power-up as well. The release is synchronized by two flops of the domain's clock, so the first ordinary
+cycle follows the second clock edge with the pin high. While the core reset is held every output is 0.
+"While it is held" below means from the first core edge with the pin low. A reset pin must be held low
+for at least 32 cycles of its own clock.
 
 .. list-table:: Reset of one domain alone
    :header-rows: 1

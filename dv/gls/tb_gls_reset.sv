@@ -5,8 +5,7 @@ module tb_gls_reset;
 
   localparam real CoreHalfPeriod = 6.25;
   localparam real RxSkewStep = 0.37;
-  localparam int SyncStages = 2;
-  localparam int HeldCheckFrom = SyncStages + 1;
+  localparam int HeldCheckFrom = 1;
   localparam int ResetCyclesDefault = 60;
   localparam int CheckCyclesDefault = 3000;
   localparam int FirstMarker = 230;
@@ -37,8 +36,8 @@ module tb_gls_reset;
   logic                            sda_oe;
   logic                            sda_line;
   logic                            irq;
-  logic   [          NumSlots+3:0] held_low;
   logic   [          NumSlots+4:0] control;
+  logic   [    FrameW+StreamW+6:0] outputs;
 
   int                              reset_cycles;
   int                              check_cycles;
@@ -149,9 +148,9 @@ module tb_gls_reset;
     return (^value) === 1'bx;
   endfunction
 
-  // control outputs, and those of them that are low while the core reset is held
-  assign held_low = {tvalid, slot_valid(trig_frame), trig_strobe, throttle, sda_oe};
-  assign control  = {held_low, irq};
+  // control outputs, and every output, all of which are 0 while the core reset is held
+  assign control = {tvalid, slot_valid(trig_frame), trig_strobe, throttle, sda_oe, irq};
+  assign outputs = {trig_frame, trig_strobe, tdata, tvalid, tlast, throttle, sda_oe, irq};
 
   function automatic string control_text();
     return $sformatf(
@@ -200,9 +199,11 @@ module tb_gls_reset;
       cycle++;
       tready = (cycle % 5) != 0;
 
-      if (in_reset && cycle >= longint'(HeldCheckFrom) && (held_low !== '0 || irq === 1'bx)) begin
+      if (in_reset && cycle >= longint'(HeldCheckFrom) && outputs !== '0) begin
         held_errors++;
-        report($sformatf("in reset: %s", control_text()));
+        report($sformatf(
+               "in reset: %s, tdata %h tlast %b frame %h", control_text(), tdata, tlast, trig_frame
+               ));
       end
 
       if (checking) begin
@@ -284,7 +285,7 @@ module tb_gls_reset;
     if (control_errors != 0)
       $display("[gls] last unknown control output %0d cycles after release", last_unknown_cycle);
     check(held_errors == 0, $sformatf(
-          "outputs low and known from reset cycle %0d until release (%0d cycles in error)",
+          "every output 0 from core edge %0d with the reset pin low until release (%0d cycles in error)",
           HeldCheckFrom,
           held_errors
           ));

@@ -6,18 +6,23 @@ module sey_reset_sync #(
     output logic rst_no
 );
 
-  // the chain has no reset of its own: it is the reset, and settles once the
-  // raw reset has been low for Stages clock cycles
+  // The pin clears the chain asynchronously and also gates the output, so the
+  // domain is reset from its first clock edge with the pin low, power-up
+  // included. Release waits for Stages edges with the pin high.
   logic [Stages-1:0] stage_q;
 
   if (Stages < 2) begin : gen_stages_check
     $error("sey_reset_sync needs at least two stages");
   end
 
-  always_ff @(posedge clk_i) begin
-    stage_q <= {stage_q[Stages-2:0], rst_ni};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= {stage_q[Stages-2:0], 1'b1};
+    end
   end
 
-  assign rst_no = stage_q[Stages-1];
+  assign rst_no = rst_ni & stage_q[Stages-1];
 
 endmodule

@@ -169,6 +169,8 @@ module sey_roc_top
   logic builder_desc_error;
   logic builder_evt_mismatch;
   logic builder_seu;
+  logic [StreamW-1:0] stream_data;
+  logic stream_last;
 
   sey_latency_buffer u_latency_buffer (
       .clk_i       (clk_core_i),
@@ -212,16 +214,22 @@ module sey_roc_top
       .rst_ni         (rst_n),
       .cfg            (cfg),
       .ebuf           (ebuf),
-      .m_axis_tdata_o (m_axis_tdata_o),
+      .m_axis_tdata_o (stream_data),
       .m_axis_tvalid_o(m_axis_tvalid_o),
       .m_axis_tready_i(m_axis_tready_i),
-      .m_axis_tlast_o (m_axis_tlast_o),
+      .m_axis_tlast_o (stream_last),
       .fragment_o     (builder_fragment),
       .truncated_o    (builder_truncated),
       .desc_error_o   (builder_desc_error),
       .evt_mismatch_o (builder_evt_mismatch),
       .seu_o          (builder_seu)
   );
+
+  // The builder's output word is a pipeline register without reset. It is
+  // gated with valid so that the stream pins are 0 from the first core edge
+  // of a reset.
+  assign m_axis_tdata_o = stream_data & {StreamW{m_axis_tvalid_o}};
+  assign m_axis_tlast_o = stream_last & m_axis_tvalid_o;
 
   // control
   logic control_seu;

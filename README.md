@@ -100,6 +100,7 @@ customer's.
 | synthesis of the full design | none set | 307,191 cells (159,753 after the resizer's buffering), 10.65 mm2 with 6.82 mm2 of SRAM macros, all 284 triplicated registers keep three copies | `make synth` |
 | timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +1.87 / +7.13 ns, hold -0.61 / -0.22 ns (slow / fast), hold failing only on SRAM macro inputs | `make synth` |
 | netlist started from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every control output known after reset | 6 of 6 checks pass, 1,777 trigger frames and stream words equal to the RTL's | `make gls_reset` |
+| RTL from random state in Verilator, reset pins low from power-up, 40 edges held, then a reset asserted between two edges | every output 0 from the first core edge with `rst_core_ni` low | 384 passed, 0 failed at seeds 1, 2 and 3 | `make reset_edge` |
 | `top_smoke` on the netlist (flattened to its cell functions, Verilator, random initial state) | pass | 55,147 passed, 0 failed | `make gls_smoke` |
 
 Unit layouts, stock OpenROAD flow to a routed layout with extracted parasitics, 80 MHz, 4 ns maximum and
@@ -136,9 +137,11 @@ laid out unit by unit.
     only after clock-tree synthesis.
 - Only `top_smoke` has run on the netlist. The gate-level runs used the stock IHP cell models in Icarus
   and the cells' Liberty functions in Verilator, with no timing annotation.
-- The reset synchronizers have no reset of their own, so at power-up the outputs are undefined until the
-  third core edge with `rst_core_ni` low, `m_axis_tvalid_o` included. The testbench turns its checkers on
-  from that edge.
+- The top-level testbench still turns its assertions on only from the third core edge with `rst_core_ni`
+  low, although every output is at its reset value from the first such edge (`make reset_edge`).
+- `make gls_reset` now checks every output from the first core edge with `rst_core_ni` low, and has not
+  been run on a netlist since. Its figures above are from the earlier check, which started at the third
+  edge. The same testbench on the RTL, the reference run of `syn/gls.sh`, passes 6 of 6 checks.
 - The formal proofs are bounded (depths above). The drain bound is reached only at step 19 of 20, so only
   the first window is checked to its worst case.
 - Mutant m27 (the matcher's stale flag in a crossing without a row strobe) is waived, because the latency
