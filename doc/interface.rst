@@ -206,8 +206,9 @@ Top-level ports
      - high while any unmasked alarm bit is set
 
 The AXI4-Stream output follows the usual rules. Once ``m_axis_tvalid_o`` is high it stays high with
-``m_axis_tdata_o`` and ``m_axis_tlast_o`` unchanged until a cycle with ``m_axis_tready_i`` high. The
-builder can send one word in every cycle.
+``m_axis_tdata_o`` and ``m_axis_tlast_o`` unchanged until a cycle with ``m_axis_tready_i`` high. While
+``m_axis_tvalid_o`` is low, ``m_axis_tdata_o`` and ``m_axis_tlast_o`` are 0. The builder can send one word
+in every cycle.
 
 Formats
 -------
