@@ -911,8 +911,9 @@ the check width that has three set bits, in ascending order, then those with fiv
 correct single errors and count them. A double error makes the affected link word errored, or the
 affected pattern word errored, and is counted. The descriptor queue keeps two copies in separate macros.
 The builder uses a copy that decodes and sets the descriptor-error flag only when both fail. The raw code
-words that the delay lines and the pattern memory hold in registers between the read and the decode are
-protected in the same way, and an error in them is corrected and counted as one in the memory.
+words that the delay lines, the pattern memory and the output slot of the descriptor queue hold in
+registers between the read and the decode are protected in the same way. An error in them is corrected
+like one in the memory, and counted when the decode that counts the memory's events sees it.
 
 Each memory has its own pair of monitor events, corrected and uncorrectable (see `Counters`_). An event is
 counted once per unit of the table below, however many words of that unit have errors. A unit with both a
@@ -1064,7 +1065,7 @@ stops the block.
    * - latency buffer, matcher, ring and builder data registers
      - one word, one header field or one flag of the fragments whose windows hold it. An upset of the CRC
        register gives a wrong CRC word.
-   * - descriptor registers (before the queue is written and after it is read)
+   * - descriptor register of the trigger matcher, in the cycle before the queue is written
      - one descriptor. A window can read other rows or another number of rows, and a run can yield another
        number of lost-event fragments, up to 16,777,215.
    * - output registers

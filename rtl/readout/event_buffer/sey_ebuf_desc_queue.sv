@@ -52,8 +52,8 @@ module sey_ebuf_desc_queue
   logic   [        DataW-1:0] read_data;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                       read_error;
-  desc_t                      out_desc_q;
-  logic                       out_error_q;
+  logic   [        CodeW-1:0] out_code_q  [Copies];
+  logic                       loaded_q;
 
   // One write per crossing has the port first and a read takes any other cycle. The read waits
   // for an empty output slot rather than for the take, to keep desc_ready off the macro inputs.
@@ -94,7 +94,7 @@ module sey_ebuf_desc_queue
           .DataW (DescHalfDataW),
           .CheckW(DescHalfCheckW)
       ) u_dec (
-          .code_i  (read_code[copy][half*DescHalfW+:DescHalfW]),
+          .code_i  (out_code_q[copy][half*DescHalfW+:DescHalfW]),
           .data_o  (half_data[copy][half]),
           .single_o(half_single[copy*Halves+half]),
           .double_o(half_double[copy*Halves+half])
@@ -159,30 +159,33 @@ module sey_ebuf_desc_queue
       .mismatch_o(seu[1])
   );
 
+  // The output slot keeps both raw code words and decodes them while it is offered. An upset there is
+  // then corrected like a memory error, where a decoded copy could change the event count of a run.
   always_ff @(posedge clk_i) begin
     if (queue_q.in_flight) begin
-      out_desc_q  <= desc_t'(read_data[DescW-1:0]);
-      out_error_q <= read_error;
+      out_code_q <= read_code;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      loaded_q     <= 1'b0;
       ecc_single_o <= 1'b0;
       ecc_double_o <= 1'b0;
     end else begin
-      ecc_single_o <= queue_q.in_flight && |half_single;
-      ecc_double_o <= queue_q.in_flight && |half_double;
+      loaded_q     <= queue_q.in_flight;
+      ecc_single_o <= loaded_q && |half_single;
+      ecc_double_o <= loaded_q && |half_double;
     end
   end
 
   always_comb begin
-    desc_o = out_desc_q;
+    desc_o = desc_t'(read_data[DescW-1:0]);
     desc_o.is_run = queue_q.out_run;
   end
 
   assign valid_o = queue_q.out_valid;
-  assign error_o = out_error_q;
+  assign error_o = read_error;
   assign run_o   = queue_q.out_run;
   assign seu_o   = |seu;
 
