@@ -561,7 +561,8 @@ delivered errored. The injected rows feed both the selector and the latency buff
 
 A stop in crossing ``S`` lets the rows from ``S + 2`` on pass unchanged. A start and a stop in the same
 crossing leave playback stopped. Lowering the last address to or below the address being played ends
-the pass at the next step, after which playback stops, or starts again at address 0 when bit 8 is set. Pattern ECC events count only words that replace a link word and words read back.
+the pass at the next step, after which playback stops, or starts again at address 0 when bit 8 is set.
+Pattern ECC events count only words that replace a link word and words read back.
 ``READOUT_STATUS`` bit 10 is set while a start is pending or playback runs. A start is pending from the
 crossing of its command or test pulse until its first row, and ``PATTERN_CONTROL`` bit 9 alone does not
 make one pending. The pattern memories are not cleared by any reset.
@@ -644,12 +645,12 @@ and discards the old one. A spy trigger command while not armed does nothing. A 
 idle (all status bits 0).
 
 Writing ``SPY_ADDR`` reads the word at its address. With bit 31 set, every read of ``SPY_DATA`` moves the
-address to the next word (63 wraps to 0) and reads that word. The address moves when the first byte of ``SPY_DATA``
-is sent, and the next word is in ``SPY_DATA`` five core cycles later. A read while the spy is not done does not
-touch the memory: ``SPY_DATA`` reads 0, the status bits read 0 and ``SPY_ADDR`` bit 29 is set, and the
-capture goes on undisturbed. A read after done returns the stored word, corrected when it has a single
-error. A word with a double error is returned as stored, with ``SPY_ADDR`` bit 30 set. Both are counted as
-memory 5 ECC events. The spy memory is not cleared by any reset.
+address to the next word (63 wraps to 0) and reads that word. The address moves when the first byte of
+``SPY_DATA`` is sent, and the next word is in ``SPY_DATA`` five core cycles later. A read while the spy
+is not done does not touch the memory: ``SPY_DATA`` reads 0, the status bits read 0 and ``SPY_ADDR`` bit
+29 is set, and the capture goes on undisturbed. A read after done returns the stored word, corrected when
+it has a single error. A word with a double error is returned as stored, with ``SPY_ADDR`` bit 30 set.
+Both are counted as memory 5 ECC events. The spy memory is not cleared by any reset.
 
 Link receiver
 -------------
@@ -802,12 +803,12 @@ that starts while another runs restarts it.
 
 The wait for lock counts crossings, and in crossing ``S + k`` its count is ``k - 1``. In every crossing
 from ``S + 9`` on, that is with a count of 8 or more, the wait ends when every enabled link is locked in
-that crossing. A link is locked in a crossing when its FIFO runs and the word it delivers in that
-crossing, the one entering its delay line, has both word statuses normal. A link whose FIFO is being
-restarted is not locked. Otherwise it ends with a timeout in the first crossing whose count is at least
+that crossing. Otherwise it ends with a timeout in the first crossing whose count is at least
 ``ALIGN_TIMEOUT`` as in force in that crossing, so a value ``T`` of 8 or more times out in crossing
 ``S + T + 1`` and smaller values act as 8. The count stops at 65,535, so 0xFFFF times out in crossing
-``S + 65536``. The crossing in which the wait ends is called ``E`` below. The timeout bit of
+``S + 65536``. A link is locked in a crossing when its FIFO runs and the word it delivers in that
+crossing, the one entering its delay line, has both word statuses normal. A link whose FIFO is being
+restarted is not locked. The crossing in which the wait ends is called ``E`` below. The timeout bit of
 ``ALIGN_STATUS``, the alarm and monitor event 29 belong to crossing ``E``. The links locked in ``E`` and
 enabled take part, and every other link stays masked.
 
@@ -823,9 +824,8 @@ had started in crossing ``M``. Otherwise the reference is formed from the record
 in the span are admitted in crossing ``M + 20``, except a link whose clean run restarts before then. A
 link without a recorded arrival when the measurement ends, and a link whose run restarted, stay masked
 and search with the new reference by the rules above. A recorded link outside the span is out of
-range.
-``ALIGN_STATUS`` shows done from that crossing, and the row of ``M + 21`` is the first row with the
-admitted links and the first row counted after the discontinuity (see `Stale rows`_).
+range. ``ALIGN_STATUS`` shows done from crossing ``M + 20``, and the row of ``M + 21`` is the first row
+with the admitted links and the first row counted after the discontinuity (see `Stale rows`_).
 
 Readout
 -------
@@ -1578,10 +1578,10 @@ clear in the same cycle as an increment wins. ``COMMAND`` bit 3 clears every cou
    * - 33
      - crossings with a lock loss on any PRBS checker
 
-A clear by ``COMMAND`` bit 3 or ``COUNTER_CLEAR`` that takes effect in crossing ``S`` holds the counter at 0
-in every cycle of ``S``, so it counts exactly the events signalled in crossing ``S + 1`` and later. An
-alarm bit cleared in ``S`` stays set for a source signalled in ``S`` or later (see `Alarms`_). The crossing
-in which an event is signalled is given below.
+A clear by ``COMMAND`` bit 3 or ``COUNTER_CLEAR`` that takes effect in crossing ``S`` holds the counter
+at 0 in every cycle of ``S``, so it counts exactly the events signalled in crossing ``S + 1`` and later.
+An alarm bit cleared in ``S`` stays set for a source signalled in ``S`` or later (see `Alarms`_). The
+crossing in which an event is signalled is given below.
 
 .. list-table:: Crossing in which an event is signalled
    :header-rows: 1
