@@ -599,8 +599,8 @@ delivered leaves the checker's history unchanged. Every other pair enters the hi
      - not counted
 
 A ``PRBS_ENABLE`` bit that takes effect in crossing ``S`` masks the link from the same row as a
-``LINK_ENABLE`` clear taking effect in ``S``, and the checker takes the pair read in crossing ``S`` as its
-first, unlocked. Clearing the bit stops the checker, which becomes unlocked without counting a lock loss,
+``LINK_ENABLE`` clear taking effect in ``S``, and the checker takes the pair delivered in crossing ``S`` as
+its first, unlocked. Clearing the bit stops the checker, which becomes unlocked without counting a lock loss,
 and the link is then handled like a link enabled again: it stays masked and searches with the existing
 reference until it is readmitted by the normal rules of `Alignment`_. A link that comes back from PRBS mode
 later than the reference stays masked and out of range, like any late return. The counters keep their
@@ -1331,7 +1331,8 @@ new value from the first cycle of crossing ``S = X + 1``, and a ``COMMAND`` bit 
 acts from that first cycle. The shadowed registers follow their own rule, given after the table.
 
 The table gives, for a write taking effect in crossing ``S``, the first row, crossing or accept that shows
-it. The row of crossing ``w`` is the aligned row of core crossing ``w`` as the selector and the latency
+it. The word or pair of a link delivered in crossing ``w`` is the one that enters its delay line in ``w``,
+whichever cycle its FIFO read falls in. The row of crossing ``w`` is the aligned row of core crossing ``w`` as the selector and the latency
 buffer receive it, after pattern injection (see `Trigger path`_). Every entry holds at either phase of the
 sampling cycle and in a stretched crossing. A status that is said to change in a crossing can be read
 with its new value from the second cycle of that crossing.
@@ -1359,13 +1360,13 @@ with its new value from the second cycle of that crossing.
        enters the delay line.
    * - ``PRBS_ENABLE``
      - bit ``n`` set
-     - As a ``LINK_ENABLE`` clear in ``S``. The checker takes the pair read from the FIFO in crossing
-       ``S`` as its first, unlocked. The receiver keeps its word phase for every word judged with the new
+     - As a ``LINK_ENABLE`` clear in ``S``. The checker takes the pair delivered in crossing ``S`` as its
+       first, unlocked. The receiver keeps its word phase for every word judged with the new
        value, with the same bound as ``RX_CONTROL``.
    * - ``PRBS_ENABLE``
      - bit ``n`` cleared
-     - As a ``LINK_ENABLE`` set in ``S``. The checker checks no pair read in crossing ``S`` or later and
-       is unlocked from crossing ``S``, without counting a lock loss.
+     - As a ``LINK_ENABLE`` set in ``S``. The checker checks no pair delivered in crossing ``S`` or later
+       and is unlocked from crossing ``S``, without counting a lock loss.
    * - ``PATTERN_ENABLE``
      - bit ``n``
      - Row of ``S``: from that row on, link ``n`` is replaced, or no longer replaced, in every row that
@@ -1593,7 +1594,7 @@ crossing in which an event is signalled is given below.
        most three core cycles before crossing ``S + 1`` starts, or later, is counted, and that of a word
        sampled five or more cycles before it is not.
    * - link receiver ``k`` = 5, monitor event 30
-     - the crossing in which the word is read from the FIFO
+     - the crossing in which the word is delivered
    * - aligner, monitor events 1, 2, 20, 21, 31
      - the crossing of the row
    * - monitor events 3, 4 during playback
@@ -1615,7 +1616,7 @@ crossing in which an event is signalled is given below.
    * - monitor event 29
      - the crossing ``E`` in which the wait of a realign-all times out
    * - monitor events 32, 33, PRBS counters
-     - the crossing in which the pair is read
+     - the crossing in which the pair is delivered
    * - monitor events 0, 7 to 12, 15 to 17, 19, and 3, 4 for a read-back
      - the cycle of the event, which depends on the output, the I2C accesses or the upset
 
