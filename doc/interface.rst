@@ -1346,12 +1346,13 @@ with its new value from the second cycle of that crossing.
      - First effect
    * - ``LINK_ENABLE``
      - bit ``n`` cleared
-     - Row of ``S + 1``: link ``n`` is masked and ``LINK_STATUS`` shows it disabled. The row of ``S`` is
-       delivered as before. From crossing ``S`` on the link takes no part in the lock test or the
+     - Row of ``S + 1``: link ``n`` is masked. ``LINK_STATUS`` shows it disabled from crossing ``S``. The
+       row of ``S`` is delivered as before. From crossing ``S`` on the link takes no part in the lock test or the
        arrivals of a realign-all.
    * - ``LINK_ENABLE``
      - bit ``n`` set
-     - Row of ``S + 1``: link ``n`` is masked and searching. Its clean run at the delay-line input starts
+     - Row of ``S + 1``: link ``n`` is masked and searching, and ``LINK_STATUS`` shows it masked from
+       crossing ``S``. Its clean run at the delay-line input starts
        with the word that enters in crossing ``S``, and only a marker entering in ``S`` or later gives
        its arrival. It is readmitted by the rules of `Alignment`_. With a clean input from crossing ``S``
        on and no realign-all running, the first row with the link is the row of ``S + orbit + 1`` when
