@@ -958,7 +958,8 @@ Triplicated state
 
 All state machines and all control state are triplicated with majority voters: FSM states, RAM and FIFO
 pointers, credits and run entries, the crossing phase, the crossing and event counters, the aligner's
-delays, arrivals and reference, every configuration register, the register file's staging and command
+delays, delay selects, arrivals, reference and row discontinuity flag, the playback row stage of the
+pattern injector, every configuration register, the register file's staging and command
 pulses, the I2C target, the alarm register and the framing bits (crossing word, last word) of the ring
 words on their way to the builder. The voted value is written back into all three copies every cycle, so
 an upset copy is corrected at the next edge and the vote never shows it.
@@ -1051,13 +1052,8 @@ stops the block.
      - one word of that link changed, and a restart of that link
    * - receive-side event synchronizers and count bases
      - one link receiver counter changed by up to 8, a latched bit set, or one SEU count
-   * - aligner input, held, output and delay-select registers
-     - one word of one link in one row. A changed delay select can deliver the link's word of another
-       crossing, unflagged when the two are a multiple of four crossings apart.
-   * - row discontinuity markers of the aligner and the pattern injector
-     - the latency buffer restarts its row count, so the reads of the next ``D - 1`` crossings are stale
-   * - pattern injection flags
-     - one or two rows of the pattern-enabled links injected or left unchanged
+   * - aligner input, held and output registers, pattern words on their way to the aligner
+     - one word of one link in one row
    * - span registers of the aligner during a realign-all
      - a wrong reference, as an upset of two copies of the reference
    * - selector output
