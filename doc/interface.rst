@@ -1052,7 +1052,7 @@ stops the block.
      - one word of that link changed, and a restart of that link
    * - receive-side event synchronizers and count bases
      - one link receiver counter changed by up to 8, a latched bit set, or one SEU count
-   * - aligner input, held and output registers, pattern words on their way to the aligner
+   * - aligner input, held and output registers
      - one word of one link in one row
    * - span registers of the aligner during a realign-all
      - a wrong reference, as an upset of two copies of the reference
