@@ -71,24 +71,17 @@ module sey_ebuf_ring
     logic                ring_error;
   } payload_t;
 
-  typedef struct packed {
-    framing_t head;
-    framing_t spare;
-  } skid_framing_t;
+  read_t                read_q;
+  read_t                read_d;
+  skid_t                skid_q;
+  skid_t                skid_d;
+  logic  [         2:0] seu;
 
-  read_t                        read_q;
-  read_t                        read_d;
-  skid_t                        skid_q;
-  skid_t                        skid_d;
-  skid_framing_t                framing_q;
-  skid_framing_t                framing_d;
-  logic          [         2:0] seu;
-
-  logic                         ram_read;
-  logic                         ram_req;
-  logic          [RowAddrW-1:0] ram_address;
-  logic          [    RowW-1:0] write_code;
-  logic          [    RowW-1:0] read_code;
+  logic                 ram_read;
+  logic                 ram_req;
+  logic  [RowAddrW-1:0] ram_address;
+  logic  [    RowW-1:0] write_code;
+  logic  [    RowW-1:0] read_code;
 
   // encode
   for (genvar link = 0; link < Links; link++) begin : gen_encode
@@ -257,10 +250,14 @@ module sey_ebuf_ring
   end
 
   // item skid: two entries, so item_ready never reaches the ram
-  payload_t head_q;
-  payload_t spare_q;
-  payload_t item_payload;
+  framing_t head_q;
+  framing_t head_d;
+  framing_t spare_q;
+  framing_t spare_d;
   framing_t item_framing;
+  payload_t head_data_q;
+  payload_t spare_data_q;
+  payload_t item_payload;
   logic pop;
 
   assign skid_ready = !skid_q.spare_valid;
@@ -298,48 +295,49 @@ module sey_ebuf_ring
 
   always_ff @(posedge clk_i) begin
     if (pop) begin
-      head_q <= skid_q.spare_valid ? spare_q : item_payload;
+      head_data_q <= skid_q.spare_valid ? spare_data_q : item_payload;
     end else if (push && !skid_q.head_valid) begin
-      head_q <= item_payload;
+      head_data_q <= item_payload;
     end
     if (push && skid_q.head_valid && !pop) begin
-      spare_q <= item_payload;
+      spare_data_q <= item_payload;
     end
   end
 
   // The last flag ends the window for both the builder and the read state, so a flipped flag
   // would stall the readout. The framing bits of the skid entries are therefore voted.
   always_comb begin
-    framing_d = framing_q;
+    head_d  = head_q;
+    spare_d = spare_q;
     if (pop) begin
-      framing_d.head = skid_q.spare_valid ? framing_q.spare : item_framing;
-    end else if (push && !skid_q.head_valid) begin
-      framing_d.head = item_framing;
+      head_d = skid_q.spare_valid ? spare_q : item_framing;
+    end else if (!skid_q.head_valid && push) begin
+      head_d = item_framing;
     end
-    if (push && skid_q.head_valid && !pop) begin
-      framing_d.spare = item_framing;
+    if (!pop && push && skid_q.head_valid) begin
+      spare_d = item_framing;
     end
   end
 
   sey_tmr_reg #(
-      .Width($bits(skid_framing_t))
+      .Width(2 * $bits(framing_t))
   ) u_framing (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
-      .d_i       (framing_d),
-      .q_o       (framing_q),
+      .d_i       ({head_d, spare_d}),
+      .q_o       ({head_q, spare_q}),
       .mismatch_o(seu[2])
   );
 
   assign item_valid_o      = skid_q.head_valid;
-  assign item_is_xing_o    = framing_q.head.is_xing;
-  assign item_last_o       = framing_q.head.last;
-  assign item_data_o       = head_q.data;
-  assign item_errored_o    = head_q.errored;
-  assign item_link_o       = head_q.link;
-  assign item_ring_error_o = head_q.ring_error;
-  assign done_o            = pop && framing_q.head.last;
+  assign item_is_xing_o    = head_q.is_xing;
+  assign item_last_o       = head_q.last;
+  assign item_data_o       = head_data_q.data;
+  assign item_errored_o    = head_data_q.errored;
+  assign item_link_o       = head_data_q.link;
+  assign item_ring_error_o = head_data_q.ring_error;
+  assign done_o            = pop && head_q.last;
   assign busy_o            = read_q.busy;
   assign seu_o             = |seu;
 
