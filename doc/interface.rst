@@ -563,7 +563,8 @@ delivered errored. The injected rows feed both the selector and the latency buff
 
 A stop in crossing ``S`` lets the rows from ``S + 2`` on pass unchanged. A start and a stop in the same
 crossing leave playback stopped. Lowering the last address to or below the address being played ends
-the pass at the next step, after which playback stops, or starts again at address 0 when bit 8 is set. Pattern ECC events count only words that replace a link word and words read back.
+the pass at the next step, after which playback stops, or starts again at address 0 when bit 8 is set.
+Pattern ECC events count only words that replace a link word and words read back.
 ``READOUT_STATUS`` bit 10 is set while a start is pending or playback runs. A start is pending from the
 crossing of its command or test pulse until its first row, and ``PATTERN_CONTROL`` bit 9 alone does not
 make one pending. The pattern memories are not cleared by any reset.
@@ -600,8 +601,8 @@ delivered leaves the checker's history unchanged. Every other pair enters the hi
      - not counted
 
 A ``PRBS_ENABLE`` bit that takes effect in crossing ``S`` masks the link from the same row as a
-``LINK_ENABLE`` clear taking effect in ``S``, and the checker takes the pair read in crossing ``S`` as its
-first, unlocked. Clearing the bit stops the checker, which becomes unlocked without counting a lock loss,
+``LINK_ENABLE`` clear taking effect in ``S``, and the checker takes the pair delivered in crossing ``S`` as
+its first, unlocked. Clearing the bit stops the checker, which becomes unlocked without counting a lock loss,
 and the link is then handled like a link enabled again: it stays masked and searches with the existing
 reference until it is readmitted by the normal rules of `Alignment`_. A link that comes back from PRBS mode
 later than the reference stays masked and out of range, like any late return. The counters keep their
@@ -646,12 +647,12 @@ and discards the old one. A spy trigger command while not armed does nothing. A 
 idle (all status bits 0).
 
 Writing ``SPY_ADDR`` reads the word at its address. With bit 31 set, every read of ``SPY_DATA`` moves the
-address to the next word (63 wraps to 0) and reads that word. The address moves when the first byte of ``SPY_DATA``
-is sent, and the next word is in ``SPY_DATA`` five core cycles later. A read while the spy is not done does not
-touch the memory: ``SPY_DATA`` reads 0, the status bits read 0 and ``SPY_ADDR`` bit 29 is set, and the
-capture goes on undisturbed. A read after done returns the stored word, corrected when it has a single
-error. A word with a double error is returned as stored, with ``SPY_ADDR`` bit 30 set. Both are counted as
-memory 5 ECC events. The spy memory is not cleared by any reset.
+address to the next word (63 wraps to 0) and reads that word. The address moves when the first byte of
+``SPY_DATA`` is sent, and the next word is in ``SPY_DATA`` five core cycles later. A read while the spy
+is not done does not touch the memory: ``SPY_DATA`` reads 0, the status bits read 0 and ``SPY_ADDR`` bit
+29 is set, and the capture goes on undisturbed. A read after done returns the stored word, corrected when
+it has a single error. A word with a double error is returned as stored, with ``SPY_ADDR`` bit 30 set.
+Both are counted as memory 5 ECC events. The spy memory is not cleared by any reset.
 
 Link receiver
 -------------
@@ -804,12 +805,12 @@ that starts while another runs restarts it.
 
 The wait for lock counts crossings, and in crossing ``S + k`` its count is ``k - 1``. In every crossing
 from ``S + 9`` on, that is with a count of 8 or more, the wait ends when every enabled link is locked in
-that crossing. A link is locked in a crossing when its FIFO runs and the word it delivers in that
-crossing, the one entering its delay line, has both word statuses normal. A link whose FIFO is being
-restarted is not locked. Otherwise it ends with a timeout in the first crossing whose count is at least
+that crossing. Otherwise it ends with a timeout in the first crossing whose count is at least
 ``ALIGN_TIMEOUT`` as in force in that crossing, so a value ``T`` of 8 or more times out in crossing
 ``S + T + 1`` and smaller values act as 8. The count stops at 65,535, so 0xFFFF times out in crossing
-``S + 65536``. The crossing in which the wait ends is called ``E`` below. The timeout bit of
+``S + 65536``. A link is locked in a crossing when its FIFO runs and the word it delivers in that
+crossing, the one entering its delay line, has both word statuses normal. A link whose FIFO is being
+restarted is not locked. The crossing in which the wait ends is called ``E`` below. The timeout bit of
 ``ALIGN_STATUS``, the alarm and monitor event 29 belong to crossing ``E``. The links locked in ``E`` and
 enabled take part, and every other link stays masked.
 
@@ -825,9 +826,8 @@ had started in crossing ``M``. Otherwise the reference is formed from the record
 in the span are admitted in crossing ``M + 20``, except a link whose clean run restarts before then. A
 link without a recorded arrival when the measurement ends, and a link whose run restarted, stay masked
 and search with the new reference by the rules above. A recorded link outside the span is out of
-range.
-``ALIGN_STATUS`` shows done from that crossing, and the row of ``M + 21`` is the first row with the
-admitted links and the first row counted after the discontinuity (see `Stale rows`_).
+range. ``ALIGN_STATUS`` shows done from crossing ``M + 20``, and the row of ``M + 21`` is the first row
+with the admitted links and the first row counted after the discontinuity (see `Stale rows`_).
 
 Readout
 -------
@@ -913,8 +913,9 @@ the check width that has three set bits, in ascending order, then those with fiv
 correct single errors and count them. A double error makes the affected link word errored, or the
 affected pattern word errored, and is counted. The descriptor queue keeps two copies in separate macros.
 The builder uses a copy that decodes and sets the descriptor-error flag only when both fail. The raw code
-words that the delay lines and the pattern memory hold in registers between the read and the decode are
-protected in the same way, and an error in them is corrected and counted as one in the memory.
+words that the delay lines, the pattern memory and the output slot of the descriptor queue hold in
+registers between the read and the decode are protected in the same way. An error in them is corrected
+like one in the memory, and counted when the decode that counts the memory's events sees it.
 
 Each memory has its own pair of monitor events, corrected and uncorrectable (see `Counters`_). An event is
 counted once per unit of the table below, however many words of that unit have errors. A unit with both a
@@ -959,7 +960,8 @@ Triplicated state
 
 All state machines and all control state are triplicated with majority voters: FSM states, RAM and FIFO
 pointers, credits and run entries, the crossing phase, the crossing and event counters, the aligner's
-delays, arrivals and reference, every configuration register, the register file's staging and command
+delays, delay selects, arrivals, reference and row discontinuity flag, the playback row stage of the
+pattern injector, every configuration register, the register file's staging and command
 pulses, the I2C target, the alarm register and the framing bits (crossing word, last word) of the ring
 words on their way to the builder. The voted value is written back into all three copies every cycle, so
 an upset copy is corrected at the next edge and the vote never shows it.
@@ -1052,13 +1054,8 @@ stops the block.
      - one word of that link changed, and a restart of that link
    * - receive-side event synchronizers and count bases
      - one link receiver counter changed by up to 8, a latched bit set, or one SEU count
-   * - aligner input, held, output and delay-select registers
-     - one word of one link in one row. A changed delay select can deliver the link's word of another
-       crossing, unflagged when the two are a multiple of four crossings apart.
-   * - row discontinuity markers of the aligner and the pattern injector
-     - the latency buffer restarts its row count, so the reads of the next ``D - 1`` crossings are stale
-   * - pattern injection flags
-     - one or two rows of the pattern-enabled links injected or left unchanged
+   * - aligner input, held and output registers
+     - one word of one link in one row
    * - span registers of the aligner during a realign-all
      - a wrong reference, as an upset of two copies of the reference
    * - selector output
@@ -1066,7 +1063,7 @@ stops the block.
    * - latency buffer, matcher, ring and builder data registers
      - one word, one header field or one flag of the fragments whose windows hold it. An upset of the CRC
        register gives a wrong CRC word.
-   * - descriptor registers (before the queue is written and after it is read)
+   * - descriptor register of the trigger matcher, in the cycle before the queue is written
      - one descriptor. A window can read other rows or another number of rows, and a run can yield another
        number of lost-event fragments, up to 16,777,215.
    * - output registers
@@ -1332,7 +1329,8 @@ new value from the first cycle of crossing ``S = X + 1``, and a ``COMMAND`` bit 
 acts from that first cycle. The shadowed registers follow their own rule, given after the table.
 
 The table gives, for a write taking effect in crossing ``S``, the first row, crossing or accept that shows
-it. The row of crossing ``w`` is the aligned row of core crossing ``w`` as the selector and the latency
+it. The word or pair of a link delivered in crossing ``w`` is the one that enters its delay line in ``w``,
+whichever cycle its FIFO read falls in. The row of crossing ``w`` is the aligned row of core crossing ``w`` as the selector and the latency
 buffer receive it, after pattern injection (see `Trigger path`_). Every entry holds at either phase of the
 sampling cycle and in a stretched crossing. A status that is said to change in a crossing can be read
 with its new value from the second cycle of that crossing.
@@ -1346,12 +1344,13 @@ with its new value from the second cycle of that crossing.
      - First effect
    * - ``LINK_ENABLE``
      - bit ``n`` cleared
-     - Row of ``S + 1``: link ``n`` is masked and ``LINK_STATUS`` shows it disabled. The row of ``S`` is
-       delivered as before. From crossing ``S`` on the link takes no part in the lock test or the
+     - Row of ``S + 1``: link ``n`` is masked. ``LINK_STATUS`` shows it disabled from crossing ``S``. The
+       row of ``S`` is delivered as before. From crossing ``S`` on the link takes no part in the lock test or the
        arrivals of a realign-all.
    * - ``LINK_ENABLE``
      - bit ``n`` set
-     - Row of ``S + 1``: link ``n`` is masked and searching. Its clean run at the delay-line input starts
+     - Row of ``S + 1``: link ``n`` is masked and searching, and ``LINK_STATUS`` shows it masked from
+       crossing ``S``. Its clean run at the delay-line input starts
        with the word that enters in crossing ``S``, and only a marker entering in ``S`` or later gives
        its arrival. It is readmitted by the rules of `Alignment`_. With a clean input from crossing ``S``
        on and no realign-all running, the first row with the link is the row of ``S + orbit + 1`` when
@@ -1360,13 +1359,13 @@ with its new value from the second cycle of that crossing.
        enters the delay line.
    * - ``PRBS_ENABLE``
      - bit ``n`` set
-     - As a ``LINK_ENABLE`` clear in ``S``. The checker takes the pair read from the FIFO in crossing
-       ``S`` as its first, unlocked. The receiver keeps its word phase for every word judged with the new
+     - As a ``LINK_ENABLE`` clear in ``S``. The checker takes the pair delivered in crossing ``S`` as its
+       first, unlocked. The receiver keeps its word phase for every word judged with the new
        value, with the same bound as ``RX_CONTROL``.
    * - ``PRBS_ENABLE``
      - bit ``n`` cleared
-     - As a ``LINK_ENABLE`` set in ``S``. The checker checks no pair read in crossing ``S`` or later and
-       is unlocked from crossing ``S``, without counting a lock loss.
+     - As a ``LINK_ENABLE`` set in ``S``. The checker checks no pair delivered in crossing ``S`` or later
+       and is unlocked from crossing ``S``, without counting a lock loss.
    * - ``PATTERN_ENABLE``
      - bit ``n``
      - Row of ``S``: from that row on, link ``n`` is replaced, or no longer replaced, in every row that
@@ -1579,10 +1578,10 @@ clear in the same cycle as an increment wins. ``COMMAND`` bit 3 clears every cou
    * - 33
      - crossings with a lock loss on any PRBS checker
 
-A clear by ``COMMAND`` bit 3 or ``COUNTER_CLEAR`` that takes effect in crossing ``S`` holds the counter at 0
-in every cycle of ``S``, so it counts exactly the events signalled in crossing ``S + 1`` and later. An
-alarm bit cleared in ``S`` stays set for a source signalled in ``S`` or later (see `Alarms`_). The crossing
-in which an event is signalled is given below.
+A clear by ``COMMAND`` bit 3 or ``COUNTER_CLEAR`` that takes effect in crossing ``S`` holds the counter
+at 0 in every cycle of ``S``, so it counts exactly the events signalled in crossing ``S + 1`` and later.
+An alarm bit cleared in ``S`` stays set for a source signalled in ``S`` or later (see `Alarms`_). The
+crossing in which an event is signalled is given below.
 
 .. list-table:: Crossing in which an event is signalled
    :header-rows: 1
@@ -1594,7 +1593,7 @@ in which an event is signalled is given below.
        most three core cycles before crossing ``S + 1`` starts, or later, is counted, and that of a word
        sampled five or more cycles before it is not.
    * - link receiver ``k`` = 5, monitor event 30
-     - the crossing in which the word is read from the FIFO
+     - the crossing in which the word is delivered
    * - aligner, monitor events 1, 2, 20, 21, 31
      - the crossing of the row
    * - monitor events 3, 4 during playback
@@ -1616,7 +1615,7 @@ in which an event is signalled is given below.
    * - monitor event 29
      - the crossing ``E`` in which the wait of a realign-all times out
    * - monitor events 32, 33, PRBS counters
-     - the crossing in which the pair is read
+     - the crossing in which the pair is delivered
    * - monitor events 0, 7 to 12, 15 to 17, 19, and 3, 4 for a read-back
      - the cycle of the event, which depends on the output, the I2C accesses or the upset
 
