@@ -4,6 +4,10 @@ rtl/chk/sey_aligner_chk.sv
 rtl/chk/sey_aligner_bind.sv
 rtl/chk/sey_pattern_chk.sv
 rtl/chk/sey_pattern_bind.sv
+rtl/chk/sey_prbs_check_chk.sv
+rtl/chk/sey_prbs_check_bind.sv
+rtl/chk/sey_spy_chk.sv
+rtl/chk/sey_spy_bind.sv
 rtl/chk/sey_selector_chk.sv
 rtl/chk/sey_selector_bind.sv
 rtl/chk/sey_latency_buffer_chk.sv

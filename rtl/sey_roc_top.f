@@ -28,6 +28,8 @@ rtl/link_rx/sey_link_rx.sv
 rtl/aligner/sey_aligner_span.sv
 rtl/aligner/sey_aligner_lane.sv
 rtl/aligner/sey_aligner.sv
+rtl/pattern/sey_prbs_check.sv
+rtl/pattern/sey_spy.sv
 rtl/pattern/sey_pattern.sv
 rtl/selector/sey_selector.sv
 rtl/latency_buffer/sey_latency_buffer.sv

@@ -18,3 +18,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_cfg_if.sv" -match "Signal is not 
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_cfg_if.sv" -match "Signal is not used: 'prbs_enable'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_cfg_if.sv" -match "Signal is not used: 'spy_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_aligned_if.sv" -match "Signal is not used: 'out_of_sync'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_prbs_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_spy_if.sv"

@@ -5,10 +5,8 @@ module sey_pattern_chk
     input logic                            rst_ni,
     input logic                            xing_i,
     input logic                            after_xing_i,
-    input logic                            in_strobe_i,
-    input aligned_row_t                    in_row_i,
-    input logic                            out_strobe_i,
-    input aligned_row_t                    out_row_i,
+    input aligned_row_t                    inject_row_i,
+    input logic         [    NumLinks-1:0] replace_i,
     input logic                            inject_i,
     input logic         [    NumLinks-1:0] pattern_enable_i,
     input logic                            playback_read_i,
@@ -25,41 +23,14 @@ module sey_pattern_chk
     input logic                            access_event_i
 );
 
-  aligned_row_t                in_row_q;
-  logic         [NumLinks-1:0] replaced_q;
-  logic         [NumLinks-1:0] passed;
-  logic                        waiting_q;
+  // the pattern row holds from the crossing strobe through the aligner's row register
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xing_i |=> $stable(
+      {inject_row_i, inject_i}
+  ));
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      waiting_q <= 1'b0;
-    end else begin
-      waiting_q <= in_strobe_i || (waiting_q && !xing_i);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (in_strobe_i) begin
-      in_row_q   <= in_row_i;
-      replaced_q <= {NumLinks{inject_i}} & pattern_enable_i;
-    end
-  end
-
-  always_comb begin
-    for (int link = 0; link < NumLinks; link++) begin
-      passed[link] = out_row_i[link] == in_row_q[link];
-    end
-  end
-
-  // out at the first phase 0 after the row came in, which is the next cycle unless the crossing
-  // is stretched
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_strobe_i == (xing_i && waiting_q));
-
-  // rows arrive in the cycle after the crossing strobe
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_strobe_i |-> after_xing_i);
-
-  // words that are not replaced pass unchanged
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_strobe_i |-> &(replaced_q | passed));
+  // only enabled links are replaced, and only while a row is played
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (replace_i & ~pattern_enable_i) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) replace_i != '0 |-> inject_i);
 
   // playback reads in the strobe cycle and accesses use the other
   assert property (@(posedge clk_i) disable iff (!rst_ni) playback_read_i |-> xing_i);

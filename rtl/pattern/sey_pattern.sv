@@ -5,11 +5,18 @@ module sey_pattern
     input  logic                      rst_ni,
            sey_timing_if.unit         timing,
            sey_cfg_if.unit            cfg,
+           sey_rx_if.monitor          rx,
            sey_aligned_if.dst         aligned_in,
-           sey_aligned_if.src         aligned_out,
+           sey_inject_if.src          inject,
            sey_pattern_access_if.unit access,
+           sey_prbs_if.unit           prbs,
+           sey_spy_if.unit            spy,
     output logic                      ecc_single_o,
     output logic                      ecc_double_o,
+    output logic                      spy_ecc_single_o,
+    output logic                      spy_ecc_double_o,
+    output logic                      prbs_error_o,
+    output logic                      prbs_lock_loss_o,
     output logic                      playing_o,
     output logic                      seu_o
 );
@@ -59,14 +66,6 @@ module sey_pattern
   logic          [    NumLinks-1:0] pattern_double;
 
   logic          [    NumLinks-1:0] replace;
-  aligned_row_t                     row_d;
-  aligned_row_t                     row_q;
-  logic                             held;
-  logic                             held_d;
-  logic                             held_seu;
-  logic                             strobe;
-  logic          [         BxW-1:0] bx_q;
-  logic                             discontinuity_q;
 
   logic          [    LinkIdxW-1:0] access_link_q;
   logic          [PatternWordW-1:0] access_word;
@@ -199,7 +198,7 @@ module sey_pattern
   end
 
   // The row is registered as read and decoded in the following cycles, because the
-  // multiplexer takes it only at the next row strobe. A decode in the read cycle would
+  // aligner takes it only at its next row register. A decode in the read cycle would
   // not fit behind the macro clock-to-data time at the slow corner.
   always_ff @(posedge clk_i) begin
     if (played_q) begin
@@ -219,54 +218,22 @@ module sey_pattern
     );
   end
 
-  // pattern multiplexer
+  // pattern words for the aligner's output register
   always_comb begin
     for (int link = 0; link < NumLinks; link++) begin
       replace[link] = inject_q & cfg.pattern_enable[link];
-      row_d[link]   = aligned_in.row[link];
-      if (replace[link]) begin
-        row_d[link].stub = pattern_stub[link];
-        if (pattern_double[link]) begin
-          row_d[link].status = StatusErrored;
-        end else if (stub_valid(pattern_stub[link])) begin
-          row_d[link].status = StatusValid;
-        end else begin
-          row_d[link].status = StatusEmpty;
-        end
+      inject.row[link].stub = pattern_stub[link];
+      if (pattern_double[link]) begin
+        inject.row[link].status = StatusErrored;
+      end else if (stub_valid(pattern_stub[link])) begin
+        inject.row[link].status = StatusValid;
+      end else begin
+        inject.row[link].status = StatusEmpty;
       end
     end
   end
 
-  // The row goes out at the next phase 0. A stretched crossing has a third cycle between the
-  // two, and the row waits through it so that the latency buffer keeps its write in phase 0.
-  assign held_d = aligned_in.strobe | (held & ~timing.xing);
-
-  sey_tmr_reg #(
-      .Width(1)
-  ) u_held (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .en_i      (1'b1),
-      .d_i       (held_d),
-      .q_o       (held),
-      .mismatch_o(held_seu)
-  );
-
-  assign strobe = held & timing.xing;
-
-  always_ff @(posedge clk_i) begin
-    if (aligned_in.strobe) begin
-      row_q           <= row_d;
-      bx_q            <= aligned_in.bx;
-      discontinuity_q <= aligned_in.discontinuity;
-    end
-  end
-
-  assign aligned_out.row           = row_q;
-  assign aligned_out.strobe        = strobe;
-  assign aligned_out.bx            = bx_q;
-  assign aligned_out.discontinuity = discontinuity_q;
-  assign aligned_out.out_of_sync = '0;
+  assign inject.replace = replace;
 
   // access read-back
   always_ff @(posedge clk_i) begin
@@ -301,10 +268,10 @@ module sey_pattern
   assign access.rdata_error = access_double;
 
   // memory error events
-  assign playback_single = aligned_in.strobe & |(replace & pattern_single);
-  assign playback_double = aligned_in.strobe & |(replace & pattern_double);
+  assign playback_single = after_xing & |(replace & pattern_single);
+  assign playback_double = after_xing & |(replace & pattern_double);
 
-  // Playback reports in the strobe cycle, phase 1. A read-back event is decoded in
+  // Playback reports in the cycle after the crossing strobe. A read-back event is decoded in
   // the acknowledge cycle, which can be phase 1, so it then waits one cycle to
   // avoid merging with a playback event.
   always_ff @(posedge clk_i) begin
@@ -331,6 +298,65 @@ module sey_pattern
   assign ecc_single_o = ecc_single_q;
   assign ecc_double_o = ecc_double_q;
 
-  assign seu_o = after_xing_seu | playback_seu | access_seu | held_seu;
+  // PRBS checkers
+  logic [NumLinks-1:0] prbs_error;
+  logic [NumLinks-1:0] prbs_lock_loss;
+  logic [NumLinks-1:0] prbs_seu;
+  logic                prbs_error_q;
+  logic                prbs_lock_loss_q;
+
+  for (genvar link = 0; link < NumLinks; link++) begin : gen_prbs
+    sey_prbs_check u_check (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .xing_i           (timing.xing),
+        .enable_i         (cfg.prbs_enable[link]),
+        .word_i           (rx.word[link]),
+        .error_clear_i    (prbs.error_clear[link] | cfg.clear_counters),
+        .lock_loss_clear_i(prbs.lock_loss_clear[link] | cfg.clear_counters),
+        .locked_o         (prbs.locked[link]),
+        .error_o          (prbs_error[link]),
+        .lock_loss_o      (prbs_lock_loss[link]),
+        .error_count_o    (prbs.error_count[link]),
+        .lock_loss_count_o(prbs.lock_loss_count[link]),
+        .seu_o            (prbs_seu[link])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prbs_error_q     <= 1'b0;
+      prbs_lock_loss_q <= 1'b0;
+    end else begin
+      prbs_error_q     <= |prbs_error;
+      prbs_lock_loss_q <= |prbs_lock_loss;
+    end
+  end
+
+  assign prbs_error_o     = prbs_error_q;
+  assign prbs_lock_loss_o = prbs_lock_loss_q;
+
+  // spy
+  logic spy_seu;
+
+  sey_spy u_spy (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .xing_i      (timing.xing),
+      .phase_i     (timing.phase),
+      .l1a_i       (timing.l1a),
+      .arm_i       (cfg.spy_arm),
+      .trigger_i   (cfg.spy_trigger),
+      .link_i      (cfg.spy_link),
+      .source_i    (cfg.spy_source),
+      .pretrigger_i(cfg.spy_pretrigger),
+      .aligned     (aligned_in),
+      .spy         (spy),
+      .ecc_single_o(spy_ecc_single_o),
+      .ecc_double_o(spy_ecc_double_o),
+      .seu_o       (spy_seu)
+  );
+
+  assign seu_o = after_xing_seu | playback_seu | access_seu | (|prbs_seu) | spy_seu;
 
 endmodule

@@ -38,7 +38,9 @@ module sey_roc_top
   sey_rx_if rx ();
   sey_rx_mon_if rx_mon ();
   sey_aligned_if aligned ();
-  sey_aligned_if injected ();
+  sey_inject_if inject ();
+  sey_prbs_if prbs ();
+  sey_spy_if spy ();
   sey_align_stat_if align_stat ();
   sey_pattern_access_if pattern_access ();
   sey_row_if latency_row ();
@@ -128,26 +130,43 @@ module sey_roc_top
   // pattern injection and trigger path
   logic pattern_ecc_single;
   logic pattern_ecc_double;
+  logic spy_ecc_single;
+  logic spy_ecc_double;
+  logic prbs_error;
+  logic prbs_lock_loss;
   logic pattern_seu;
 
   sey_pattern u_pattern (
-      .clk_i       (clk_core_i),
-      .rst_ni      (rst_n),
-      .timing      (timing),
-      .cfg         (cfg),
-      .aligned_in  (aligned),
-      .aligned_out (injected),
-      .access      (pattern_access),
-      .ecc_single_o(pattern_ecc_single),
-      .ecc_double_o(pattern_ecc_double),
-      .playing_o   (status.pattern_playing),
-      .seu_o       (pattern_seu)
+      .clk_i           (clk_core_i),
+      .rst_ni          (rst_n),
+      .timing          (timing),
+      .cfg             (cfg),
+      .rx              (rx),
+      .aligned_in      (aligned),
+      .inject          (inject),
+      .access          (pattern_access),
+      .prbs            (prbs),
+      .spy             (spy),
+      .ecc_single_o    (pattern_ecc_single),
+      .ecc_double_o    (pattern_ecc_double),
+      .spy_ecc_single_o(spy_ecc_single),
+      .spy_ecc_double_o(spy_ecc_double),
+      .prbs_error_o    (prbs_error),
+      .prbs_lock_loss_o(prbs_lock_loss),
+      .playing_o       (status.pattern_playing),
+      .seu_o           (pattern_seu)
   );
+
+  // the register file has no PRBS or spy access yet
+  assign prbs.error_clear = '0;
+  assign prbs.lock_loss_clear = '0;
+  assign spy.req = 1'b0;
+  assign spy.addr = '0;
 
   sey_selector u_selector (
       .clk_i   (clk_core_i),
       .rst_ni  (rst_n),
-      .aligned (injected),
+      .aligned (aligned),
       .frame_o (trig_frame_o),
       .strobe_o(trig_strobe_o)
   );
@@ -173,7 +192,7 @@ module sey_roc_top
       .rst_ni      (rst_n),
       .timing      (timing),
       .cfg         (cfg),
-      .aligned     (injected),
+      .aligned     (aligned),
       .row         (latency_row),
       .ecc_single_o(latency_ecc_single),
       .ecc_double_o(latency_ecc_double),
@@ -287,6 +306,10 @@ module sey_roc_top
     mon.event_pulse[MonBc0Mismatch] = bc0_mismatch;
     mon.event_pulse[MonAlignTimeout] = align_timeout;
     mon.event_pulse[MonRxError] = |rx_mon.error_event;
+    mon.event_pulse[MonEccBase+2*MemSpy] = spy_ecc_single;
+    mon.event_pulse[MonEccBase+2*MemSpy+1] = spy_ecc_double;
+    mon.event_pulse[MonPrbsError] = prbs_error;
+    mon.event_pulse[MonPrbsLockLoss] = prbs_lock_loss;
   end
 
 endmodule

@@ -12,26 +12,64 @@ module tb_pattern;
   logic ecc_double;
   logic playing;
   logic seu;
+  logic spy_ecc_single;
+  logic spy_ecc_double;
+  logic prbs_error;
+  logic prbs_lock_loss;
 
   sey_timing_if timing ();
   sey_cfg_if cfg ();
+  sey_rx_if rx ();
+  // the aligner's own words, and its output row as the testbench's aligner registers it
   sey_aligned_if aligned ();
   sey_aligned_if injected ();
+  sey_inject_if inject ();
   sey_pattern_access_if access ();
+  sey_prbs_if prbs ();
+  sey_spy_if spy ();
 
   sey_pattern dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .timing      (timing),
-      .cfg         (cfg),
-      .aligned_in  (aligned),
-      .aligned_out (injected),
-      .access      (access),
-      .ecc_single_o(ecc_single),
-      .ecc_double_o(ecc_double),
-      .playing_o   (playing),
-      .seu_o       (seu)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .timing          (timing),
+      .cfg             (cfg),
+      .rx              (rx),
+      .aligned_in      (injected),
+      .inject          (inject),
+      .access          (access),
+      .prbs            (prbs),
+      .spy             (spy),
+      .ecc_single_o    (ecc_single),
+      .ecc_double_o    (ecc_double),
+      .spy_ecc_single_o(spy_ecc_single),
+      .spy_ecc_double_o(spy_ecc_double),
+      .prbs_error_o    (prbs_error),
+      .prbs_lock_loss_o(prbs_lock_loss),
+      .playing_o       (playing),
+      .seu_o           (seu)
   );
+
+  // aligner output stage: the pattern word replaces the link word in the row register, and the row
+  // goes out at the next phase 0
+  aligned_row_t out_row_q;
+  logic [BxW-1:0] out_bx_q;
+  logic out_discontinuity_q;
+
+  always @(posedge clk) begin
+    if (aligned.strobe) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        out_row_q[link] <= inject.replace[link] ? inject.row[link] : aligned.row[link];
+      end
+      out_bx_q <= aligned.bx;
+      out_discontinuity_q <= aligned.discontinuity;
+    end
+  end
+
+  assign injected.row = out_row_q;
+  assign injected.strobe = row_waiting && timing.xing;
+  assign injected.bx = out_bx_q;
+  assign injected.discontinuity = out_discontinuity_q;
+  assign injected.out_of_sync = '0;
 
   initial begin
     clk = 1'b0;
@@ -71,6 +109,8 @@ module tb_pattern;
   int seen_double;
   logic reset_q;
   logic row_waiting;
+  aligned_row_t inject_row_xing;
+  logic [NumLinks-1:0] inject_replace_xing;
 
   bit start_event[int];
   bit stop_event[int];
@@ -201,10 +241,12 @@ module tb_pattern;
       reset_in[crossing] = 1'b1;
       strobed.delete();
       if (!reset_q) begin
-        check(!injected.strobe && !access.ack && !playing && !ecc_single && !ecc_double,
+        check(inject.replace == '0 && !access.ack && !playing && !ecc_single && !ecc_double,
               "outputs active in reset");
       end
     end else begin
+      check(!spy_ecc_single && !spy_ecc_double && !prbs_error && !prbs_lock_loss,
+            "spy or PRBS event with both idle");
       seen_single += int'(ecc_single);
       seen_double += int'(ecc_double);
       if (cfg.pattern_start || (cfg.pattern_on_test_pulse && timing.test_pulse)) begin
@@ -243,11 +285,14 @@ module tb_pattern;
         check(playing == (next != None), "playing status wrong");
       end
 
-      // the injected row leaves at the first phase 0 after its strobe, which is the next cycle
-      // unless the crossing is stretched
-      if (reset_q) begin
-        check(injected.strobe == (row_waiting && timing.xing),
-              "output strobe not at the first phase 0 after the input");
+      // the pattern row holds through the aligner's row register
+      if (aligned.strobe) begin
+        check(inject.row == inject_row_xing && inject.replace == inject_replace_xing,
+              "pattern row changed between the crossing strobe and the row register");
+      end
+      if (timing.xing) begin
+        inject_row_xing = inject.row;
+        inject_replace_xing = inject.replace;
       end
       if (injected.strobe) begin
         aligned_row_t expected;
@@ -432,6 +477,20 @@ module tb_pattern;
     cfg.pattern_last = '0;
     cfg.pattern_loop = 1'b0;
     cfg.pattern_on_test_pulse = 1'b0;
+    cfg.prbs_enable = '0;
+    cfg.clear_counters = 1'b0;
+    cfg.spy_arm = 1'b0;
+    cfg.spy_trigger = 1'b0;
+    cfg.spy_link = '0;
+    cfg.spy_source = SpyOnCommand;
+    cfg.spy_pretrigger = '0;
+    timing.phase = 1'b0;
+    timing.l1a = 1'b0;
+    rx.word = '0;
+    prbs.error_clear = '0;
+    prbs.lock_loss_clear = '0;
+    spy.req = 1'b0;
+    spy.addr = '0;
     aligned.row = '0;
     aligned.strobe = 1'b0;
     aligned.bx = '0;
