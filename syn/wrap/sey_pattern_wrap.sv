@@ -1,50 +1,80 @@
 module sey_pattern_wrap
   import sey_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            xing_i,
-    input  logic                            test_pulse_i,
-    input  logic         [    NumLinks-1:0] pattern_enable_i,
-    input  logic         [             7:0] pattern_last_i,
-    input  logic                            pattern_loop_i,
-    input  logic                            pattern_on_test_pulse_i,
-    input  logic                            pattern_start_i,
-    input  logic                            pattern_stop_i,
-    input  aligned_row_t                    row_i,
-    input  logic                            strobe_i,
-    input  logic         [         BxW-1:0] bx_i,
-    input  logic                            discontinuity_i,
-    output aligned_row_t                    row_o,
-    output logic                            strobe_o,
-    output logic         [         BxW-1:0] bx_o,
-    output logic                            discontinuity_o,
-    input  logic                            access_req_i,
-    input  logic                            access_we_i,
-    input  logic         [    LinkIdxW-1:0] access_link_i,
-    input  logic         [PatternAddrW-1:0] access_addr_i,
-    input  stub_t                           access_wdata_i,
-    output logic                            access_ack_o,
-    output stub_t                           access_rdata_o,
-    output logic                            access_rdata_error_o,
-    output logic                            ecc_single_o,
-    output logic                            ecc_double_o,
-    output logic                            playing_o,
-    output logic                            seu_o
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           xing_i,
+    input  logic                                           phase_i,
+    input  logic                                           l1a_i,
+    input  logic                                           test_pulse_i,
+    input  logic          [    NumLinks-1:0]               pattern_enable_i,
+    input  logic          [             7:0]               pattern_last_i,
+    input  logic                                           pattern_loop_i,
+    input  logic                                           pattern_on_test_pulse_i,
+    input  logic                                           pattern_start_i,
+    input  logic                                           pattern_stop_i,
+    input  logic          [    NumLinks-1:0]               prbs_enable_i,
+    input  logic                                           clear_counters_i,
+    input  logic          [    LinkIdxW-1:0]               spy_link_i,
+    input  spy_source_e                                    spy_source_i,
+    input  logic          [    SpyAddrW-1:0]               spy_pretrigger_i,
+    input  logic                                           spy_arm_i,
+    input  logic                                           spy_trigger_i,
+    input  rx_stub_t      [    NumLinks-1:0]               rx_word_i,
+    input  aligned_row_t                                   row_i,
+    input  logic                                           strobe_i,
+    input  logic          [         BxW-1:0]               bx_i,
+    input  logic          [    NumLinks-1:0]               out_of_sync_i,
+    output aligned_row_t                                   inject_row_o,
+    output logic          [    NumLinks-1:0]               inject_replace_o,
+    input  logic                                           access_req_i,
+    input  logic                                           access_we_i,
+    input  logic          [    LinkIdxW-1:0]               access_link_i,
+    input  logic          [PatternAddrW-1:0]               access_addr_i,
+    input  stub_t                                          access_wdata_i,
+    output logic                                           access_ack_o,
+    output stub_t                                          access_rdata_o,
+    output logic                                           access_rdata_error_o,
+    output logic          [    NumLinks-1:0]               prbs_locked_o,
+    output logic          [    NumLinks-1:0][CounterW-1:0] prbs_error_count_o,
+    output logic          [    NumLinks-1:0][CounterW-1:0] prbs_lock_loss_count_o,
+    input  logic          [    NumLinks-1:0]               prbs_error_clear_i,
+    input  logic          [    NumLinks-1:0]               prbs_lock_loss_clear_i,
+    output logic                                           spy_armed_o,
+    output logic                                           spy_triggered_o,
+    output logic                                           spy_done_o,
+    output logic          [         BxW-1:0]               spy_trigger_bx_o,
+    input  logic                                           spy_req_i,
+    input  logic          [    SpyAddrW-1:0]               spy_addr_i,
+    output logic                                           spy_ack_o,
+    output aligned_word_t                                  spy_rdata_o,
+    output logic                                           spy_rdata_error_o,
+    output logic                                           spy_not_ready_o,
+    output logic                                           ecc_single_o,
+    output logic                                           ecc_double_o,
+    output logic                                           spy_ecc_single_o,
+    output logic                                           spy_ecc_double_o,
+    output logic                                           prbs_error_o,
+    output logic                                           prbs_lock_loss_o,
+    output logic                                           playing_o,
+    output logic                                           seu_o
 );
 
   sey_timing_if timing ();
   sey_cfg_if cfg ();
+  sey_rx_if rx ();
   sey_aligned_if aligned_in ();
-  sey_aligned_if aligned_out ();
+  sey_inject_if inject ();
   sey_pattern_access_if access ();
+  sey_prbs_if prbs ();
+  sey_spy_if spy ();
 
-  // the unit reads the crossing strobe and the test pulse only
+  // the unit reads the crossing strobe and phase, the accept and the test pulse only
   always_comb begin
-    timing.phase        = 1'b0;
+    timing.phase        = phase_i;
     timing.xing         = xing_i;
     timing.bx           = '0;
-    timing.l1a          = 1'b0;
+    timing.l1a          = l1a_i;
     timing.evt          = '0;
     timing.bc0          = 1'b0;
     timing.bcr          = 1'b0;
@@ -56,7 +86,7 @@ module sey_pattern_wrap
     timing.quiet        = 1'b0;
   end
 
-  // and the pattern fields of the configuration
+  // and the pattern, PRBS and spy fields of the configuration
   always_comb begin
     cfg.link_enable           = '0;
     cfg.pattern_enable        = pattern_enable_i;
@@ -74,21 +104,31 @@ module sey_pattern_wrap
     cfg.pattern_loop          = pattern_loop_i;
     cfg.pattern_on_test_pulse = pattern_on_test_pulse_i;
     cfg.align_timeout         = '0;
+    cfg.guard                 = '0;
+    cfg.prbs_enable           = prbs_enable_i;
+    cfg.spy_link              = spy_link_i;
+    cfg.spy_source            = spy_source_i;
+    cfg.spy_pretrigger        = spy_pretrigger_i;
     cfg.realign               = 1'b0;
     cfg.pattern_start         = pattern_start_i;
     cfg.pattern_stop          = pattern_stop_i;
-    cfg.clear_counters        = 1'b0;
+    cfg.clear_counters        = clear_counters_i;
     cfg.clear_latched         = 1'b0;
+    cfg.spy_arm               = spy_arm_i;
+    cfg.spy_trigger           = spy_trigger_i;
   end
+
+  assign rx.word                  = rx_word_i;
+  assign rx.locked                = '0;
+  assign rx.restart_req           = '0;
 
   assign aligned_in.row           = row_i;
   assign aligned_in.strobe        = strobe_i;
   assign aligned_in.bx            = bx_i;
-  assign aligned_in.discontinuity = discontinuity_i;
-  assign row_o                    = aligned_out.row;
-  assign strobe_o                 = aligned_out.strobe;
-  assign bx_o                     = aligned_out.bx;
-  assign discontinuity_o          = aligned_out.discontinuity;
+  assign aligned_in.discontinuity = 1'b0;
+  assign aligned_in.out_of_sync   = out_of_sync_i;
+  assign inject_row_o             = inject.row;
+  assign inject_replace_o         = inject.replace;
 
   assign access.req               = access_req_i;
   assign access.we                = access_we_i;
@@ -99,18 +139,42 @@ module sey_pattern_wrap
   assign access_rdata_o           = access.rdata;
   assign access_rdata_error_o     = access.rdata_error;
 
+  assign prbs_locked_o            = prbs.locked;
+  assign prbs_error_count_o       = prbs.error_count;
+  assign prbs_lock_loss_count_o   = prbs.lock_loss_count;
+  assign prbs.error_clear         = prbs_error_clear_i;
+  assign prbs.lock_loss_clear     = prbs_lock_loss_clear_i;
+
+  assign spy_armed_o              = spy.armed;
+  assign spy_triggered_o          = spy.triggered;
+  assign spy_done_o               = spy.done;
+  assign spy_trigger_bx_o         = spy.trigger_bx;
+  assign spy.req                  = spy_req_i;
+  assign spy.addr                 = spy_addr_i;
+  assign spy_ack_o                = spy.ack;
+  assign spy_rdata_o              = spy.rdata;
+  assign spy_rdata_error_o        = spy.rdata_error;
+  assign spy_not_ready_o          = spy.not_ready;
+
   sey_pattern u_pattern (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .timing      (timing),
-      .cfg         (cfg),
-      .aligned_in  (aligned_in),
-      .aligned_out (aligned_out),
-      .access      (access),
-      .ecc_single_o(ecc_single_o),
-      .ecc_double_o(ecc_double_o),
-      .playing_o   (playing_o),
-      .seu_o       (seu_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .timing          (timing),
+      .cfg             (cfg),
+      .rx              (rx),
+      .aligned_in      (aligned_in),
+      .inject          (inject),
+      .access          (access),
+      .prbs            (prbs),
+      .spy             (spy),
+      .ecc_single_o    (ecc_single_o),
+      .ecc_double_o    (ecc_double_o),
+      .spy_ecc_single_o(spy_ecc_single_o),
+      .spy_ecc_double_o(spy_ecc_double_o),
+      .prbs_error_o    (prbs_error_o),
+      .prbs_lock_loss_o(prbs_lock_loss_o),
+      .playing_o       (playing_o),
+      .seu_o           (seu_o)
   );
 
 endmodule
