@@ -556,8 +556,10 @@ test pulse, or the crossing in which the command takes effect, the row of crossi
 0, and playback steps one address per crossing up to the last address
 (``PATTERN_CONTROL`` 7:0). It then stops, or starts again at 0 when bit 8 is set. While playback runs,
 the aligned word of every link whose ``PATTERN_ENABLE`` bit is set is replaced by its pattern word, with
-status valid when the stub valid bit is set and empty otherwise. A pattern word with a double error is
-delivered errored. The injected rows feed both the selector and the latency buffer.
+status valid when the stub valid bit is set and empty otherwise. A masked link is replaced in the same
+way. A pattern word with a double error is delivered errored. The pattern word replaces the link word as
+the aligner registers its output row, so injection adds no cycle, and the injected rows feed the selector,
+the latency buffer and the spy.
 
 A stop in crossing ``S`` lets the rows from ``S + 2`` on pass unchanged. A start and a stop in the same
 crossing leave playback stopped. Lowering the last address below the current one ends playback at the
@@ -576,12 +578,16 @@ the sequence. The order markers of a PRBS word are random, so in PRBS mode the r
 phase, checks no order marker and never moves the phase. The link is masked in every aligned row,
 takes no part in a realign-all or a readmission, and its absence changes no other link's data.
 
-The checker of link ``n`` runs on every pair read from the link's FIFO, one per crossing, and is
-self-synchronizing: each of the 32 bits is predicted from the 31 bits received before it, in this pair or
-the one before, so the result does not depend on where the receiver's pairing phase falls in the
-sequence. A pair is errored when any bit differs from its prediction, when either word has a status other
-than normal, or when no word is delivered in the crossing (FIFO restart or slip). A pair that is not
-delivered leaves the checker's history unchanged. Every other pair enters the history as received.
+The checker of link ``n`` takes the pair that the link's FIFO delivers in each crossing. It keeps the last
+31 bits received and predicts each bit of the pair from the bits received 31 and 28 places before it, in
+this pair or the one before, so the result does not depend on where the receiver's pairing phase falls in
+the sequence. A pair is errored when any bit differs from its prediction, when either word has a status
+other than normal, when its FIFO parity failed, or when no pair is delivered in the crossing (FIFO
+restart or slip). Order markers are not looked at. A pair that is not delivered leaves the history
+unchanged, and every delivered pair enters it as received, errored or not. The first pair delivered after
+the checker starts has no history and is errored, so a lock takes at least 17 pairs. A single wrong bit
+at stream position ``s`` is mispredicted at ``s``, ``s + 28`` and ``s + 31``, which makes one or two
+pairs errored.
 
 .. list-table:: PRBS checker
    :header-rows: 1
@@ -589,29 +595,37 @@ delivered leaves the checker's history unchanged. Every other pair enters the hi
    * - Event
      - Outcome
    * - 16 consecutive clean pairs while unlocked
-     - locked, ``PRBS_STATUS`` bit ``n`` set
+     - locked from the 16th, ``PRBS_STATUS`` bit ``n`` set
    * - errored pair while locked
      - counter ``200 + n`` counts it, monitor event 32
    * - 4 consecutive errored pairs while locked
-     - unlocked from the fourth, counter ``216 + n`` counts a lock loss, monitor event 33
+     - each of the four is counted as above, the checker is unlocked from the fourth, counter ``216 + n``
+       counts a lock loss, monitor event 33
    * - errored pair while unlocked
-     - not counted
+     - not counted, the run of clean pairs starts again
+
+The lock state changes and the counters count in the crossing in which the pair is read. Monitor events
+32 and 33 count crossings, so several links hit in one crossing count once. The lock state is
+triplicated, and the history and the two counters are not.
 
 A ``PRBS_ENABLE`` bit that takes effect in crossing ``S`` masks the link from the same row as a
 ``LINK_ENABLE`` clear taking effect in ``S``, and the checker takes the pair read in crossing ``S`` as its
-first, unlocked. Clearing the bit stops the checker, which becomes unlocked without counting a lock loss,
-and the link is then handled like a link enabled again: it stays masked and searches with the existing
-reference until it is readmitted by the normal rules of `Alignment`_. A link that comes back from PRBS mode
-later than the reference stays masked and out of range, like any late return. The counters keep their
-values across a mode change and are cleared like every other counter.
+first, unlocked. A bit cleared in crossing ``S`` stops the checker, which checks no pair read in ``S`` or
+later and is unlocked in ``S`` without counting a lock loss. The link is then handled like a link enabled
+again: it stays masked and searches with the existing reference until it is readmitted by the normal
+rules of `Alignment`_. A link that comes back from PRBS mode later than the reference stays masked and out
+of range, like any late return. The counters keep their values across a mode change and are cleared like
+every other counter.
 
 Spy
 ~~~
 
-The spy records 64 consecutive aligned words ``{status, stub}`` of one link, as delivered to the
-selector and the latency buffer, in a 64-word SECDED memory. ``COMMAND`` bit 5 arms it. The link, the
-trigger source and the pre-trigger depth ``P`` are taken from ``SPY_CONTROL`` when the arm command takes
-effect, so a later write of ``SPY_CONTROL`` acts at the next arm.
+The spy records 64 consecutive aligned words ``{status, stub}`` of one link, as delivered to the selector
+and the latency buffer after pattern injection, in a 64-word SECDED memory (memory 5). ``COMMAND`` bit 5
+arms it. The link, the trigger source and the pre-trigger depth ``P`` are taken from ``SPY_CONTROL`` as
+in force in the crossing ``S`` in which the arm command takes effect, so a later write of
+``SPY_CONTROL`` acts at the next arm. The row of crossing ``S + 2`` is the first row written, and every
+row after it is written in turn.
 
 .. list-table:: Trigger sources
    :header-rows: 1
@@ -623,7 +637,8 @@ effect, so a later write of ``SPY_CONTROL`` acts at the next arm.
    * - 1
      - the row of crossing ``T + 2`` for an L1 accept decoded in crossing ``T``
    * - 2
-     - a row at aligned crossing 0 (the row that holds the BC0 words of the aligned links)
+     - a row in which the word of any link with status valid or empty has the BC0 marker (stub bit 30)
+       set
    * - 3
      - a row in which the selected link's word is errored
    * - 4
@@ -631,24 +646,41 @@ effect, so a later write of ``SPY_CONTROL`` acts at the next arm.
    * - 5 to 7
      - never
 
-With the arm command taking effect in crossing ``S``, the row of crossing ``S + 2`` is the first row
-written. The first trigger row ``t`` with at least ``P`` rows written before it is taken, so a trigger
-that comes before the pre-trigger part is full is ignored. The spy then holds the rows ``t - P`` to
-``t + 63 - P``: word address 0 is row ``t - P``, address ``P`` is the trigger row and address 63 is the
-last row. It is done once that last row is written. Later triggers are ignored until the next arm.
+A word with status valid or empty has passed the BC0 position check, so source 2 finds the row at aligned
+crossing 0 whenever an aligned link delivers a clean word there. A pattern word with bit 30 set also
+triggers it.
 
-``SPY_STATUS`` shows armed from crossing ``S + 1`` until the trigger row, triggered from the trigger row
-until the last row, and done from the crossing after the last row until the next arm or core reset.
-Bits 27:16 hold ``bx`` of the trigger row. An arm command while armed or triggered starts a new capture
-and discards the old one. A spy trigger command while not armed does nothing. A core reset leaves the spy
-idle (all status bits 0).
+The first trigger row ``t`` that is written while the spy is armed and has at least ``P`` rows written
+before it since the arm is taken. A trigger row with fewer rows before it is ignored, and so is a
+trigger command or an accept whose row is not written while armed. The spy then writes the rows up to
+``t + 63 - P`` and holds the rows ``t - P`` to ``t + 63 - P``: word address 0 is row ``t - P``, address
+``P`` is the trigger row and address 63 is the last row. Later trigger rows are ignored until the next
+arm. An arm command while armed, triggered or done starts a new capture and discards the old one.
+
+``SPY_STATUS`` changes only between crossings, and a value given for a crossing holds in all its cycles.
+
+.. list-table:: Spy status, arm taking effect in crossing ``S``, trigger row ``t``
+   :header-rows: 1
+
+   * - Crossings
+     - ``SPY_STATUS``
+   * - ``S + 1`` to ``t + 1``
+     - armed, bits 27:16 are 0
+   * - ``t + 2`` to ``t + 64 - P``
+     - triggered, bits 27:16 hold ``bx`` of the trigger row (none when ``P`` is 63)
+   * - from ``t + 65 - P`` until the crossing of the next arm or a core reset
+     - done, bits 27:16 hold ``bx`` of the trigger row
+
+A core reset leaves the spy idle (all status bits 0), and the spy memory is not cleared by any reset.
 
 Writing ``SPY_ADDR`` reads the word at its address. With bit 31 set, every read of ``SPY_DATA`` moves the
-address to the next word (63 wraps to 0) and reads that word. A read while the spy is not done does not
-touch the memory: ``SPY_DATA`` reads 0, the status bits read 0 and ``SPY_ADDR`` bit 29 is set, and the
-capture goes on undisturbed. A read after done returns the stored word, corrected when it has a single
-error. A word with a double error is returned as stored, with ``SPY_ADDR`` bit 30 set. Both are counted as
-memory 5 ECC events. The spy memory is not cleared by any reset.
+address to the next word (63 wraps to 0) and reads that word. A read is answered from ``SPY_STATUS`` as
+it is in the crossing in which the read is made. When it shows done, the stored word is returned,
+corrected when it has a single error, and its status goes to ``SPY_ADDR`` bits 17:16. A word with a
+double error is returned as stored, with ``SPY_ADDR`` bit 30 set. Both are counted as memory 5 ECC
+events. Otherwise the memory is not touched: ``SPY_DATA`` reads 0, bits 17:16 read 0, ``SPY_ADDR`` bit
+29 is set, and the capture goes on undisturbed. The memory is read only once a capture is done, so a read
+never delays a capture write.
 
 Link receiver
 -------------

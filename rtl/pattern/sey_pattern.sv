@@ -185,17 +185,21 @@ module sey_pattern
   );
 
   // playback row
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      played_q <= 1'b0;
-      inject_q <= 1'b0;
-    end else begin
-      played_q <= playback_read;
-      if (after_xing) begin
-        inject_q <= played_q;
-      end
-    end
-  end
+  logic [1:0] row_stage_d;
+  logic       row_stage_seu;
+
+  assign row_stage_d = {after_xing ? played_q : inject_q, playback_read};
+
+  sey_tmr_reg #(
+      .Width(2)
+  ) u_row_stage (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (row_stage_d),
+      .q_o       ({inject_q, played_q}),
+      .mismatch_o(row_stage_seu)
+  );
 
   // The row is registered as read and decoded in the following cycles, because the
   // aligner takes it only at its next row register. A decode in the read cycle would
@@ -357,6 +361,6 @@ module sey_pattern
       .seu_o       (spy_seu)
   );
 
-  assign seu_o = after_xing_seu | playback_seu | access_seu | (|prbs_seu) | spy_seu;
+  assign seu_o = after_xing_seu | playback_seu | access_seu | row_stage_seu | (|prbs_seu) | spy_seu;
 
 endmodule

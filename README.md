@@ -34,7 +34,10 @@ The specification is [doc/interface.rst](doc/interface.rst). The review record i
   taken from the 64-crossing span that holds the most links, a guard of two crossings, a 5-bit global
   offset, per-word checks, out-of-sync detection (slip, misplaced marker, consecutive errors, errors within
   a 64-crossing block), masking and readmission of one link without touching the others.
-- Pattern injector with a 256-word SECDED pattern memory per link, playback on command or test pulse.
+- Pattern unit: a 256-word SECDED pattern memory per link played on command or test pulse into the
+  aligner's output register, a self-synchronizing 32-bit parallel PRBS-31 checker per link with lock,
+  errored-pair and lock-loss counters, and a 64-word SECDED spy of one link's aligned words with five
+  trigger sources and a pre-trigger depth of 0 to 63 rows.
 - Best-stub selector: top four stubs by quality, ties to the lower link, one cycle plus the output register.
 - 1,024-crossing SECDED latency buffer with shadowed depth and stale-row marking after a core reset or an
   aligned-stream discontinuity.
@@ -168,4 +171,7 @@ laid out unit by unit.
 - The latency-buffer checker compares sampled rows by an 8-bit tag per link and skips words that a double
   error made errored. The fast-command checker stops checking the crossing counter after a lost crossing
   until the next crossing-counter reset.
-- The PRBS-31 checker and the spy capture are not built. Their monitor counters read 0.
+- The register file does not yet reach the PRBS checkers and the spy (`PRBS_ENABLE`, `PRBS_STATUS`,
+  `SPY_*` and their counters), and the aligner does not yet take the pattern words, so pattern injection
+  does not reach the rows at the top level. The unit tests `tb_pattern`, `prbs` and `spy` run the pattern
+  unit alone.
