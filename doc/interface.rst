@@ -674,8 +674,9 @@ arm. An arm command while armed, triggered or done starts a new capture and disc
 A core reset leaves the spy idle (all status bits 0), and the spy memory is not cleared by any reset.
 
 Writing ``SPY_ADDR`` reads the word at its address. With bit 31 set, every read of ``SPY_DATA`` moves the
-address to the next word (63 wraps to 0) and reads that word. A read is answered from ``SPY_STATUS`` as
-it is in the crossing in which the read is made. When it shows done, the stored word is returned,
+address to the next word (63 wraps to 0) and reads that word. The address moves when the first byte of
+``SPY_DATA`` is sent, and the next word is in ``SPY_DATA`` five core cycles later. A read is answered
+from ``SPY_STATUS`` as it is in the crossing in which the read is made. When it shows done, the stored word is returned,
 corrected when it has a single error, and its status goes to ``SPY_ADDR`` bits 17:16. A word with a
 double error is returned as stored, with ``SPY_ADDR`` bit 30 set. Both are counted as memory 5 ECC
 events. Otherwise the memory is not touched: ``SPY_DATA`` reads 0, bits 17:16 read 0, ``SPY_ADDR`` bit
