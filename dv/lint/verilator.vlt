@@ -20,3 +20,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_cfg_if.sv" -match "Signal is not 
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_aligned_if.sv" -match "Signal is not used: 'out_of_sync'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_prbs_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_spy_if.sv"
+
+// the reset synchronizer clears on its pin asynchronously, and a testbench may
+// also sample the same pin on its own clock
+lint_off -rule SYNCASYNCNET -file "*dv/*"
