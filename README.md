@@ -47,8 +47,10 @@ The specification is [doc/interface.rst](doc/interface.rst). The review record i
 - Fast-command decoder: extended Hamming (8,4) with single-error correction, triplicated crossing-phase
   flywheel that re-phases by stretching a crossing, crossing and event counters, shadow-register apply.
 - I2C target (standard, fast and fast-mode-plus, oversampled in the core clock), triplicated register file
-  with background correction, indirect access to the pattern memories and every counter.
-- Monitor with 31 event counters, a sticky alarm register and `irq_o`.
+  with background correction, indirect access to the pattern memories, the spy memory and every counter.
+- Monitor with 34 event counters, an 18-bit sticky alarm register and `irq_o`.
+- Reset synchronizers that assert at once and release on the clock, so every output is 0 from the first
+  core edge with `rst_core_ni` low.
 - Every state machine and all control state triplicated through one voted register primitive.
 
 ## Build and test
