@@ -42,6 +42,7 @@ rtl/fast_cmd/sey_fast_cmd_flywheel.sv
 rtl/fast_cmd/sey_fast_cmd.sv
 rtl/slow_control/sey_i2c_filter.sv
 rtl/slow_control/sey_i2c_target.sv
+rtl/slow_control/sey_shadow_regs.sv
 rtl/slow_control/sey_regfile.sv
 rtl/slow_control/sey_counter_port.sv
 rtl/slow_control/sey_pattern_port.sv

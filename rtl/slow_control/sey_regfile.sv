@@ -68,17 +68,12 @@ module sey_regfile
   localparam logic [SpyControlW-1:0] SpyControlMask = 14'h3F7F;
   localparam int CommandW = CmdBitSpyTrigger + 1;
   localparam int ShadowStatusW = 2;
-  localparam int ShadowApplied = 0;
-  localparam int ShadowPending = 1;
-  localparam int NumVoters = 26;
+  localparam int NumVoters = 18;
   localparam int LatchedW = NumLinks * RxCountersPerLink;
   localparam int LatchedIndexW = $clog2(LatchedW);
 
   // reset values
   localparam logic [EnableW-1:0] LinkEnableReset = '1;
-  localparam logic [DepthW-1:0] DepthReset = DepthW'(DepthDefault);
-  localparam logic [WindowW-1:0] WindowReset = WindowW'(3);
-  localparam logic [OrbitW-1:0] OrbitReset = OrbitW'(OrbitDefault);
   localparam logic [SyncControlW-1:0] SyncControlReset = 16'h1008;
   localparam logic [OrderSlipW-1:0] OrderSlipReset = 4'd4;
   localparam logic [TruncW-1:0] TruncReset = TruncW'(TruncMax);
@@ -117,7 +112,6 @@ module sey_regfile
   logic [RegAddrW-1:0] write_addr;
   logic [RegW-1:0] write_data;
   logic apply;
-  logic shadow_write;
 
   pulse_t pulse_q;
   pulse_t pulse_d;
@@ -149,7 +143,6 @@ module sey_regfile
   logic [AlarmW-1:0] irq_mask_q;
   logic [CounterSelW-1:0] counter_select_q;
   logic [ShadowStatusW-1:0] shadow_status_q;
-  logic [ShadowStatusW-1:0] shadow_status_d;
 
   logic [RegW-1:0] read_value;
   logic [RegW-1:0] rdata_q;
@@ -315,7 +308,7 @@ module sey_regfile
       .en_i      (hit(RegAlignControl)),
       .d_i       (write_data[AlignGuardW-1:0]),
       .q_o       (guard_q),
-      .mismatch_o(mismatch[22])
+      .mismatch_o(mismatch[14])
   );
 
   sey_tmr_reg #(
@@ -326,7 +319,7 @@ module sey_regfile
       .en_i      (hit(RegPrbsEnable)),
       .d_i       (write_data[EnableW-1:0]),
       .q_o       (prbs_enable_q),
-      .mismatch_o(mismatch[23])
+      .mismatch_o(mismatch[15])
   );
 
   sey_tmr_reg #(
@@ -337,7 +330,7 @@ module sey_regfile
       .en_i      (hit(RegSpyControl)),
       .d_i       (write_data[SpyControlW-1:0] & SpyControlMask),
       .q_o       (spy_control_q),
-      .mismatch_o(mismatch[24])
+      .mismatch_o(mismatch[16])
   );
 
   sey_tmr_reg #(
@@ -364,124 +357,23 @@ module sey_regfile
   );
 
   // shadowed timing configuration
-  sey_tmr_reg #(
-      .Width     (DepthW),
-      .ResetValue(DepthReset)
-  ) u_depth_shadow (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .en_i      (hit(RegLatencyDepth)),
-      .d_i       (write_data[DepthW-1:0]),
-      .q_o       (depth_shadow_q),
-      .mismatch_o(mismatch[12])
-  );
-
-  sey_tmr_reg #(
-      .Width     (DepthW),
-      .ResetValue(DepthReset)
-  ) u_depth_active (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .en_i      (timing.apply_shadow),
-      .d_i       (depth_shadow_q),
-      .q_o       (depth_active_q),
-      .mismatch_o(mismatch[13])
-  );
-
-  sey_tmr_reg #(
-      .Width     (WindowW),
-      .ResetValue(WindowReset)
-  ) u_window_shadow (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .en_i      (hit(RegWindowSize)),
-      .d_i       (write_data[WindowW-1:0]),
-      .q_o       (window_shadow_q),
-      .mismatch_o(mismatch[14])
-  );
-
-  sey_tmr_reg #(
-      .Width     (WindowW),
-      .ResetValue(WindowReset)
-  ) u_window_active (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .en_i      (timing.apply_shadow),
-      .d_i       (window_shadow_q),
-      .q_o       (window_active_q),
-      .mismatch_o(mismatch[15])
-  );
-
-  sey_tmr_reg #(
-      .Width     (OrbitW),
-      .ResetValue(OrbitReset)
-  ) u_orbit_shadow (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .en_i      (hit(RegOrbitLength)),
-      .d_i       (write_data[OrbitW-1:0]),
-      .q_o       (orbit_shadow_q),
-      .mismatch_o(mismatch[16])
-  );
-
-  sey_tmr_reg #(
-      .Width     (OrbitW),
-      .ResetValue(OrbitReset)
-  ) u_orbit_active (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .en_i      (timing.apply_shadow),
-      .d_i       (orbit_shadow_q),
-      .q_o       (orbit_active_q),
-      .mismatch_o(mismatch[17])
-  );
-
-  sey_tmr_reg #(
-      .Width(GlobalOffsetW)
-  ) u_offset_shadow (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .en_i      (hit(RegGlobalOffset)),
-      .d_i       (write_data[GlobalOffsetW-1:0]),
-      .q_o       (offset_shadow_q),
-      .mismatch_o(mismatch[18])
-  );
-
-  sey_tmr_reg #(
-      .Width(GlobalOffsetW)
-  ) u_offset_active (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .en_i      (timing.apply_shadow),
-      .d_i       (offset_shadow_q),
-      .q_o       (offset_active_q),
-      .mismatch_o(mismatch[19])
-  );
-
-  // a shadow write in the apply_shadow cycle stays pending: the active copy
-  // takes the value from before the write
-  assign shadow_write = apply && (write_addr inside {[RegLatencyDepth : RegGlobalOffset]});
-
-  always_comb begin
-    shadow_status_d = shadow_status_q;
-    if (shadow_write) begin
-      shadow_status_d[ShadowApplied] = 1'b0;
-      shadow_status_d[ShadowPending] = 1'b1;
-    end else if (timing.apply_shadow) begin
-      shadow_status_d[ShadowApplied] = 1'b1;
-      shadow_status_d[ShadowPending] = 1'b0;
-    end
-  end
-
-  sey_tmr_reg #(
-      .Width(ShadowStatusW)
-  ) u_shadow_status (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .en_i      (1'b1),
-      .d_i       (shadow_status_d),
-      .q_o       (shadow_status_q),
-      .mismatch_o(mismatch[20])
+  sey_shadow_regs u_shadow (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .apply_shadow_i (timing.apply_shadow),
+      .write_i        (apply),
+      .write_addr_i   (write_addr),
+      .write_data_i   (write_data[BxW-1:0]),
+      .depth_shadow_o (depth_shadow_q),
+      .depth_active_o (depth_active_q),
+      .window_shadow_o(window_shadow_q),
+      .window_active_o(window_active_q),
+      .orbit_shadow_o (orbit_shadow_q),
+      .orbit_active_o (orbit_active_q),
+      .offset_shadow_o(offset_shadow_q),
+      .offset_active_o(offset_active_q),
+      .status_o       (shadow_status_q),
+      .seu_o          (mismatch[12])
   );
 
   // command and write-one-to-clear pulses, one cycle at the start of a crossing
@@ -514,7 +406,7 @@ module sey_regfile
       .en_i      (1'b1),
       .d_i       (pulse_d),
       .q_o       (pulse_q),
-      .mismatch_o(mismatch[21])
+      .mismatch_o(mismatch[13])
   );
 
   // one link's write-one-to-clear bits, or every bit on the command
@@ -551,7 +443,7 @@ module sey_regfile
       .en_i      (1'b1),
       .d_i       (counter_clear_d),
       .q_o       (counter_clear_q),
-      .mismatch_o(mismatch[25])
+      .mismatch_o(mismatch[17])
   );
 
   assign counter_clear_all_o = pulse_q.command[CmdBitClearCounters] | counter_clear_q.clear_all;

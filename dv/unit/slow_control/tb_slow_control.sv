@@ -959,10 +959,10 @@ module tb_slow_control;
 
     // upset a copy of the shadowed depth and of the pulse register
     @(negedge clk);
-    force u_slow_control.u_regfile.u_depth_active.copy_q[1] = '0;
+    force u_slow_control.u_regfile.u_shadow.u_depth_active.copy_q[1] = '0;
     force u_slow_control.u_regfile.u_pulse.copy_q[0] = '1;
     #5.0;
-    release u_slow_control.u_regfile.u_depth_active.copy_q[1];
+    release u_slow_control.u_regfile.u_shadow.u_depth_active.copy_q[1];
     release u_slow_control.u_regfile.u_pulse.copy_q[0];
     check(!cfg.realign && !cfg.clear_counters, {what, ": pulse copy upset gives no pulse"});
     check(cfg.depth >= LatencyAddrW'(DepthMin), {what, ": depth vote holds"});
