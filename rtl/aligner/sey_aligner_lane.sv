@@ -6,6 +6,8 @@ module sey_aligner_lane
     input  logic                                                   write_i,
     input  logic                                                   tick_i,
     input  rx_stub_t                                               word_i,
+    input  logic                                                   inject_i,
+    input  aligned_word_t                                          inject_word_i,
     input  logic                                                   enable_i,
     input  logic                                                   participating_i,
     input  logic                                                   span_i,
@@ -14,6 +16,7 @@ module sey_aligner_lane
     input  logic          [                 BxW-1:0]               aligned_count_i,
     input  logic          [                 BxW-1:0]               reference_i,
     input  logic          [       GlobalOffsetW-1:0]               offset_i,
+    input  logic          [         AlignGuardW-1:0]               guard_i,
     input  logic          [          DelayAddrW-1:0]               pointer_i,
     input  logic                                                   running_i,
     input  logic                                                   realign_i,
@@ -34,6 +37,7 @@ module sey_aligner_lane
     output logic                                                   ecc_single_o,
     output logic                                                   ecc_double_o,
     output logic                                                   out_of_sync_o,
+    output logic                                                   out_of_range_o,
     output logic          [AlignCountersPerLink-1:0][CounterW-1:0] counter_o,
     output logic                                                   seu_o
 );
@@ -63,6 +67,7 @@ module sey_aligner_lane
     logic [BlockCountW-1:0]  in_block;
     logic                    missing_zero;
     logic [MarkerCountW-1:0] markers;
+    logic [DelayW-1:0]       selected;
   } lane_t;
 
   localparam int LaneW = $bits(lane_t);
@@ -98,9 +103,8 @@ module sey_aligner_lane
     end
   end
 
-  // delay line: read in the tick cycle, write in the cycle after it
+  // delay line: written in the xing cycle, read in the tick cycle that follows it
   logic          [    DelayW-1:0] total_delay;
-  logic          [    DelayW-1:0] selected_q;
   logic          [DelayAddrW-1:0] write_addr;
   logic          [DelayAddrW-1:0] read_addr;
   logic                           read_req;
@@ -171,24 +175,15 @@ module sey_aligner_lane
 
   assign stored = aligned_word_t'(decoded);
 
-  // the output of the next tick uses the delay this tick's read was made with
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      selected_q <= '0;
-    end else if (tick_i) begin
-      selected_q <= total_delay;
-    end
-  end
-
   // delay-line output
   aligned_word_t delayed;
   logic          from_ram;
 
   always_comb begin
     from_ram = 1'b0;
-    if (selected_q == DelayW'(0)) begin
+    if (current.selected == DelayW'(0)) begin
       delayed = in_word;
-    end else if (selected_q == DelayW'(1)) begin
+    end else if (current.selected == DelayW'(1)) begin
       delayed = held_q;
     end else begin
       delayed  = stored;
@@ -224,7 +219,7 @@ module sey_aligner_lane
 
   assign auto_difference = {1'b0, reference_i} - {1'b0, current.arrival};
   assign auto_delay = auto_difference[BxW] ? auto_difference + {1'b0, orbit_i} : auto_difference;
-  assign auto_in_range = auto_delay <= (BxW + 1)'(AutoDelayMax);
+  assign auto_in_range = auto_delay <= (BxW + 1)'(AlignSkewMax) + (BxW + 1)'(guard_i);
 
   // sync tracking of an aligned link
   logic                    aligned_now;
@@ -317,16 +312,21 @@ module sey_aligner_lane
   logic searching;
   logic readmit;
   logic admitted;
+  logic found_out_of_range;
 
   assign searching = (current.state == LinkMasked) | (current.state == LinkOutOfRange);
 
   always_comb begin
-    next     = current;
-    readmit  = 1'b0;
-    admitted = 1'b0;
+    next               = current;
+    readmit            = 1'b0;
+    admitted           = 1'b0;
+    found_out_of_range = 1'b0;
+
+    // the output of the next tick uses the delay this tick's read was made with
+    next.selected      = total_delay;
 
     // arrival of the marker at the delay-line input
-    next.run = run_next;
+    next.run           = run_next;
     if (clean_in && stub_bc0(word_i.stub) && !freeze_i) begin
       next.arrival = arrival_count_i;
       next.known   = 1'b1;
@@ -371,9 +371,13 @@ module sey_aligner_lane
         next.state = LinkMasked;
         next.run   = '0;
         next.known = 1'b0;
+      end else if (!current.known) begin
+        // a new clean run searches again
+        next.state = LinkMasked;
       end else if (current.known) begin
         if (!auto_in_range) begin
           next.state = LinkOutOfRange;
+          found_out_of_range = current.state != LinkOutOfRange;
         end else begin
           // the delay follows the arrival while the link is masked and must
           // have settled one tick before the link is admitted, so the read
@@ -412,7 +416,7 @@ module sey_aligner_lane
 
   assign current = lane_t'(current_bits);
 
-  // aligned word
+  // aligned word, or the pattern word that replaces it
   aligned_word_t word_q;
   aligned_word_t word_next;
 
@@ -433,7 +437,7 @@ module sey_aligner_lane
     if (!rst_ni) begin
       word_q <= '{status: StatusMasked, stub: '0};
     end else if (tick_i) begin
-      word_q <= word_next;
+      word_q <= inject_i ? inject_word_i : word_next;
     end
   end
 
@@ -465,14 +469,15 @@ module sey_aligner_lane
   end
 
   // outputs
-  assign word_o        = word_q;
-  assign state_o       = current.state;
-  assign delay_o       = total_delay;
-  assign arrival_o     = current.arrival;
-  assign known_o       = current.known;
-  assign errored_o     = tick_i & aligned_now & errored_out;
-  assign ecc_single_o  = tick_i & aligned_now & from_ram & stored_single;
-  assign ecc_double_o  = tick_i & aligned_now & from_ram & stored_double;
+  assign word_o = word_q;
+  assign state_o = current.state;
+  assign delay_o = total_delay;
+  assign arrival_o = current.arrival;
+  assign known_o = current.known;
+  assign errored_o = tick_i & aligned_now & errored_out;
+  assign ecc_single_o = tick_i & aligned_now & from_ram & stored_single;
+  assign ecc_double_o = tick_i & aligned_now & from_ram & stored_double;
   assign out_of_sync_o = tick_i & out_of_sync;
+  assign out_of_range_o = tick_i & found_out_of_range;
 
 endmodule

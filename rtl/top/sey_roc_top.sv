@@ -66,6 +66,7 @@ module sey_roc_top
         .rx_sd_i        (rx_sd_i[link]),
         .xing_i         (timing.xing),
         .order_slip_i   (cfg.order_slip),
+        .prbs_i         (cfg.prbs_enable[link]),
         .restart_req_i  (rx.restart_req[link]),
         .word_o         (rx.word[link]),
         .locked_o       (rx.locked[link]),
@@ -108,23 +109,26 @@ module sey_roc_top
   logic align_ecc_double;
   logic align_link_error;
   logic align_out_of_sync;
+  logic align_out_of_range;
   logic align_timeout;
   logic align_seu;
 
   sey_aligner u_aligner (
-      .clk_i        (clk_core_i),
-      .rst_ni       (rst_n),
-      .timing       (timing),
-      .cfg          (cfg),
-      .rx           (rx),
-      .aligned      (aligned),
-      .stat         (align_stat),
-      .ecc_single_o (align_ecc_single),
-      .ecc_double_o (align_ecc_double),
-      .link_error_o (align_link_error),
-      .out_of_sync_o(align_out_of_sync),
-      .timeout_o    (align_timeout),
-      .seu_o        (align_seu)
+      .clk_i         (clk_core_i),
+      .rst_ni        (rst_n),
+      .timing        (timing),
+      .cfg           (cfg),
+      .rx            (rx),
+      .aligned       (aligned),
+      .inject        (inject),
+      .stat          (align_stat),
+      .ecc_single_o  (align_ecc_single),
+      .ecc_double_o  (align_ecc_double),
+      .link_error_o  (align_link_error),
+      .out_of_sync_o (align_out_of_sync),
+      .out_of_range_o(align_out_of_range),
+      .timeout_o     (align_timeout),
+      .seu_o         (align_seu)
   );
 
   // pattern injection and trigger path
@@ -309,6 +313,7 @@ module sey_roc_top
     mon.event_pulse[MonRephase] = timing.rephase;
     mon.event_pulse[MonBc0Mismatch] = bc0_mismatch;
     mon.event_pulse[MonAlignTimeout] = align_timeout;
+    mon.event_pulse[MonOutOfRange] = align_out_of_range;
     mon.event_pulse[MonRxError] = |rx_mon.error_event;
     mon.event_pulse[MonEccBase+2*MemSpy] = spy_ecc_single;
     mon.event_pulse[MonEccBase+2*MemSpy+1] = spy_ecc_double;
