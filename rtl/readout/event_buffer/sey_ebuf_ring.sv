@@ -59,11 +59,23 @@ module sey_ebuf_ring
     logic spare_valid;
   } skid_t;
 
+  typedef struct packed {
+    logic is_xing;
+    logic last;
+  } framing_t;
+
+  typedef struct packed {
+    logic [StreamW-1:0]  data;
+    logic                errored;
+    logic [LinkIdxW-1:0] link;
+    logic                ring_error;
+  } payload_t;
+
   read_t                read_q;
   read_t                read_d;
   skid_t                skid_q;
   skid_t                skid_d;
-  logic  [         1:0] seu;
+  logic  [         2:0] seu;
 
   logic                 ram_read;
   logic                 ram_req;
@@ -238,9 +250,15 @@ module sey_ebuf_ring
   end
 
   // item skid: two entries, so item_ready never reaches the ram
-  item_t head_q;
-  item_t spare_q;
-  logic  pop;
+  framing_t head_q;
+  framing_t head_d;
+  framing_t spare_q;
+  framing_t spare_d;
+  framing_t item_framing;
+  payload_t head_data_q;
+  payload_t spare_data_q;
+  payload_t item_payload;
+  logic pop;
 
   assign skid_ready = !skid_q.spare_valid;
   assign pop = skid_q.head_valid && item_ready_i;
@@ -267,24 +285,58 @@ module sey_ebuf_ring
       .mismatch_o(seu[1])
   );
 
+  assign item_payload = '{
+          data: item.data,
+          errored: item.errored,
+          link: item.link,
+          ring_error: item.ring_error
+      };
+  assign item_framing = '{is_xing: item.is_xing, last: item.last};
+
   always_ff @(posedge clk_i) begin
     if (pop) begin
-      head_q <= skid_q.spare_valid ? spare_q : item;
+      head_data_q <= skid_q.spare_valid ? spare_data_q : item_payload;
     end else if (push && !skid_q.head_valid) begin
-      head_q <= item;
+      head_data_q <= item_payload;
     end
     if (push && skid_q.head_valid && !pop) begin
-      spare_q <= item;
+      spare_data_q <= item_payload;
     end
   end
+
+  // The last flag ends the window for both the builder and the read state, so a flipped flag
+  // would stall the readout. The framing bits of the skid entries are therefore voted.
+  always_comb begin
+    head_d  = head_q;
+    spare_d = spare_q;
+    if (pop) begin
+      head_d = skid_q.spare_valid ? spare_q : item_framing;
+    end else if (!skid_q.head_valid && push) begin
+      head_d = item_framing;
+    end
+    if (!pop && push && skid_q.head_valid) begin
+      spare_d = item_framing;
+    end
+  end
+
+  sey_tmr_reg #(
+      .Width(2 * $bits(framing_t))
+  ) u_framing (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       ({head_d, spare_d}),
+      .q_o       ({head_q, spare_q}),
+      .mismatch_o(seu[2])
+  );
 
   assign item_valid_o      = skid_q.head_valid;
   assign item_is_xing_o    = head_q.is_xing;
   assign item_last_o       = head_q.last;
-  assign item_data_o       = head_q.data;
-  assign item_errored_o    = head_q.errored;
-  assign item_link_o       = head_q.link;
-  assign item_ring_error_o = head_q.ring_error;
+  assign item_data_o       = head_data_q.data;
+  assign item_errored_o    = head_data_q.errored;
+  assign item_link_o       = head_data_q.link;
+  assign item_ring_error_o = head_data_q.ring_error;
   assign done_o            = pop && head_q.last;
   assign busy_o            = read_q.busy;
   assign seu_o             = |seu;
