@@ -54,11 +54,12 @@ Resets
 
 Each clock domain has its own active-low reset pin. ``rst_core_ni`` resets the core domain and
 ``rx_rst_ni[n]`` resets only the receive side of link ``n``. A pin low asserts the reset of its domain at
-once, and the domain is reset at every clock edge with the pin low, from the first edge on and at
-power-up as well. The release is synchronized by two flops of the domain's clock, so the first ordinary
-cycle follows the second clock edge with the pin high. While the core reset is held every output is 0.
-"While it is held" below means from the first core edge with the pin low. A reset pin must be held low
-for at least 32 cycles of its own clock.
+once, and the domain is reset at every clock edge with the pin low, from the first edge on and at power-up
+as well. An edge that comes sooner after the fall of the pin than the delay of the reset net can reset
+part of the domain only, and the next edge resets all of it. The release is synchronized by two flops of
+the domain's clock, so the first ordinary cycle follows the second clock edge with the pin high. While the
+core reset is held every output is 0. "While it is held" below means from the first core edge with the pin
+low. A reset pin must be held low for at least 32 cycles of its own clock.
 
 .. list-table:: Reset of one domain alone
    :header-rows: 1
