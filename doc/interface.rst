@@ -54,11 +54,12 @@ Resets
 
 Each clock domain has its own active-low reset pin. ``rst_core_ni`` resets the core domain and
 ``rx_rst_ni[n]`` resets only the receive side of link ``n``. A pin low asserts the reset of its domain at
-once, and the domain is reset at every clock edge with the pin low, from the first edge on and at
-power-up as well. The release is synchronized by two flops of the domain's clock, so the first ordinary
-cycle follows the second clock edge with the pin high. While the core reset is held every output is 0.
-"While it is held" below means from the first core edge with the pin low. A reset pin must be held low
-for at least 32 cycles of its own clock.
+once, and the domain is reset at every clock edge with the pin low, from the first edge on and at power-up
+as well. An edge that comes sooner after the fall of the pin than the delay of the reset net can reset
+part of the domain only, and the next edge resets all of it. The release is synchronized by two flops of
+the domain's clock, so the first ordinary cycle follows the second clock edge with the pin high. While the
+core reset is held every output is 0. "While it is held" below means from the first core edge with the pin
+low. A reset pin must be held low for at least 32 cycles of its own clock.
 
 .. list-table:: Reset of one domain alone
    :header-rows: 1
@@ -630,10 +631,10 @@ The lock state changes and the counters count in the crossing in which the pair 
 triplicated, and the history and the two counters are not.
 
 A ``PRBS_ENABLE`` bit that takes effect in crossing ``S`` masks the link from the same row as a
-``LINK_ENABLE`` clear taking effect in ``S``, and the checker takes the pair delivered in crossing ``S`` as
-its first, unlocked. A bit cleared in crossing ``S`` stops the checker, which checks no pair delivered in
-``S`` or later and is unlocked in ``S`` without counting a lock loss. The link is then handled like a link
-enabled again: it stays masked and searches with the existing reference until it is readmitted by the
+``LINK_ENABLE`` clear taking effect in ``S``, and the checker takes the pair delivered in crossing ``S``
+as its first, unlocked. A bit cleared in crossing ``S`` stops the checker, which checks no pair delivered
+in ``S`` or later and is unlocked in ``S`` without counting a lock loss. The link is then handled like a
+link enabled again: it stays masked and searches with the existing reference until it is readmitted by the
 normal rules of `Alignment`_. A link that comes back from PRBS mode later than the reference stays masked
 and out of range, like any late return. The counters keep their values across a mode change and are
 cleared like every other counter.
@@ -696,12 +697,12 @@ A core reset leaves the spy idle (all status bits 0), and the spy memory is not 
 
 Writing ``SPY_ADDR`` reads the word at its address. With bit 31 set, every read of ``SPY_DATA`` moves the
 address to the next word (63 wraps to 0) and reads that word. The address moves when the first byte of
-``SPY_DATA`` is sent, and the next word is in ``SPY_DATA`` five core cycles later. A read is answered
-from ``SPY_STATUS`` as it is in the crossing in which the read is made. When it shows done, the stored word is returned,
-corrected when it has a single error, and its status goes to ``SPY_ADDR`` bits 17:16. A word with a
-double error is returned as stored, with ``SPY_ADDR`` bit 30 set. Both are counted as memory 5 ECC
-events. Otherwise the memory is not touched: ``SPY_DATA`` reads 0, bits 17:16 read 0, ``SPY_ADDR`` bit
-29 is set, and the capture goes on undisturbed. The memory is read only once a capture is done, so a read
+``SPY_DATA`` is sent, and the next word is in ``SPY_DATA`` five core cycles later. A read is answered from
+``SPY_STATUS`` as it is in the crossing in which the read is made. When it shows done, the stored word is
+returned, corrected when it has a single error, and its status goes to ``SPY_ADDR`` bits 17:16. A word
+with a double error is returned as stored, with ``SPY_ADDR`` bit 30 set. Both are counted as memory 5 ECC
+events. Otherwise the memory is not touched: ``SPY_DATA`` reads 0, bits 17:16 read 0, ``SPY_ADDR`` bit 29
+is set, and the capture goes on undisturbed. The memory is read only once a capture is done, so a read
 never delays a capture write.
 
 Link receiver

@@ -55,8 +55,10 @@ The specification is [doc/interface.rst](doc/interface.rst). The review record i
 - Fast-command decoder: extended Hamming (8,4) with single-error correction, triplicated crossing-phase
   flywheel that re-phases by stretching a crossing, crossing and event counters, shadow-register apply.
 - I2C target (standard, fast and fast-mode-plus, oversampled in the core clock), triplicated register file
-  with background correction, indirect access to the pattern memories and every counter.
-- Monitor with 31 event counters, a sticky alarm register and `irq_o`.
+  with background correction, indirect access to the pattern memories, the spy memory and every counter.
+- Monitor with 34 event counters, an 18-bit sticky alarm register and `irq_o`.
+- Reset synchronizers that assert at once and release on the clock, so every output is 0 from the first
+  core edge with `rst_core_ni` low.
 - Every state machine and all control state triplicated through one voted register primitive.
 
 ## Build and test
@@ -182,7 +184,6 @@ laid out unit by unit.
 - The latency-buffer checker compares sampled rows by an 8-bit tag per link and skips words that a double
   error made errored. The fast-command checker stops checking the crossing counter after a lost crossing
   until the next crossing-counter reset.
-- The register file does not yet reach the PRBS checkers and the spy (`PRBS_ENABLE`, `PRBS_STATUS`,
-  `SPY_*` and their counters), and the aligner does not yet take the pattern words, so pattern injection
-  does not reach the rows at the top level. The unit tests `tb_pattern`, `prbs` and `spy` run the pattern
-  unit alone.
+- The reference model of the top-level testbench still expects the guard of two crossings that the
+  aligner no longer adds by default, so `top_smoke` and `top_pattern` fail its three alignment checks
+  (`ALIGN_REFERENCE` and the smallest automatic delays) and pass every other check.
