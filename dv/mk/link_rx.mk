@@ -8,8 +8,10 @@ LINK_RX_SOURCES := rtl/pkg/sey_pkg.sv rtl/prim/sey_tmr_reg.sv rtl/prim/sey_sync.
   dv/unit/link_rx/tb_link_rx.sv
 
 # the testbench drives and models with blocking assignments in clocked processes and
-# initializes its own state in declarations
-LINK_RX_VFLAGS := --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-PROCASSINIT \
+# initializes its own state in declarations; the reset synchronizer clears on the
+# pin and also gates its output with it, so the pin is both an asynchronous and a
+# synchronous reset by design
+LINK_RX_VFLAGS := --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-PROCASSINIT -Wno-SYNCASYNCNET \
   --timescale 1ps/1ps --x-initial unique --x-assign unique -Irtl/pkg
 
 # one build, one run per seed (each seed picks its own receive clock phase), then
