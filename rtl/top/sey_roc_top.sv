@@ -39,10 +39,10 @@ module sey_roc_top
   sey_rx_mon_if rx_mon ();
   sey_aligned_if aligned ();
   sey_inject_if inject ();
-  sey_prbs_if prbs ();
-  sey_spy_if spy ();
   sey_align_stat_if align_stat ();
   sey_pattern_access_if pattern_access ();
+  sey_prbs_if prbs ();
+  sey_spy_if spy ();
   sey_row_if latency_row ();
   sey_ring_if ring ();
   sey_ebuf_if ebuf ();
@@ -157,12 +157,6 @@ module sey_roc_top
       .seu_o           (pattern_seu)
   );
 
-  // the register file has no PRBS or spy access yet
-  assign prbs.error_clear = '0;
-  assign prbs.lock_loss_clear = '0;
-  assign spy.req = 1'b0;
-  assign spy.addr = '0;
-
   sey_selector u_selector (
       .clk_i   (clk_core_i),
       .rst_ni  (rst_n),
@@ -186,6 +180,8 @@ module sey_roc_top
   logic builder_desc_error;
   logic builder_evt_mismatch;
   logic builder_seu;
+  logic [StreamW-1:0] stream_data;
+  logic stream_last;
 
   sey_latency_buffer u_latency_buffer (
       .clk_i       (clk_core_i),
@@ -229,16 +225,22 @@ module sey_roc_top
       .rst_ni         (rst_n),
       .cfg            (cfg),
       .ebuf           (ebuf),
-      .m_axis_tdata_o (m_axis_tdata_o),
+      .m_axis_tdata_o (stream_data),
       .m_axis_tvalid_o(m_axis_tvalid_o),
       .m_axis_tready_i(m_axis_tready_i),
-      .m_axis_tlast_o (m_axis_tlast_o),
+      .m_axis_tlast_o (stream_last),
       .fragment_o     (builder_fragment),
       .truncated_o    (builder_truncated),
       .desc_error_o   (builder_desc_error),
       .evt_mismatch_o (builder_evt_mismatch),
       .seu_o          (builder_seu)
   );
+
+  // The builder's output word is a pipeline register without reset. It is
+  // gated with valid so that the stream pins are 0 from the first core edge
+  // of a reset.
+  assign m_axis_tdata_o = stream_data & {StreamW{m_axis_tvalid_o}};
+  assign m_axis_tlast_o = stream_last & m_axis_tvalid_o;
 
   // control
   logic control_seu;
@@ -255,6 +257,8 @@ module sey_roc_top
       .rx_mon        (rx_mon),
       .align_stat    (align_stat),
       .pattern_access(pattern_access),
+      .prbs          (prbs),
+      .spy           (spy),
       .mon           (mon),
       .status        (status),
       .seu_o         (control_seu)
