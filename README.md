@@ -174,7 +174,6 @@ laid out unit by unit.
 - The latency-buffer checker compares sampled rows by an 8-bit tag per link and skips words that a double
   error made errored. The fast-command checker stops checking the crossing counter after a lost crossing
   until the next crossing-counter reset.
-- The register file does not yet reach the PRBS checkers and the spy (`PRBS_ENABLE`, `PRBS_STATUS`,
-  `SPY_*` and their counters), and the aligner does not yet take the pattern words, so pattern injection
-  does not reach the rows at the top level. The unit tests `tb_pattern`, `prbs` and `spy` run the pattern
-  unit alone.
+- The aligner does not yet take the pattern words, so pattern injection does not reach the rows at the
+  top level, and the aligner presents its rows one cycle earlier than the selector, the latency buffer
+  and the spy take them. The unit tests `tb_pattern`, `prbs` and `spy` run the pattern unit alone.
