@@ -626,7 +626,7 @@ pairs errored.
    * - errored pair while unlocked
      - not counted, the run of clean pairs starts again
 
-The lock state changes and the counters count in the crossing in which the pair is read. Monitor events
+The lock state changes and the counters count in the crossing in which the pair is delivered. Monitor events
 32 and 33 count crossings, so several links hit in one crossing count once. The lock state is
 triplicated, and the history and the two counters are not.
 

@@ -184,6 +184,3 @@ laid out unit by unit.
 - The latency-buffer checker compares sampled rows by an 8-bit tag per link and skips words that a double
   error made errored. The fast-command checker stops checking the crossing counter after a lost crossing
   until the next crossing-counter reset.
-- The reference model of the top-level testbench still expects the guard of two crossings that the
-  aligner no longer adds by default, so `top_smoke` and `top_pattern` fail its three alignment checks
-  (`ALIGN_REFERENCE` and the smallest automatic delays) and pass every other check.
