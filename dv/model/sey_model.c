@@ -65,6 +65,8 @@ typedef struct {
   int64_t band_hi; /* rows up to here may still be masked by an enable change */
   int disable_at_band_end;
   int delay;      /* total delay from LINK_STATUS, -1 unknown */
+  int skew;       /* automatic delay less the guard, crossings taken off the latency */
+  int64_t oor_run_t; /* clean run in which the link was last found out of range */
   double fifo_lat; /* crossings from the pin to the delay-line input */
   int have_fifo_lat;
   /* latency in crossings from the second word's pin edge to the frame, less the delay */
@@ -84,7 +86,7 @@ typedef struct {
   uint8_t res[SM_LINKS]; /* 0 open, 1 shown exact, 2 shown not exact */
   uint8_t drain[SM_LINKS]; /* a word left in the receiver FIFO by a restart */
   int64_t t_pin[SM_LINKS];
-  int delay[SM_LINKS];
+  int skew[SM_LINKS];
   int frame_seen;
 } row_t;
 
@@ -125,6 +127,8 @@ static struct {
   uint32_t enable;
   int depth, window, orbit, offset, trunc;
   int err_consecutive, err_in_span;
+  int guard;     /* ALIGN_CONTROL in force */
+  int ref_guard; /* guard of the reference in use */
   int old_consecutive, old_in_span;
   int64_t sync_open_hi;
   int thr_high, thr_low;
@@ -316,6 +320,7 @@ static void config_reset(void) {
   m.trunc = clamp_trunc(SEY_TRUNC_LIMIT_RESET);
   m.err_consecutive = SEY_SYNC_CONTROL_RESET & SEY_SYNC_ERR_CONSECUTIVE_MASK;
   m.err_in_span = (SEY_SYNC_CONTROL_RESET & SEY_SYNC_ERR_IN_SPAN_MASK) >> SEY_SYNC_ERR_IN_SPAN_SHIFT;
+  m.guard = (int)(SEY_ALIGN_CONTROL_RESET & SEY_ALIGN_GUARD_MASK);
   m.sync_open_hi = -1;
   m.thr_high = SEY_THROTTLE_RESET & SEY_THROTTLE_HIGH_MASK;
   m.thr_low = (SEY_THROTTLE_RESET & SEY_THROTTLE_LOW_MASK) >> SEY_THROTTLE_LOW_SHIFT;
@@ -344,6 +349,7 @@ static void link_clear_state(link_t *l) {
   l->disable_at_band_end = 0;
   l->drain_delta = -1;
   l->delay = -1;
+  l->oor_run_t = -1;
   l->first_seen_after_search = -1;
 }
 
@@ -463,6 +469,7 @@ void sm_link_restart(int link, int64_t t_clean_ps) {
   l->search_from_t = t_clean_ps;
   l->may_early = 0;
   l->delay = -1;
+  l->oor_run_t = -1;
   l->first_seen_after_search = -1;
 }
 
@@ -575,7 +582,7 @@ static void row_aligned(row_t *r, int n) {
   r->stub[n] = e->stub;
   r->t_pin[n] = e->t_pin;
   r->ok[n] = SM_OK_EXACT;
-  r->delay[n] = l->delay;
+  r->skew[n] = l->delay >= 0 ? l->skew : -1;
 
   /* out-of-sync rules */
   int errored = st == SM_ST_ERRORED;
@@ -634,12 +641,12 @@ static void row_search(row_t *r, int n) {
     return;
   }
 
-  /* a new delay outside 0 to 65 keeps the link masked */
+  /* a new delay outside 0 to 63 + g keeps the link masked */
   /* the sender's crossing count stops with its clock, so the delay is taken from times */
   double lat = l->have_fifo_lat ? l->fifo_lat : median_fifo_lat();
   double autod = (double)(r->t - r->t_pin[n]) / CROSSING_PS - lat - m.offset;
-  int in_range = autod >= 1.0 && autod <= 64.0;
-  int out_range = autod < -1.5 || autod > 66.5;
+  int in_range, out_range;
+  sm_guard_range(autod, l->have_fifo_lat, 63 + m.ref_guard, &in_range, &out_range);
 
   int64_t clean_t;
   if (l->state == SM_LS_RESTART)
@@ -665,6 +672,13 @@ static void row_search(row_t *r, int n) {
     printf("[model] debug link %d row %lld state %d delta %lld autod %.2f t %lld earliest %lld latest %lld run %lld\n", n,
            (long long)r->w, l->state, (long long)delta, autod, (long long)r->t, (long long)earliest, (long long)latest,
            (long long)run_t);
+  if (out_range && r->t >= earliest && sm_guard_exact(autod, l->have_fifo_lat) &&
+      (l->state != SM_LS_OUT_OF_RANGE || l->oor_run_t != run_t)) {
+    l->state = SM_LS_OUT_OF_RANGE;
+    l->oor_run_t = run_t;
+    m.stat[SM_STAT_OUT_OF_RANGE]++;
+    if (m.verbose) printf("[model] link %d found out of range at row %lld\n", n, (long long)r->w);
+  }
   if (out_range || r->t < earliest) {
     r->ok[n] = down;
   } else if (r->t < latest || !in_range || orbit_pending) {
@@ -689,7 +703,7 @@ static void compute_row(int64_t w, int64_t t) {
   r->a = aligned_crossing(w);
   if (w == m.orbit_masked_row) {
     for (int n = 0; n < SM_LINKS; n++) {
-      r->delay[n] = -1;
+      r->skew[n] = -1;
       r->t_pin[n] = -1;
       r->status[n] = SM_ST_MASKED;
       r->ok[n] = SM_OK_EXACT;
@@ -698,7 +712,7 @@ static void compute_row(int64_t w, int64_t t) {
   }
   for (int n = 0; n < SM_LINKS; n++) {
     link_t *l = L(n);
-    r->delay[n] = -1;
+    r->skew[n] = -1;
     r->t_pin[n] = -1;
     if (r->a < 0) l->state = l->state == SM_LS_DISABLED ? SM_LS_DISABLED : SM_LS_UNKNOWN;
     switch (l->state) {
@@ -820,6 +834,9 @@ static void apply_writes(int64_t w, int64_t t) {
         break;
       case SEY_REG_TRUNC_LIMIT:
         m.trunc = clamp_trunc(x->value);
+        break;
+      case SEY_REG_ALIGN_CONTROL:
+        m.guard = (int)(x->value & SEY_ALIGN_GUARD_MASK);
         break;
       case SEY_REG_THROTTLE:
         m.thr_high = (int)(x->value & 0x7F);
@@ -1084,6 +1101,13 @@ void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
         case 4:
           m.evt = 0;
           m.armed = 1;
+          /* a Resync restarts the search of every masked link, so a late one is found again */
+          for (int n = 0; n < SM_LINKS; n++)
+            if (L(n)->state == SM_LS_OUT_OF_RANGE) {
+              L(n)->state = SM_LS_SEARCH;
+              L(n)->search_from_t = t_ps;
+              L(n)->oor_run_t = -1;
+            }
           break;
         default:
           break;
@@ -1151,8 +1175,9 @@ int sm_align(int64_t w, uint32_t align_reference, const uint32_t *link_status, u
       best_m = mx;
     }
   }
+  int g = m.guard;
   if (best >= 0) {
-    int r_exp = (p[best] + best_m + 2) % orbit;
+    int r_exp = (p[best] + best_m + g) % orbit;
     if (r_exp != R) fails += failf("ALIGN_REFERENCE R %d, spans of the arrivals give %d", R, r_exp);
     for (int j = 0; j < SM_LINKS; j++) {
       if (state[j] != 1 && state[j] != 2) continue;
@@ -1170,7 +1195,8 @@ int sm_align(int64_t w, uint32_t align_reference, const uint32_t *link_status, u
     if ((state[n] == 1) == masked) fails += failf("link %d state %d, LINK_MASKED bit %d", n, state[n], masked);
     if (state[n] == 1) {
       int autod = ((R - p[n]) % orbit + orbit) % orbit;
-      if (autod < 2 || autod > 65) fails += failf("link %d automatic delay %d outside 2 to 65", n, autod);
+      if (autod < g || autod > 63 + g)
+        fails += failf("link %d automatic delay %d outside %d to %d", n, autod, g, 63 + g);
       if (delay[n] != autod + m.offset)
         fails += failf("link %d total delay %d, expected %d + offset %d", n, delay[n], autod, m.offset);
     }
@@ -1187,6 +1213,7 @@ int sm_align(int64_t w, uint32_t align_reference, const uint32_t *link_status, u
   m.e_hi = disc_hi;
   m.orbit_realign_t = NEVER;
   m.realign_untimed = 0;
+  m.ref_guard = g;
   row_t probe;
   memset(&probe, 0, sizeof probe);
   probe.w = w;
@@ -1207,6 +1234,7 @@ int sm_align(int64_t w, uint32_t align_reference, const uint32_t *link_status, u
         l->state = SM_LS_ALIGNED;
         l->delta = d;
         l->delay = delay[n];
+        l->skew = ((R - p[n]) % orbit + orbit) % orbit - g;
         l->fifo_lat = (double)(probe.t - probe.t_pin[n]) / CROSSING_PS - delay[n];
         l->have_fifo_lat = 1;
         if (l->fifo_lat < 0 || l->fifo_lat > 4)
@@ -1477,8 +1505,8 @@ static int sm_frame_body(int64_t t_edge_ps, const uint32_t *frame) {
   /* latency of every shown stub */
   for (int i = 0; i < nvalid; i++) {
     int l = s[i].link;
-    if (eff_ok(r, l) != SM_OK_EXACT || r->t_pin[l] < 0 || r->delay[l] < 0) continue;
-    double lat = (double)(t_edge_ps - r->t_pin[l]) / CROSSING_PS - r->delay[l];
+    if (eff_ok(r, l) != SM_OK_EXACT || r->t_pin[l] < 0 || r->skew[l] < 0) continue;
+    double lat = (double)(t_edge_ps - r->t_pin[l]) / CROSSING_PS - r->skew[l];
     link_t *lk = L(l);
     if (lat < lk->lat_min) lk->lat_min = lat;
     if (lat > lk->lat_max) lk->lat_max = lat;
@@ -1912,6 +1940,10 @@ int sm_active(int which) {
       return m.trunc;
     case SM_ACT_ENABLE:
       return (int)m.enable;
+    case SM_ACT_GUARD:
+      return m.guard;
+    case SM_ACT_REF_GUARD:
+      return m.ref_guard;
     default:
       return -1;
   }
@@ -1946,7 +1978,7 @@ void sm_row_set(int64_t w, int link, int status, uint32_t stub, int ok) {
   r->ok[link] = (uint8_t)ok;
   r->res[link] = 0;
   r->t_pin[link] = -1;
-  r->delay[link] = -1;
+  r->skew[link] = -1;
 }
 
 /* pattern playback: a fragment over rows whose playback timing is still open narrows it; returns 1

@@ -37,7 +37,7 @@ enum {
   SM_LS_SEARCH,      /* masked after out of sync, waiting for a clean orbit */
   SM_LS_RESTART,     /* flush or slip: errored or masked until readmitted */
   SM_LS_DISABLED,    /* LINK_ENABLE bit clear */
-  SM_LS_OUT_OF_RANGE /* outside the span, or new delay outside 0 to 65 */
+  SM_LS_OUT_OF_RANGE /* outside the span, or new delay outside 0 to 63 + guard */
 };
 
 /* fast command decode */
@@ -125,10 +125,24 @@ enum {
   SM_STAT_TRUNC_BELOW,
   SM_STAT_TRUNC_AT,
   SM_STAT_TRUNC_ABOVE,
+  SM_STAT_OUT_OF_RANGE,
   SM_STAT_COUNT
 };
 
-enum { SM_ACT_DEPTH = 0, SM_ACT_WINDOW, SM_ACT_ORBIT, SM_ACT_OFFSET, SM_ACT_TRUNC, SM_ACT_ENABLE };
+enum {
+  SM_ACT_DEPTH = 0,
+  SM_ACT_WINDOW,
+  SM_ACT_ORBIT,
+  SM_ACT_OFFSET,
+  SM_ACT_TRUNC,
+  SM_ACT_ENABLE,
+  SM_ACT_GUARD,
+  SM_ACT_REF_GUARD
+};
+
+/* readmission range of a searching link from its new delay, measured from pin times */
+void sm_guard_range(double autod, int timing_known, int max_delay, int *in_range, int *out_range);
+int sm_guard_exact(double autod, int timing_known);
 
 #ifdef __cplusplus
 }

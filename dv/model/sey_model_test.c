@@ -83,6 +83,7 @@ static int st_override[SM_LINKS][8192];
 static int64_t w_now;
 static int64_t bcr_w;
 static int global_offset;
+static int guard;
 
 static int64_t t_of(int64_t w) { return w * CROSSING_PS + 1000; }
 
@@ -119,7 +120,7 @@ static int truth_status(int n, int64_t w, uint32_t *stub) {
     int pj = (off[j] + FIFO) % ORBIT;
     if (pj > R) R = pj;
   }
-  R += 2;
+  R += guard;
   int delay = R - p + global_offset;
   int64_t seq = w - delay - FIFO;
   *stub = stubs[n][seq % 8192];
@@ -135,7 +136,7 @@ static void handover(void) {
     int pj = (off[j] + FIFO) % ORBIT;
     if (pj > R) R = pj;
   }
-  R += 2;
+  R += guard;
   for (int n = 0; n < SM_LINKS; n++) {
     int p = (off[n] + FIFO) % ORBIT;
     ls[n] = (uint32_t)(R - p) | (1u << 8) | ((uint32_t)p << 12);
@@ -693,6 +694,132 @@ static void test_write_timing(void) {
   expect(sm_active(SM_ACT_ENABLE) == (0xFFFF & ~(1 << 7)), "LINK_ENABLE value in force");
 }
 
+/* a fresh stub for every crossing, so that a long run does not reuse stubs sent with another offset */
+static void step_fresh(int l1a, int code) {
+  for (int n = 0; n < SM_LINKS; n++) {
+    stubs[n][w_now % 8192] = 0;
+    st_override[n][w_now % 8192] = 0;
+  }
+  step(l1a, code);
+}
+
+static void start_guarded(int g, int skew) {
+  sm_init();
+  guard = g;
+  global_offset = 0;
+  for (int n = 0; n < SM_LINKS; n++) off[n] = 100 + (int)(rnd() % (unsigned)skew);
+  off[0] = 100;
+  off[1] = 100 + skew;
+  w_now = 0;
+  sm_core_reset(0, 0);
+  for (int i = 0; i < 10; i++) step_fresh(0, 0);
+  sm_core_release(w_now);
+  sm_reg_write(SEY_REG_ALIGN_CONTROL, (uint32_t)g, w_now, w_now);
+  bcr_w = w_now;
+  step_fresh(0, 2);
+  for (int i = 0; i < 600; i++) step_fresh(0, 0);
+}
+
+/* the latest link returns after a loss of signal, late by one crossing or at the same arrival */
+static void late_return(int g, int late) {
+  start_guarded(g, 40);
+  handover();
+  int latest = 1;
+  for (int i = 0; i < 100; i++) step_fresh(0, 0);
+  for (int i = 0; i < 20; i++) {
+    st_override[latest][w_now % 8192] = SM_RX_LOS;
+    push_links(w_now);
+    sm_crossing(w_now, t_of(w_now), 1, sm_fcmd_encode(0, 0));
+    w_now++;
+    for (int n = 0; n < SM_LINKS; n++) {
+      stubs[n][w_now % 8192] = 0;
+      st_override[n][w_now % 8192] = 0;
+    }
+  }
+  off[latest] += late;
+  for (int i = 0; i < 3 * ORBIT; i++) step_fresh(0, 0);
+  int state = sm_link_state(latest);
+  long oor = sm_stat(SM_STAT_OUT_OF_RANGE);
+  char what[160];
+  int want_out = late > g;
+  snprintf(what, sizeof what, "guard %d, latest link back %d crossings late: state %d, %ld found out of range", g,
+           late, state, oor);
+  expect(want_out ? (state == SM_LS_OUT_OF_RANGE && oor == 1) : (state == SM_LS_ALIGNED && oor == 0), what);
+}
+
+static void test_guard(void) {
+  int in, out;
+  sm_guard_range(-1.0, 1, 63, &in, &out);
+  expect(!in && out, "a delay of -1 with timing known is out of range");
+  sm_guard_range(0.0, 1, 63, &in, &out);
+  expect(in && !out, "a delay of 0 with timing known is in range");
+  sm_guard_range(66.0, 1, 66, &in, &out);
+  expect(in && !out, "a delay of 63 + 3 at guard 3 is in range");
+  sm_guard_range(67.0, 1, 66, &in, &out);
+  expect(!in && out, "a delay of 64 + 3 at guard 3 is out of range");
+  sm_guard_range(-0.5, 1, 63, &in, &out);
+  expect(!in && !out, "a delay half a crossing off leaves the outcome open");
+  sm_guard_range(0.0, 0, 63, &in, &out);
+  expect(!in && !out, "a delay of 0 with the timing unknown leaves the outcome open");
+
+  /* reference and latency at every guard, skew 63 at guard 3 */
+  for (int g = 0; g <= 3; g++) {
+    int skew = g == 3 ? 63 : 40;
+    start_guarded(g, skew);
+    handover();
+    expect(sm_active(SM_ACT_REF_GUARD) == g, "guard of the reference taken from ALIGN_CONTROL");
+    sm_latency_reset();
+    int before = sm_failed();
+    for (int i = 0; i < 200; i++) {
+      step_fresh(0, 0);
+      uint32_t fr[5];
+      frame_for_row(w_now - 2, fr);
+      sm_frame(t_of(w_now - 1), fr);
+    }
+    char what[160];
+    snprintf(what, sizeof what, "guard %d, skew %d: frames exact", g, skew);
+    expect(sm_failed() == before, what);
+    int bad = 0, measured = 0;
+    for (int n = 0; n < SM_LINKS; n++) {
+      double mn, mx;
+      long c;
+      sm_latency(n, &mn, &mx, &c);
+      if (!c) continue;
+      measured++;
+      double want = FIFO + 1 + g + (4000.0 + 300.0 * n) / CROSSING_PS;
+      if (mn < want - 1e-9 || mx > want + 1e-9) {
+        bad++;
+        printf("link %d latency %.4f to %.4f, expected %.4f\n", n, mn, mx, want);
+      }
+    }
+    snprintf(what, sizeof what, "guard %d: latency of every link, less its skew, grows by the guard (%d links)", g,
+             measured);
+    expect(bad == 0 && measured >= 8, what);
+  }
+
+  /* a reference that ignores the guard is refused */
+  start_guarded(2, 40);
+  guard = 0;
+  int before = sm_failed();
+  uint32_t ls[SM_LINKS];
+  int R = 0;
+  for (int j = 0; j < SM_LINKS; j++)
+    if ((off[j] + FIFO) % ORBIT > R) R = (off[j] + FIFO) % ORBIT;
+  for (int n = 0; n < SM_LINKS; n++) {
+    int p = (off[n] + FIFO) % ORBIT;
+    ls[n] = (uint32_t)(R - p) | (1u << 8) | ((uint32_t)p << 12);
+  }
+  int ref_bx = (int)(((R - bcr_w) % ORBIT + ORBIT) % ORBIT);
+  int f = sm_align(w_now, (uint32_t)R | ((uint32_t)ref_bx << 16), ls, 0, 0, 0);
+  expect(f > 0 && sm_failed() > before, "a reference without the guard of ALIGN_CONTROL fails the hand-over");
+
+  late_return(0, 0);
+  late_return(0, 1);
+  late_return(2, 1);
+  late_return(2, 2);
+  late_return(2, 3);
+}
+
 int main(void) {
   test_fcmd();
   test_crc();
@@ -700,6 +827,7 @@ int main(void) {
   test_system();
   test_ring();
   test_write_timing();
+  test_guard();
   sm_report();
   printf("%d passed, %d failed\n", passed, failed + 0);
   return failed ? 1 : 0;

@@ -11,7 +11,9 @@ module tb_link_driver
 );
 
   int unsigned rng;
+  int unsigned jitter_rng;
   longint phase_ps;
+  longint edge_ps;
   longint seq;
   int k;
   bit second;
@@ -21,17 +23,32 @@ module tb_link_driver
   logic [15:0] frozen0, frozen1;
   bit have_frozen;
 
-  // recovered clock with its own fixed phase
+  // recovered clock with its own phase, which the test may move; edge_ps is the nominal time of the
+  // next toggle, so the model gets sampling edges without the jitter
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = seed * 32'h9E37_79B9 + Link * 32'h85EB_CA6B + 32'h1234_5678;
     void'(xorshift(rng));
-    phase_ps = longint'(xorshift(rng) % 12500);
+    phase_ps = longint'(xorshift(rng) % 12500) + 1;
+    jitter_rng = rng ^ 32'h6A09_E667;
     rx_clk_o = 1'b0;
-    #(phase_ps + 1);
+    edge_ps = CorePeriodPs / 2 + phase_ps;
     forever begin
-      #6250;
+      longint jitter, step;
+      jitter = 0;
+      if (link_jitter_ps[Link] > 0)
+        jitter = longint'(xorshift(jitter_rng) % (2 * link_jitter_ps[Link] + 1)) - link_jitter_ps[Link];
+      if (edge_ps + jitter > $time) #(edge_ps + jitter - $time);
+
+      // a new phase stretches one low half period, so no pulse gets shorter
+      step = CorePeriodPs / 2;
+      if (rx_clk_o && link_phase_ps[Link] >= 0) begin
+        step += ((link_phase_ps[Link] - phase_ps) % CorePeriodPs + CorePeriodPs) % CorePeriodPs;
+        phase_ps = link_phase_ps[Link];
+        link_phase_ps[Link] = -1;
+      end
+      edge_ps += step;
       if (!link_clk_stop[Link]) rx_clk_o = ~rx_clk_o;
     end
   end
@@ -153,7 +170,7 @@ module tb_link_driver
       rx_data_o = word1;
       {rx_sd_o, rx_dv_o, rx_er_o} = ctl1;
       second = 1'b1;
-      sm_link_push(Link, seq, k, {word0, word1}, status0, status1, $time + 6250);
+      sm_link_push(Link, seq, k, {word0, word1}, status0, status1, edge_ps);
     end
   end
 

@@ -218,6 +218,9 @@ package tb_top_pkg;
   bit link_freeze[Links];
   bit link_clk_stop[Links];
   bit link_force_best[Links];
+  // rx rising edge after the core rising edge, taken at the next low half period (-1 none pending)
+  longint link_phase_ps[Links] = '{default: -1};
+  int link_jitter_ps[Links];
   int quality_mode = 0;
   longint link_seq[Links];
   int link_k[Links];
