@@ -33,6 +33,12 @@ module tb_link_driver
     phase_ps = longint'(xorshift(rng) % 12500) + 1;
     jitter_rng = rng ^ 32'h6A09_E667;
     rx_clk_o = 1'b0;
+    // a phase that the test sets at time 0 holds from the first edge
+    #1;
+    if (link_phase_ps[Link] >= 0) begin
+      phase_ps = link_phase_ps[Link];
+      link_phase_ps[Link] = -1;
+    end
     edge_ps = CorePeriodPs / 2 + phase_ps;
     forever begin
       longint jitter, step;

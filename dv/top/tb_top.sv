@@ -461,16 +461,6 @@ module tb_top;
     check(smd_stat(StatFragments) - frag0 > 2000, "fragments of the run received");
   endtask
 
-  task automatic test_latency();
-    quality_mode = 1;
-    bring_up();
-    sm_latency_reset();
-    wait_x(2000);
-    report_latency(1'b1);
-    accept_ppm = 25000;
-    wait_x(2000);
-  endtask
-
   task automatic test_word_errors();
     int err_links[4] = '{1, 6, 11, 14};
     logic [31:0] v;
@@ -1219,6 +1209,7 @@ module tb_top;
 
   `include "tb_top_pattern.svh"
   `include "tb_top_stretch.svh"
+  `include "tb_top_latency.svh"
 
   // The reset synchronizers have no reset of their own, so the design is reset only from the third
   // core edge at power-up and its state before that edge is undefined.
@@ -1280,6 +1271,10 @@ module tb_top;
       "rephase": test_rephase();
       "rephase_write": test_rephase_write();
       "pattern": test_pattern();
+      "near_edge": test_near_edge();
+      "relock_latest": test_relock_latest();
+      "late_slip": test_late_slip();
+      "guard": test_guard();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

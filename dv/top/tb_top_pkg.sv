@@ -41,6 +41,7 @@ package tb_top_pkg;
   localparam int StatTruncBelow = 15;
   localparam int StatTruncAt = 16;
   localparam int StatTruncAbove = 17;
+  localparam int StatOutOfRange = 18;
 
   localparam int ActDepth = 0;
   localparam int ActWindow = 1;
@@ -48,6 +49,8 @@ package tb_top_pkg;
   localparam int ActOffset = 3;
   localparam int ActTrunc = 4;
   localparam int ActEnable = 5;
+  localparam int ActGuard = 6;
+  localparam int ActRefGuard = 7;
 
   // reference model
   import "DPI-C" function void sm_init();
