@@ -1155,7 +1155,7 @@ module tb_top;
   // two strobe re-phasings: latency and window position restored
   task automatic test_rephase();
     logic [31:0] v;
-    real mn0[NumLinks], mx0[NumLinks], mn, mx;
+    real mn0[NumLinks], mx0[NumLinks];
     longint cnt, probe;
     int a0, shift;
     quality_mode = 1;
@@ -1198,12 +1198,7 @@ module tb_top;
       sm_latency_reset();
       accept_ppm = 25000;
       wait_x(2000);
-      report_latency(1'b1);
-      for (int n = 0; n < NumLinks; n++) begin
-        smd_latency(n, mn, mx, cnt);
-        check(cnt > 0 && mx - mx0[n] < 0.75 && mx0[n] - mx < 0.75, $sformatf(
-              "link %0d latency %.3f after re-phase %0d, %.3f before", n, mx, k, mx0[n]));
-      end
+      rephase_latency(k, mx0);
     end
   endtask
 

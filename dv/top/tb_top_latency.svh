@@ -96,16 +96,21 @@ task automatic rephase_links(input longint phase[NumLinks], input int jitter_ps)
   realign_all();
 endtask
 
-// transmitters run the short orbit from the start, and the core takes it through a Resync
+// Transmitters run the short orbit from the start, and the core takes it through a Resync. The
+// crossing counter is reset just before, so that it lies inside the new orbit when that applies.
 task automatic bring_up_short_orbit();
+  logic [31:0] v;
   longint lo, hi, r;
   for (int n = 0; n < NumLinks; n++) link_orbit[n] = ShortOrbit;
   power_up();
-  wait_x(16);
-  at(w_now + 2, 0, CmdBcrCode);
-  wait_x(4);
-  r = w_now;
-  shadow_apply(-1, -1, ShortOrbit, -1);
+  wr(RegOrbitLength, ShortOrbit);
+  r = w_now + 10;
+  at(r - 3, 0, CmdBcrCode);
+  at(r, 0, CmdResyncCode);
+  wait_until(r + 20);
+  rd(RegShadowStatus, v);
+  check(v[1:0] == 2'b01, $sformatf("SHADOW_STATUS %0b after the Resync, expected applied", v[1:0]));
+  check(sm_active(ActOrbit) == ShortOrbit, "short orbit active in the model");
   wait_aligned(r, ShortOrbit + 200, lo, hi);
   realign_all();
 endtask
@@ -425,5 +430,16 @@ task automatic test_guard();
   for (int n = 0; n < NumLinks; n++)
     check(mx[n] - mx0[n] > 3.0 - 1e-6 && mx[n] - mx0[n] < 3.0 + 1e-6, $sformatf(
           "link %0d latency %.4f at guard 3, %.4f at guard 0", n, mx[n], mx0[n]));
+  latency_summary();
+endtask
+
+// After a re-phase the latency is restored to within one core cycle, latest link and others alike.
+task automatic rephase_latency(input int k, input real mx0[NumLinks]);
+  real mn[NumLinks], mx[NumLinks];
+  latency_report($sformatf("after re-phase %0d", k), 1'b1, LatencyLimit, mn, mx);
+  for (int n = 0; n < NumLinks; n++)
+    check(mx[n] - mx0[n] <= 0.5 + 1e-6 && mx0[n] - mx[n] <= 0.5 + 1e-6, $sformatf(
+          "link %0d latency %.4f after re-phase %0d, %.4f before, within one core cycle", n, mx[n], k,
+          mx0[n]));
   latency_summary();
 endtask
