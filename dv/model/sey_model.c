@@ -395,7 +395,12 @@ void sm_core_reset(int64_t w, int64_t t_ps) {
   m.evt = 0;
   m.bx_known = 0;
   m.align_known = 0;
-  for (int n = 0; n < SM_LINKS; n++) link_clear_state(L(n));
+  /* every FIFO chooses its read point afresh, so pin-to-delay-line times are known again only at the
+     next hand-over */
+  for (int n = 0; n < SM_LINKS; n++) {
+    link_clear_state(L(n));
+    L(n)->have_fifo_lat = 0;
+  }
   /* fragments not completely received are gone with the core state */
   m.acc_head = m.acc_tail;
   m.acc_open = m.acc_tail;

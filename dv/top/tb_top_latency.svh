@@ -71,10 +71,14 @@ task automatic latency_report(input string label, input bit require, input real 
 endtask
 
 task automatic latency_summary();
-  $display("[tb] latest link: latency %.4f to %.4f crossings (%.1f to %.1f ns)", latest_min,
-           latest_max, latest_min * 25.0, latest_max * 25.0);
-  $display("[tb] other links, less their skew: latency %.4f to %.4f crossings (%.1f to %.1f ns)",
-           other_min, other_max, other_min * 25.0, other_max * 25.0);
+  if (latest_max < 0) $display("[tb] latest link: no latency measured");
+  else
+    $display("[tb] latest link: latency %.4f to %.4f crossings (%.1f to %.1f ns)", latest_min,
+             latest_max, latest_min * 25.0, latest_max * 25.0);
+  if (other_max < 0) $display("[tb] other links: no latency measured");
+  else
+    $display("[tb] other links, less their skew: latency %.4f to %.4f crossings (%.1f to %.1f ns)",
+             other_min, other_max, other_min * 25.0, other_max * 25.0);
 endtask
 
 // every rx domain held in reset while the clocks move to new phases, then a realign-all
