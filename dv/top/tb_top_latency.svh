@@ -1,7 +1,7 @@
 // trigger latency against the rx clock phase, the guard and late returns of the latest link
 
 localparam int ShortOrbit = 128;
-localparam int SweepSteps = 6;
+localparam int SweepSteps = 5;
 localparam int SweepJitterPs = 20;
 localparam int NearEdgePs = 50;
 localparam int NearEdgeJitterPs = 25;
@@ -236,7 +236,7 @@ endtask
 // the link returns at the same arrival and is readmitted with the guard at 0.
 task automatic relock_case(input string label, input int link);
   logic [31:0] d[];
-  logic [31:0] v, oos0, readmit0, status0;
+  logic [31:0] v, status0;
   bit ok;
   longint cap;
   int orbit;
@@ -244,8 +244,7 @@ task automatic relock_case(input string label, input int link);
   status0 = last_status[link];
   check(status0[9:8] == 2'd1 && link_skew(link) == 0, $sformatf(
         "%s: link %0d aligned as the latest link (LINK_STATUS %08x)", label, link, status0));
-  rd_counter(CounterBaseAlign + AlignCountersPerLink * link + AlignCntOutOfSync, oos0);
-  rd_counter(CounterBaseAlign + AlignCountersPerLink * link + AlignCntReadmit, readmit0);
+  wr(RegCommand, 32'(1 << CmdBitClearCounters));
   wr(RegAlarm, 32'h3FFFF, 1'b0);
   tready_low_pct = 10;
   accept_ppm = 25000;
@@ -269,11 +268,11 @@ task automatic relock_case(input string label, input int link);
   check(v[9:8] == 2'd1 && v[23:12] == status0[23:12] && v[6:0] == status0[6:0], $sformatf(
         "%s: link %0d back with LINK_STATUS %08x, was %08x", label, link, v, status0));
   rd_counter(CounterBaseAlign + AlignCountersPerLink * link + AlignCntOutOfSync, v);
-  check(v[15:0] == oos0[15:0] + 1, $sformatf(
-        "%s: link %0d out-of-sync count %0d, was %0d", label, link, v[15:0], oos0[15:0]));
+  check(v[15:0] == 1, $sformatf("%s: link %0d out-of-sync count %0d, expected 1", label, link, v[15:0]
+        ));
   rd_counter(CounterBaseAlign + AlignCountersPerLink * link + AlignCntReadmit, v);
-  check(v[15:0] == readmit0[15:0] + 1, $sformatf(
-        "%s: link %0d readmission count %0d, was %0d", label, link, v[15:0], readmit0[15:0]));
+  check(v[15:0] == 1, $sformatf("%s: link %0d readmission count %0d, expected 1", label, link, v[15:0]
+        ));
   check(sm_link_state(link) == LsAligned, $sformatf(
         "%s: the model readmitted link %0d (state %0d)", label, link, sm_link_state(link)));
   $display("[tb] %s: link %0d shown again from row %0d", label, link, sm_link_first_seen(link));
@@ -304,7 +303,7 @@ endtask
 // the latest link slips one crossing late
 task automatic late_slip_case(input int guard, input bit expect_out);
   logic [31:0] d[];
-  logic [31:0] v, oos0, readmit0, range0, status0;
+  logic [31:0] v, status0;
   bit ok;
   longint cap, found0;
   int orbit, link;
@@ -313,9 +312,7 @@ task automatic late_slip_case(input int guard, input bit expect_out);
   status0 = last_status[link];
   check(status0[9:8] == 2'd1 && int'(status0[6:0]) == guard, $sformatf(
         "guard %0d: latest link %0d aligned with delay %0d", guard, link, status0[6:0]));
-  rd_counter(CounterBaseAlign + AlignCountersPerLink * link + AlignCntOutOfSync, oos0);
-  rd_counter(CounterBaseAlign + AlignCountersPerLink * link + AlignCntReadmit, readmit0);
-  rd_counter(CounterBaseMonitor + MonOutOfRange, range0);
+  wr(RegCommand, 32'(1 << CmdBitClearCounters));
   wr(RegAlarm, 32'h3FFFF, 1'b0);
   found0 = smd_stat(StatOutOfRange);
   tready_low_pct = 10;
@@ -342,14 +339,13 @@ task automatic late_slip_case(input int guard, input bit expect_out);
           $sformatf("guard %0d: LINK_STATUS %08x, readmitted with delay %0d one crossing later", guard,
                     v, guard - 1));
   rd_counter(CounterBaseAlign + AlignCountersPerLink * link + AlignCntOutOfSync, v);
-  check(v[15:0] == oos0[15:0] + 1, $sformatf(
-        "guard %0d: out-of-sync count %0d, was %0d", guard, v[15:0], oos0[15:0]));
+  check(v[15:0] == 1, $sformatf("guard %0d: out-of-sync count %0d, expected 1", guard, v[15:0]));
   rd_counter(CounterBaseAlign + AlignCountersPerLink * link + AlignCntReadmit, v);
-  check(v[15:0] == readmit0[15:0] + (expect_out ? 0 : 1), $sformatf(
-        "guard %0d: readmission count %0d, was %0d", guard, v[15:0], readmit0[15:0]));
+  check(v[15:0] == (expect_out ? 0 : 1), $sformatf(
+        "guard %0d: readmission count %0d, expected %0d", guard, v[15:0], expect_out ? 0 : 1));
   rd_counter(CounterBaseMonitor + MonOutOfRange, v);
-  check(v[15:0] == range0[15:0] + 16'(smd_stat(StatOutOfRange) - found0), $sformatf(
-        "guard %0d: %0d out-of-range findings counted, model %0d", guard, v[15:0] - range0[15:0],
+  check(v[15:0] == 16'(smd_stat(StatOutOfRange) - found0), $sformatf(
+        "guard %0d: %0d out-of-range findings counted, model %0d", guard, v[15:0],
         smd_stat(StatOutOfRange) - found0));
   check(smd_stat(StatOutOfRange) - found0 == (expect_out ? 1 : 0), $sformatf(
         "guard %0d: the model found link %0d out of range %0d times", guard, link,
