@@ -52,12 +52,13 @@ and wraps from ``orbit - 1`` to 0.
 Resets
 ------
 
-Each clock domain has its own active-low reset pin. ``rst_core_ni`` is synchronized by two core flops and
-used synchronously. ``rx_rst_ni[n]`` is synchronized by two ``rx_clk_i[n]`` flops and resets only the
-receive side of link ``n``. The synchronizer flops have no reset of their own, so at power-up a domain
-is reset from its third clock edge with the pin low, and its outputs are undefined before that edge.
-"While it is held" below means from that edge on. A reset pin must be held low for at least 32 cycles of
-its own clock.
+Each clock domain has its own active-low reset pin. ``rst_core_ni`` resets the core domain and
+``rx_rst_ni[n]`` resets only the receive side of link ``n``. A pin low asserts the reset of its domain at
+once, and the domain is reset at every clock edge with the pin low, from the first edge on and at
+power-up as well. The release is synchronized by two flops of the domain's clock, so the first ordinary
+cycle follows the second clock edge with the pin high. While the core reset is held every output is 0.
+"While it is held" below means from the first core edge with the pin low. A reset pin must be held low
+for at least 32 cycles of its own clock.
 
 .. list-table:: Reset of one domain alone
    :header-rows: 1
@@ -205,8 +206,9 @@ Top-level ports
      - high while any unmasked alarm bit is set
 
 The AXI4-Stream output follows the usual rules. Once ``m_axis_tvalid_o`` is high it stays high with
-``m_axis_tdata_o`` and ``m_axis_tlast_o`` unchanged until a cycle with ``m_axis_tready_i`` high. The
-builder can send one word in every cycle.
+``m_axis_tdata_o`` and ``m_axis_tlast_o`` unchanged until a cycle with ``m_axis_tready_i`` high. While
+``m_axis_tvalid_o`` is low, ``m_axis_tdata_o`` and ``m_axis_tlast_o`` are 0. The builder can send one word
+in every cycle.
 
 Formats
 -------
@@ -560,8 +562,9 @@ status valid when the stub valid bit is set and empty otherwise. A pattern word 
 delivered errored. The injected rows feed both the selector and the latency buffer.
 
 A stop in crossing ``S`` lets the rows from ``S + 2`` on pass unchanged. A start and a stop in the same
-crossing leave playback stopped. Lowering the last address below the current one ends playback at the
-next step. Pattern ECC events count only words that replace a link word and words read back.
+crossing leave playback stopped. Lowering the last address to or below the address being played ends
+the pass at the next step, after which playback stops, or starts again at address 0 when bit 8 is set.
+Pattern ECC events count only words that replace a link word and words read back.
 ``READOUT_STATUS`` bit 10 is set while a start is pending or playback runs. A start is pending from the
 crossing of its command or test pulse until its first row, and ``PATTERN_CONTROL`` bit 9 alone does not
 make one pending. The pattern memories are not cleared by any reset.
@@ -598,8 +601,8 @@ delivered leaves the checker's history unchanged. Every other pair enters the hi
      - not counted
 
 A ``PRBS_ENABLE`` bit that takes effect in crossing ``S`` masks the link from the same row as a
-``LINK_ENABLE`` clear taking effect in ``S``, and the checker takes the pair read in crossing ``S`` as its
-first, unlocked. Clearing the bit stops the checker, which becomes unlocked without counting a lock loss,
+``LINK_ENABLE`` clear taking effect in ``S``, and the checker takes the pair delivered in crossing ``S`` as
+its first, unlocked. Clearing the bit stops the checker, which becomes unlocked without counting a lock loss,
 and the link is then handled like a link enabled again: it stays masked and searches with the existing
 reference until it is readmitted by the normal rules of `Alignment`_. A link that comes back from PRBS mode
 later than the reference stays masked and out of range, like any late return. The counters keep their
@@ -644,11 +647,12 @@ and discards the old one. A spy trigger command while not armed does nothing. A 
 idle (all status bits 0).
 
 Writing ``SPY_ADDR`` reads the word at its address. With bit 31 set, every read of ``SPY_DATA`` moves the
-address to the next word (63 wraps to 0) and reads that word. A read while the spy is not done does not
-touch the memory: ``SPY_DATA`` reads 0, the status bits read 0 and ``SPY_ADDR`` bit 29 is set, and the
-capture goes on undisturbed. A read after done returns the stored word, corrected when it has a single
-error. A word with a double error is returned as stored, with ``SPY_ADDR`` bit 30 set. Both are counted as
-memory 5 ECC events. The spy memory is not cleared by any reset.
+address to the next word (63 wraps to 0) and reads that word. The address moves when the first byte of
+``SPY_DATA`` is sent, and the next word is in ``SPY_DATA`` five core cycles later. A read while the spy
+is not done does not touch the memory: ``SPY_DATA`` reads 0, the status bits read 0 and ``SPY_ADDR`` bit
+29 is set, and the capture goes on undisturbed. A read after done returns the stored word, corrected when
+it has a single error. A word with a double error is returned as stored, with ``SPY_ADDR`` bit 30 set.
+Both are counted as memory 5 ECC events. The spy memory is not cleared by any reset.
 
 Link receiver
 -------------
@@ -768,9 +772,18 @@ masked in the same way (see `PRBS mode`_).
 The following details complete the rules above.
 
 * A change of the orbit length, like one of the global offset, takes effect through the shadow registers,
-  and an orbit change also starts a realign-all. With the new orbit taking effect in crossing ``A``, that
-  realign-all starts in crossing ``A + 1`` and every enabled link is masked from the row of ``A + 1`` until
-  the realign-all admits it. The row of ``A`` is still delivered through the old delays.
+  and an orbit change also starts a realign-all in the crossing ``A`` in which it takes effect (see
+  `Realign-all timing`_). Every enabled link is masked from the row of ``A + 1`` until the realign-all
+  admits it.
+* The row of ``A`` is delivered through the old delays and counts entirely in the old orbit. Its aligned
+  crossing number is that of the row of ``A - 1`` plus one, modulo the old orbit length, even when the
+  number is at or beyond the new length, and its crossing LSB and BC0 position checks use that number.
+  No link is declared out of sync in the row of ``A``, so an orbit whose last crossing falls in that row
+  is not judged by the marker rule. This holds wherever ``A`` falls, at the last crossing of the old or
+  the new orbit and at the crossings before it included.
+* The crossing counter ``bx`` of crossing ``A`` also counts in the old orbit, and the step to crossing
+  ``A + 1`` is the first to use the new length: ``bx`` is 0 in crossing ``A + 1`` when its value in
+  ``A`` is at or above the new length minus 1.
 * A realign-all that records no arrival at all returns to waiting for lock.
 * Lock is judged no earlier than 8 crossings into the wait, and arrivals are measured no earlier than 127
   crossings after the core reset.
@@ -780,6 +793,41 @@ The following details complete the rules above.
   errored word only. Links admitted by a realign-all are not counted as readmissions.
 * The monitor events for delay-line ECC and out-of-sync declarations count crossings, so several links
   hit in one crossing count once.
+
+Realign-all timing
+~~~~~~~~~~~~~~~~~~
+
+A realign-all starts in crossing ``S`` when its ``COMMAND`` bit or a new orbit length takes effect in
+``S``, and in the crossing after a stretched crossing for a re-phase. The first realign-all after a core
+reset behaves as one started in crossing -1. Every enabled link is masked from the row of ``S + 1``, and
+the row of ``S`` is delivered through the old delays and declares no link out of sync. A realign-all
+that starts while another runs restarts it.
+
+The wait for lock counts crossings, and in crossing ``S + k`` its count is ``k - 1``. In every crossing
+from ``S + 9`` on, that is with a count of 8 or more, the wait ends when every enabled link is locked in
+that crossing. Otherwise it ends with a timeout in the first crossing whose count is at least
+``ALIGN_TIMEOUT`` as in force in that crossing, so a value ``T`` of 8 or more times out in crossing
+``S + T + 1`` and smaller values act as 8. The count stops at 65,535, so 0xFFFF times out in crossing
+``S + 65536``. A link is locked in a crossing when its FIFO runs and the word it delivers in that
+crossing, the one entering its delay line, has both word statuses normal. A link whose FIFO is being
+restarted is not locked. The crossing in which the wait ends is called ``E`` below. The timeout bit of
+``ALIGN_STATUS``, the alarm and monitor event 29 belong to crossing ``E``. The links locked in ``E`` and
+enabled take part, and every other link stays masked.
+
+A link's arrival is recorded when a clean word with the BC0 marker enters its delay line, and is
+forgotten when its clean run at the input restarts. The arrival counter holds ``w mod orbit`` in crossing
+``w`` after a core reset. With a new orbit length taking effect in crossing ``A``, the step from crossing
+``A + 1`` to ``A + 2`` is the first to use it, and a count at or above the new length minus 1 goes to 0
+at that step. Only arrivals recorded in crossing ``E`` or later count. The measurement ends in the first
+crossing ``M`` after ``E``, and no earlier than crossing 127 after the core reset, in which every link
+that takes part and is still enabled has an arrival recorded in a crossing before ``M``, or in crossing
+``E + orbit + 2`` if that comes first. If no arrival is recorded, a new wait starts as if the realign-all
+had started in crossing ``M``. Otherwise the reference is formed from the recorded arrivals, and the links
+in the span are admitted in crossing ``M + 20``, except a link whose clean run restarts before then. A
+link without a recorded arrival when the measurement ends, and a link whose run restarted, stay masked
+and search with the new reference by the rules above. A recorded link outside the span is out of
+range. ``ALIGN_STATUS`` shows done from crossing ``M + 20``, and the row of ``M + 21`` is the first row
+with the admitted links and the first row counted after the discontinuity (see `Stale rows`_).
 
 Readout
 -------
@@ -864,7 +912,42 @@ Every RAM word is SECDED protected with a Hsiao code. Check-bit column ``i`` is 
 the check width that has three set bits, in ascending order, then those with five, then seven. Reads
 correct single errors and count them. A double error makes the affected link word errored, or the
 affected pattern word errored, and is counted. The descriptor queue keeps two copies in separate macros.
-The builder uses a copy that decodes and sets the descriptor-error flag only when both fail.
+The builder uses a copy that decodes and sets the descriptor-error flag only when both fail. The raw code
+words that the delay lines, the pattern memory and the output slot of the descriptor queue hold in
+registers between the read and the decode are protected in the same way. An error in them is corrected
+like one in the memory, and counted when the decode that counts the memory's events sees it.
+
+Each memory has its own pair of monitor events, corrected and uncorrectable (see `Counters`_). An event is
+counted once per unit of the table below, however many words of that unit have errors. A unit with both a
+single and a double error counts once in each event.
+
+.. list-table:: ECC events
+   :header-rows: 1
+
+   * - Memory
+     - Counted once per
+     - Words included
+   * - 0 delay lines
+     - crossing
+     - the word of each aligned link read for the row from its delay line. Words with a total delay of 0
+       or 1 come from registers, and words of masked links are not included.
+   * - 1 pattern
+     - injected row, and word read back
+     - the words that replace a link word in the row (``PATTERN_ENABLE`` set), and each word loaded into
+       ``PATTERN_DATA``
+   * - 2 latency buffer
+     - row read
+     - the 16 words of a row that is not stale
+   * - 3 row ring
+     - row read for a window
+     - the 16 words of the row. A row shared by two windows is read, and counted, once for each.
+   * - 4 descriptors
+     - descriptor read
+     - both halves of both copies. An uncorrectable event is counted when any half of either copy fails,
+       even when the other copy decodes and the fragment has no descriptor-error flag.
+   * - 5 spy
+     - word read
+     - each word read after the capture is done
 
 A word of the event buffer ring with a double error is sent as an errored stub word. Header 1 and header
 2 are sent before the rows are read, so they describe the rows as written and do not show the change.
@@ -872,10 +955,126 @@ Trailer 0 then has the ring-error flag set. The limit counts the words present i
 sent, and the truncated flag in trailer 0 is set when words were dropped, even if the stub count in header
 2 does not exceed the limit.
 
-All state machines and all control state are triplicated with majority voters, and the voted value is
-written back into all three copies every cycle. The SEU counter counts the core cycles in which any voter
-sees a mismatch, so two upsets corrected in the same cycle count once. Data pipeline registers and
-monitoring counters are not triplicated.
+Triplicated state
+~~~~~~~~~~~~~~~~~
+
+All state machines and all control state are triplicated with majority voters: FSM states, RAM and FIFO
+pointers, credits and run entries, the crossing phase, the crossing and event counters, the aligner's
+delays, delay selects, arrivals, reference and row discontinuity flag, the playback row stage of the
+pattern injector, every configuration register, the register file's staging and command
+pulses, the I2C target, the alarm register and the framing bits (crossing word, last word) of the ring
+words on their way to the builder. The voted value is written back into all three copies every cycle, so
+an upset copy is corrected at the next edge and the vote never shows it.
+
+Each unit reports a voter mismatch to the monitor in the cycle of the mismatch, or one cycle later from
+the aligner, the trigger matcher, the event buffer and the slow control. A receive-side voter reports
+through its link's event synchronizer, a few core cycles later. The SEU counter counts the core
+cycles that carry a report, so an upset of one copy, or of two copies of one register in one cycle, counts
+exactly once. Upsets in several units in one cycle count once for each different reporting delay among
+them.
+
+An upset of two copies of one register in one cycle wins the vote, and the upset value is then written
+back into the third copy. The register holds that value exactly as if its logic had written it at that
+edge, and nothing but the one SEU count reveals it. The outcome depends on the state.
+
+.. list-table:: Upset of two copies of one register
+   :header-rows: 1
+
+   * - State
+     - Outcome
+     - Restored by
+   * - configuration register
+     - as a write of the upset value, seen by the units from the next cycle instead of at a crossing
+       boundary. An active shadow value acts as an applied shadow change, so a new offset or orbit marks
+       a discontinuity and a new orbit starts a realign-all.
+     - a write, a core reset
+   * - register-file staging and command pulses
+     - one register write lost, added or changed, or one command bit acting once
+     - nothing needed
+   * - I2C target and line filters
+     - the transfer in progress is corrupted (wrong register, data or acknowledge), and SDA can stay
+       pulled low until the master clocks SCL
+     - the next START, or SCL pulses
+   * - crossing phase
+     - crossings lengthened or shortened by a cycle, or, from the acquisition state, none until the next
+       strobe, whose byte is ignored. A phase left off the strobe is corrected by a re-phase, with its
+       FIFO restarts and realign-all.
+     - automatic
+   * - crossing counter, event counter
+     - the counter goes on from the upset value. The first fragment after an event counter change has
+       the event-mismatch flag.
+     - a crossing-counter reset, an event-counter reset or Resync
+   * - receiver, FIFO and link read state
+     - a restart of that link: errored words, out of sync, readmission by the normal search
+     - automatic
+   * - aligner state of one link
+     - that link only: errored words, out of sync, then readmitted or reported out of range
+     - automatic, a Resync or realign-all
+   * - aligner sequencer, counters and reference
+     - every link can go out of sync and be readmitted with delays formed from the upset reference. The
+       links stay aligned to one another, and the trigger latency of all of them moves by the same
+       number of crossings.
+     - the next realign-all
+   * - pattern playback
+     - playback starts, stops or jumps to another address
+     - the next command
+   * - latency buffer pointers and row count
+     - the reads of up to ``D`` crossings return rows of other crossings, or are marked stale or not
+     - automatic after ``D`` crossings
+   * - trigger matcher, event buffer and builder
+     - fragments can be lost, duplicated, merged, cut short or wrongly flagged, credits can be lost, and
+       the readout can stop (for example a builder sent into its body state with no window being read)
+     - a core reset only
+   * - alarm register
+     - an alarm bit set or cleared
+     - a write-one-to-clear
+
+A core reset restores every guarantee of this specification. Until then an upset of two copies of
+readout control state leaves no guarantee of one fragment per accept, of accept order or of progress on
+the output.
+
+Unprotected state
+~~~~~~~~~~~~~~~~~
+
+Data pipeline registers, monitoring counters, synchronizers and the receiver FIFO, which has a parity bit
+per entry, are not triplicated. One upset of this state changes at most what the table gives, and never
+stops the block.
+
+.. list-table:: Upset of one unprotected flop
+   :header-rows: 1
+
+   * - State
+     - Worst outcome
+   * - receiver input, pairing and read registers
+     - one word of that link changed, errored or lost, or a restart of that link
+   * - receiver FIFO entry
+     - the word is delivered errored by the parity check. Two upsets in one entry change the word
+       unflagged.
+   * - FIFO pointer and flush handshake synchronizers
+     - one word of that link changed, and a restart of that link
+   * - receive-side event synchronizers and count bases
+     - one link receiver counter changed by up to 8, a latched bit set, or one SEU count
+   * - aligner input, held and output registers
+     - one word of one link in one row
+   * - span registers of the aligner during a realign-all
+     - a wrong reference, as an upset of two copies of the reference
+   * - selector output
+     - one trigger frame, or ``trig_strobe_o`` missing or added in one crossing
+   * - latency buffer, matcher, ring and builder data registers
+     - one word, one header field or one flag of the fragments whose windows hold it. An upset of the CRC
+       register gives a wrong CRC word.
+   * - descriptor register of the trigger matcher, in the cycle before the queue is written
+     - one descriptor. A window can read other rows or another number of rows, and a run can yield another
+       number of lost-event fragments, up to 16,777,215.
+   * - output registers
+     - one word, or the last flag of one word
+   * - register-file staging data, I2C shift and byte registers, pattern and counter port data
+     - one register write or read with a wrong value
+   * - counters, latched bits, event pulse and ``irq_o`` registers
+     - one counter changed by a bit flip, one latched bit, one event counted or missed, or ``irq_o`` for
+       one cycle
+   * - reset synchronizers
+     - a reset of that domain for one cycle, with the outcome given in `Resets`_
 
 Slow control
 ------------
@@ -1123,23 +1322,172 @@ The register header ``sw/sey_roc_regs.h`` gives the same map to software.
 Configuration timing
 ~~~~~~~~~~~~~~~~~~~~
 
-A register write takes effect in the core crossing after the one in which its last data bit is
-sampled, except for the shadowed registers.
+A register write is committed at the end of the last cycle of the crossing ``X`` in which its last data
+bit is sampled, whatever the phase of the sampling cycle. A write sampled in a phase-0 cycle, or in the
+middle cycle of a stretched crossing, waits in a staging register for that last cycle. The units see the
+new value from the first cycle of crossing ``S = X + 1``, and a ``COMMAND`` bit or a write-one-to-clear
+acts from that first cycle. The shadowed registers follow their own rule, given after the table.
+
+The table gives, for a write taking effect in crossing ``S``, the first row, crossing or accept that shows
+it. The word or pair of a link delivered in crossing ``w`` is the one that enters its delay line in ``w``,
+whichever cycle its FIFO read falls in. The row of crossing ``w`` is the aligned row of core crossing ``w`` as the selector and the latency
+buffer receive it, after pattern injection (see `Trigger path`_). Every entry holds at either phase of the
+sampling cycle and in a stretched crossing. A status that is said to change in a crossing can be read
+with its new value from the second cycle of that crossing.
+
+.. list-table:: First effect of a write taking effect in crossing S
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Register
+     - Field
+     - First effect
+   * - ``LINK_ENABLE``
+     - bit ``n`` cleared
+     - Row of ``S + 1``: link ``n`` is masked. ``LINK_STATUS`` shows it disabled from crossing ``S``. The
+       row of ``S`` is delivered as before. From crossing ``S`` on the link takes no part in the lock test or the
+       arrivals of a realign-all.
+   * - ``LINK_ENABLE``
+     - bit ``n`` set
+     - Row of ``S + 1``: link ``n`` is masked and searching, and ``LINK_STATUS`` shows it masked from
+       crossing ``S``. Its clean run at the delay-line input starts
+       with the word that enters in crossing ``S``, and only a marker entering in ``S`` or later gives
+       its arrival. It is readmitted by the rules of `Alignment`_. With a clean input from crossing ``S``
+       on and no realign-all running, the first row with the link is the row of ``S + orbit + 1`` when
+       its arrival is the one it had before, and otherwise the row after the later of crossings
+       ``S + orbit`` and ``b + 2``, ``b`` being the crossing in which its first marker from ``S`` on
+       enters the delay line.
+   * - ``PRBS_ENABLE``
+     - bit ``n`` set
+     - As a ``LINK_ENABLE`` clear in ``S``. The checker takes the pair delivered in crossing ``S`` as its
+       first, unlocked. The receiver keeps its word phase for every word judged with the new
+       value, with the same bound as ``RX_CONTROL``.
+   * - ``PRBS_ENABLE``
+     - bit ``n`` cleared
+     - As a ``LINK_ENABLE`` set in ``S``. The checker checks no pair delivered in crossing ``S`` or later
+       and is unlocked from crossing ``S``, without counting a lock loss.
+   * - ``PATTERN_ENABLE``
+     - bit ``n``
+     - Row of ``S``: from that row on, link ``n`` is replaced, or no longer replaced, in every row that
+       playback injects.
+   * - ``SYNC_CONTROL``
+     - ``err_consecutive``, ``err_in_span``
+     - Row of ``S``: its out-of-sync test uses the new value. The counts of errored crossings gathered
+       before ``S`` are kept.
+   * - ``RX_CONTROL``
+     - ``order_slip``
+     - Receive side. A word sampled at the pins more than four core cycles after crossing ``S`` starts
+       is judged with the new value, a word sampled at most three cycles after it with the old value,
+       and a word in between with either. The count of crossings with both markers wrong is kept, so a
+       lower value completes a slip at the next such crossing when the count already reaches it.
+   * - ``TRUNC_LIMIT``
+     -
+     - Accept of crossing ``S`` on. A fragment of an earlier accept keeps the limit of its accept.
+   * - ``THROTTLE``
+     - ``throttle_high``, ``throttle_low``
+     - Compared with the entries in use from the first cycle of ``S``, so ``throttle_o`` can change from
+       the second cycle of ``S``. Monitor event 18 and ``READOUT_STATUS`` bit 8 follow ``throttle_o``.
+   * - ``PATTERN_CONTROL``
+     - 7:0 last address, 8 loop
+     - The step made after the row of ``S + 1``. If the address played in the row of ``S + 1`` is at or
+       above the new last address, the row of ``S + 2`` gets address 0 when the new bit 8 is set and
+       passes unchanged otherwise.
+   * - ``PATTERN_CONTROL``
+     - 9 start on test pulse
+     - Test pulse of crossing ``S`` on.
+   * - ``ALIGN_TIMEOUT``
+     -
+     - Compared with the wait count in crossing ``S`` on (see `Realign-all timing`_).
+   * - ``ALIGN_CONTROL``
+     - guard
+     - Realign-all that starts in crossing ``S`` or later. A realign-all takes the guard in the crossing
+       in which it starts, and the readmission bound ``63 + g`` uses the guard of the last realign-all.
+   * - ``SPY_CONTROL``
+     -
+     - Arm command that takes effect in crossing ``S`` or later.
+   * - ``IRQ_MASK``
+     -
+     - ``irq_o`` from the second cycle of ``S``.
+   * - ``ALARM``
+     - bits written 1
+     - Cleared at the end of the first cycle of ``S``. A bit whose source is signalled in crossing ``S``
+       or later stays set. ``ALARM`` shows the clear from the second cycle of ``S`` and ``irq_o`` one
+       cycle later.
+   * - ``LINK_LATCHED n``
+     - bits written 1
+     - Cleared at the end of the first cycle of ``S``. A bit stays set when its event reaches the core
+       in crossing ``S`` or later, which is the case for a word sampled at the pins at most three core
+       cycles before crossing ``S`` starts, or later. An event of a word sampled five or more cycles
+       before it does not keep the bit set.
+   * - ``COMMAND``
+     - 0 realign-all
+     - Row of ``S + 1``: every enabled link is masked. The row of ``S`` is delivered through the old
+       delays and declares no link out of sync. The wait starts in crossing ``S + 1``.
+   * - ``COMMAND``
+     - 1 pattern start
+     - Row of ``S + 2`` gets address 0. ``READOUT_STATUS`` bit 10 is set from crossing ``S``.
+   * - ``COMMAND``
+     - 2 pattern stop
+     - Row of ``S + 2`` passes unchanged. The row of ``S + 1`` is the last one injected.
+   * - ``COMMAND``
+     - 3 clear all counters
+     - Every counter reads 0 through crossing ``S`` and counts the events signalled in crossing
+       ``S + 1`` and later (see `Counters`_).
+   * - ``COMMAND``
+     - 4 clear latched statuses
+     - As a write of all ones to every ``LINK_LATCHED`` register.
+   * - ``COMMAND``
+     - 5 spy arm
+     - ``SPY_CONTROL`` in force in crossing ``S`` is taken. ``SPY_STATUS`` shows armed from crossing
+       ``S + 1``, and the row of ``S + 2`` is the first row written.
+   * - ``COMMAND``
+     - 6 spy trigger
+     - Row of ``S + 2`` is the trigger row of source 0.
+   * - ``SPY_ADDR``
+     - write
+     - The word is read in the second cycle of ``S``, or bit 29 is set when the spy is not done in that
+       cycle. The answer is in ``SPY_DATA`` and ``SPY_ADDR`` from the fifth core cycle counted from the
+       first cycle of ``S``.
+   * - ``COUNTER_CLEAR``
+     - index
+     - As ``COMMAND`` bit 3, for the one counter.
+   * - ``PATTERN_ADDR``
+     -
+     - The word is read from the memory in the second cycle of ``S`` and is in ``PATTERN_DATA`` from the
+       fifth core cycle counted from the first cycle of ``S`` (the first cycle of ``S + 2`` when no
+       crossing is stretched).
+   * - ``PATTERN_DATA``
+     - write
+     - The memory is written in crossing ``S``, after the playback read of that crossing. The word is
+       played from the row of ``S + 2`` on.
+   * - ``LATENCY_DEPTH``, ``WINDOW_SIZE``
+     - shadowed
+     - Accept of crossing ``A`` on.
+   * - ``ORBIT_LENGTH``
+     - shadowed
+     - Crossing counter of crossing ``A + 1`` on. Every enabled link is masked from the row of
+       ``A + 1``, and the row of ``A + 2`` is the first counted after the discontinuity. The row of
+       ``A`` counts in the old orbit (see `Alignment`_).
+   * - ``GLOBAL_OFFSET``
+     - shadowed
+     - Row of ``A + 2``, the first row through the new delays and the first counted after the
+       discontinuity.
 
 ``LATENCY_DEPTH``, ``WINDOW_SIZE``, ``ORBIT_LENGTH`` and ``GLOBAL_OFFSET`` are written into shadow
-copies. A Resync arms them. They take effect in the crossing after the first crossing, from the Resync's
-crossing on, in which no window is open or pending, counting a window opened by an accept in that
-crossing. ``SHADOW_STATUS`` bit 0 is then set. Depth and window size apply to the accepts of that crossing
-on, so no window ever straddles a change of either.
+copies. A Resync arms them. They take effect in the crossing ``A`` after the first crossing, from the
+Resync's crossing on, in which no window is open or pending, counting a window opened by an accept in
+that crossing. ``SHADOW_STATUS`` bit 0 is then set. The values applied are those of the writes that take
+effect in crossing ``A - 1`` or earlier. A shadow write that would take effect in crossing ``A`` itself
+stays pending until the next Resync. Depth and window size apply to the accepts of crossing ``A`` on, so
+no window ever straddles a change of either.
 
-A new global offset or orbit length reaches the aligned stream two crossings later. With the shadow values
-taking effect in crossing ``A``, the row of crossing ``A + 2`` is the first row through the new delays and
-the first row counted after the discontinuity (see `Stale rows`_), and the rows of ``A`` and ``A + 1``
-still come through the old delays. A new orbit length also masks every link from the row of ``A + 1``
-(see `Alignment`_). The delay was chosen because the aligner reads a row's word from its
-delay line in the crossing before that row, when the quiet test of the crossing before ``A`` is not yet
-decided. The aligned stream has a discontinuity only when the applied global offset or orbit length
-differs from the value before, so a Resync with no new shadow values marks no row stale.
+A new global offset or orbit length reaches the aligned stream two crossings later. The rows of ``A`` and
+``A + 1`` still come through the old delays, and the row of ``A + 2`` is the first row through the new
+delays and the first row counted after the discontinuity (see `Stale rows`_). The delay was chosen
+because the aligner reads a row's word from its delay line in the crossing before that row, when the
+quiet test of the crossing before ``A`` is not yet decided. The aligned stream has a discontinuity only
+when the applied global offset or orbit length differs from the value before, so a Resync with no new
+shadow values marks no row stale.
 
 Pattern access
 ~~~~~~~~~~~~~~
@@ -1147,8 +1495,8 @@ Pattern access
 Writing ``PATTERN_DATA`` writes the word at ``PATTERN_ADDR``. Writing ``PATTERN_ADDR`` reads that word
 into ``PATTERN_DATA``, where it is ready before any I2C master can read it. With ``PATTERN_ADDR`` bit 31
 set, every read or write of ``PATTERN_DATA`` moves the address to the next word and reads that word into
-``PATTERN_DATA``. A pattern word written in crossing ``X`` is played from the row of crossing ``X + 2``
-on. An access is served in the
+``PATTERN_DATA``. A pattern word written by a write that takes effect in crossing ``S`` is played from the
+row of crossing ``S + 2`` on. An access is served in the
 phase in which playback does not read, so an access to the word that playback reads in the same crossing
 does not disturb it: playback gets the old word and the write lands after it. A word read back with a
 double error is returned as stored and counted as uncorrectable. The ECC event of a word read back
@@ -1229,6 +1577,47 @@ clear in the same cycle as an increment wins. ``COMMAND`` bit 3 clears every cou
      - crossings with an errored pair on any locked PRBS checker
    * - 33
      - crossings with a lock loss on any PRBS checker
+
+A clear by ``COMMAND`` bit 3 or ``COUNTER_CLEAR`` that takes effect in crossing ``S`` holds the counter
+at 0 in every cycle of ``S``, so it counts exactly the events signalled in crossing ``S + 1`` and later.
+An alarm bit cleared in ``S`` stays set for a source signalled in ``S`` or later (see `Alarms`_). The
+crossing in which an event is signalled is given below.
+
+.. list-table:: Crossing in which an event is signalled
+   :header-rows: 1
+
+   * - Counters
+     - Crossing
+   * - link receiver ``k`` = 0 to 4
+     - Receive side. After a clear taking effect in ``S``, the event of a word sampled at the pins at
+       most three core cycles before crossing ``S + 1`` starts, or later, is counted, and that of a word
+       sampled five or more cycles before it is not.
+   * - link receiver ``k`` = 5, monitor event 30
+     - the crossing in which the word is delivered
+   * - aligner, monitor events 1, 2, 20, 21, 31
+     - the crossing of the row
+   * - monitor events 3, 4 during playback
+     - the crossing after the row
+   * - monitor events 5, 6
+     - the crossing in which the row is read, ``w + D`` for the row of ``w``
+   * - monitor events 13, 14
+     - the crossing after the accept
+   * - monitor event 18
+     - a crossing whose first cycle has ``throttle_o`` set
+   * - monitor events 22, 23, 24, 28
+     - the crossing of the strobe that carries the byte
+   * - monitor event 25
+     - the crossing whose strobe is missing
+   * - monitor event 26
+     - the crossing of the cycle after the misplaced strobe
+   * - monitor event 27
+     - the stretched crossing
+   * - monitor event 29
+     - the crossing ``E`` in which the wait of a realign-all times out
+   * - monitor events 32, 33, PRBS counters
+     - the crossing in which the pair is delivered
+   * - monitor events 0, 7 to 12, 15 to 17, 19, and 3, 4 for a read-back
+     - the cycle of the event, which depends on the output, the I2C accesses or the upset
 
 Alarms
 ~~~~~~
