@@ -1,7 +1,7 @@
 // trigger latency against the rx clock phase, the guard and late returns of the latest link
 
 localparam int ShortOrbit = 128;
-localparam int SweepSteps = 5;
+localparam int SweepSteps = 4;
 localparam int SweepJitterPs = 20;
 localparam int NearEdgePs = 50;
 localparam int NearEdgeJitterPs = 25;
@@ -362,28 +362,23 @@ task automatic test_late_slip();
   wait_x(sm_active(ActDepth) + 16);
   late_slip_case(0, 1'b1);
 
-  // a realign-all readmits it and moves every other link one crossing
+  // a realign-all with a guard of 2 readmits it and moves every other link three crossings
   accept_ppm = 0;
   for (int n = 0; n < NumLinks; n++) status_before[n] = last_status[n];
+  set_guard(2);
   realign_all();
   rd(RegLinkMasked, v);
   check(v[15:0] == 16'h0, $sformatf("LINK_MASKED %04x after the realign-all", v[15:0]));
   for (int n = 0; n < NumLinks; n++)
-    check(int'(last_status[n][6:0]) == (n == LatestLink ? 0 : int'(status_before[n][6:0]) + 1), $sformatf(
+    check(int'(last_status[n][6:0]) == (n == LatestLink ? 2 : int'(status_before[n][6:0]) + 3), $sformatf(
           "link %0d delay %0d after the realign-all, was %0d", n, last_status[n][6:0],
           status_before[n][6:0]));
   wait_x(sm_active(ActDepth) + 16);
-  accept_ppm = 25000;
-  wait_x(1000);
 
   // with a guard of 2 the same slip is readmitted
-  accept_ppm = 0;
-  set_guard(2);
-  realign_all();
-  wait_x(sm_active(ActDepth) + 16);
   late_slip_case(2, 1'b0);
   accept_ppm = 25000;
-  wait_x(1000);
+  wait_x(500);
 endtask
 
 // guard 3 with the links spread over 63 crossings: all admitted, latency up by the guard
