@@ -39,6 +39,8 @@ module sey_roc_top
   sey_rx_mon_if rx_mon ();
   sey_aligned_if aligned ();
   sey_inject_if inject ();
+  sey_prbs_if prbs ();
+  sey_spy_if spy ();
   sey_align_stat_if align_stat ();
   sey_pattern_access_if pattern_access ();
   sey_row_if latency_row ();
