@@ -7,6 +7,7 @@
 #include <zlib.h>
 
 #include "sey_model_pattern.h"
+#include "sey_model_rx.h"
 #include "sey_roc_regs.h"
 
 #define CROSSING_PS 25000
@@ -19,9 +20,10 @@
 #define ACCEPTS 16384
 #define MAX_ORBIT 4096
 #define NEVER INT64_MAX
-/* The rule leaves open which row a LINK_ENABLE or SYNC_CONTROL change taking effect in crossing S first
-   acts on, so rows S to S + ENABLE_OPEN_ROWS may show either setting. */
-#define ENABLE_OPEN_ROWS 2
+/* a realign-all admits its links this many crossings after its measurement ends */
+#define REALIGN_ADMIT 20
+/* the lock test of a realign-all starts with a wait count of 8 */
+#define LOCK_EARLIEST 8
 
 /* fragment flags */
 #define FLAG_TRUNCATED 0x01
@@ -62,8 +64,10 @@ typedef struct {
   int64_t restart_t0;
   int64_t drain_delta;
   int may_early;
-  int64_t band_hi; /* rows up to here may still be masked by an enable change */
-  int disable_at_band_end;
+  int64_t admit_from; /* first row a search may admit the link in */
+  int last_normal;    /* both words of the latest stub normal */
+  int64_t entry_c;    /* a stub of sequence seq enters the delay line in crossing seq + entry_c */
+  int entry_known;
   int delay;      /* total delay from LINK_STATUS, -1 unknown */
   double fifo_lat; /* crossings from the pin to the delay-line input */
   int have_fifo_lat;
@@ -108,7 +112,6 @@ typedef struct {
   int addr;
   uint32_t value;
   int64_t w_lo, w_hi;
-  int applied_lo;
 } regw_t;
 
 typedef struct {
@@ -125,12 +128,23 @@ static struct {
   uint32_t enable;
   int depth, window, orbit, offset, trunc;
   int err_consecutive, err_in_span;
-  int old_consecutive, old_in_span;
-  int64_t sync_open_hi;
   int thr_high, thr_low;
   int sh_depth, sh_window, sh_orbit, sh_offset;
   int shadow_written;
+  int shadow_applied;
   int armed;
+  /* realign-all: guard, lock wait and its timeout */
+  int guard;
+  int align_timeout;
+  int ra_active; /* 0 none, 1 waiting for lock, 2 measuring, 3 admitting, 4 end not predicted */
+  int ra_exact;
+  int ra_done;   /* the last realign-all was predicted to its end */
+  int ra_guard;
+  int ra_timeout;
+  int64_t ra_start, ra_end, ra_measured, ra_admit;
+  uint32_t ra_part;
+  int64_t ra_arrival[SM_LINKS];
+  int64_t no_oos_row;
   int64_t apply_at;
   int64_t last_apply;
   /* timing */
@@ -198,6 +212,8 @@ static struct {
 
 static link_t *L(int n) { return &m.links[n]; }
 static row_t *row_at(int64_t w) { return &m.rows[((w % ROWS) + ROWS) % ROWS]; }
+static void realign_start(int64_t w);
+static int realign_row(row_t *r, int n);
 
 void sm_set_verbose(int level) { m.verbose = level; }
 
@@ -316,7 +332,6 @@ static void config_reset(void) {
   m.trunc = clamp_trunc(SEY_TRUNC_LIMIT_RESET);
   m.err_consecutive = SEY_SYNC_CONTROL_RESET & SEY_SYNC_ERR_CONSECUTIVE_MASK;
   m.err_in_span = (SEY_SYNC_CONTROL_RESET & SEY_SYNC_ERR_IN_SPAN_MASK) >> SEY_SYNC_ERR_IN_SPAN_SHIFT;
-  m.sync_open_hi = -1;
   m.thr_high = SEY_THROTTLE_RESET & SEY_THROTTLE_HIGH_MASK;
   m.thr_low = (SEY_THROTTLE_RESET & SEY_THROTTLE_LOW_MASK) >> SEY_THROTTLE_LOW_SHIFT;
   m.sh_depth = m.depth;
@@ -325,8 +340,16 @@ static void config_reset(void) {
   m.sh_offset = m.offset;
   m.stream_orbit = m.orbit;
   m.shadow_written = 0;
+  m.shadow_applied = 0;
   m.armed = 0;
   m.apply_at = NEVER;
+  m.guard = (int)(SEY_ALIGN_CONTROL_RESET & SEY_ALIGN_GUARD_MASK);
+  m.align_timeout = (int)(SEY_ALIGN_TIMEOUT_RESET & SEY_ALIGN_TIMEOUT_MASK);
+  m.ra_active = 0;
+  m.ra_done = 0;
+  m.ra_start = m.ra_end = -1;
+  m.ra_timeout = -1;
+  m.no_oos_row = -1;
 }
 
 static void link_clear_state(link_t *l) {
@@ -340,8 +363,7 @@ static void link_clear_state(link_t *l) {
   l->search_from_t = 0;
   l->restart_clean_t = 0;
   l->may_early = 0;
-  l->band_hi = -1;
-  l->disable_at_band_end = 0;
+  l->admit_from = -1;
   l->drain_delta = -1;
   l->delay = -1;
   l->first_seen_after_search = -1;
@@ -355,6 +377,7 @@ void sm_init(void) {
   m.verbose = v;
   config_reset();
   smp_init();
+  smr_init();
   for (int n = 0; n < SM_LINKS; n++) {
     link_t *l = L(n);
     for (int k = 0; k < MAX_ORBIT; k++) l->by_k[k][0] = l->by_k[k][1] = -1;
@@ -386,10 +409,16 @@ void sm_core_reset(int64_t w, int64_t t_ps) {
   m.nsampled = 0;
   config_reset();
   smp_core_reset();
+  smr_core_reset();
   m.evt = 0;
   m.bx_known = 0;
   m.align_known = 0;
-  for (int n = 0; n < SM_LINKS; n++) link_clear_state(L(n));
+  for (int n = 0; n < SM_LINKS; n++) {
+    link_clear_state(L(n));
+    L(n)->entry_known = 0;
+  }
+  m.ra_active = 0;
+  m.ra_done = 0;
   /* fragments not completely received are gone with the core state */
   m.acc_head = m.acc_tail;
   m.acc_open = m.acc_tail;
@@ -436,6 +465,14 @@ void sm_link_push(int link, int64_t seq, int k, uint32_t stub, int st0, int st1,
   }
   int lsb = (int)((stub >> 28) & 3);
   int normal = st0 == SM_RX_NORMAL && st1 == SM_RX_NORMAL;
+  /* a move of the receiver's word phase restarts its FIFO, and its pairs are not clean until the
+     phase is right again */
+  int moved = smr_push(link, stub, st0, st1);
+  if (smr_misplaced(link)) normal = 0;
+  if (moved) {
+    if (m.verbose) printf("[model] link %d word phase moved at %lld ps\n", link, (long long)t_pin_ps);
+    sm_link_restart(link, smr_misplaced(link) ? NEVER : t_pin_ps + CROSSING_PS);
+  }
   if (!normal) {
     l->run_active = 0;
   } else if (l->run_active && lsb == ((l->run_lsb + 1) & 3)) {
@@ -446,6 +483,7 @@ void sm_link_push(int link, int64_t seq, int k, uint32_t stub, int st0, int st1,
     l->run_start_t = t_pin_ps;
   }
   l->last_push_t = t_pin_ps;
+  l->last_normal = st0 == SM_RX_NORMAL && st1 == SM_RX_NORMAL;
   if (((stub >> 30) & 1) && t_pin_ps > m.last_marker_t) m.last_marker_t = t_pin_ps;
 }
 
@@ -457,6 +495,7 @@ void sm_link_restart(int link, int64_t t_clean_ps) {
   /* the restart comes within the current crossing, so every word sampled before its end may be in the FIFO */
   l->restart_t0 = m.w_last >= 0 ? row_at(m.w_last)->t + CROSSING_PS : 0;
   l->state = SM_LS_RESTART;
+  l->entry_known = 0;
   l->restart_clean_t = t_clean_ps;
   /* the receive side counts its clean run afresh */
   if (l->run_active && l->run_start_t < t_clean_ps) l->run_start_t = t_clean_ps;
@@ -594,10 +633,6 @@ static void row_aligned(row_t *r, int n) {
     l->span++;
     if (l->consec >= m.err_consecutive) oos = 1;
     if (l->span >= m.err_in_span) oos = 1;
-    /* the first row judged by new SYNC_CONTROL limits is not specified */
-    if (r->w <= m.sync_open_hi && oos != (l->consec >= m.old_consecutive || l->span >= m.old_in_span))
-      failf("link %d row %lld: out of sync by one SYNC_CONTROL setting only, within two rows of its write",
-            (int)(l - m.links), (long long)r->w);
   } else {
     l->consec = 0;
   }
@@ -608,6 +643,7 @@ static void row_aligned(row_t *r, int n) {
       oos = 1;
     }
   }
+  if (r->w == m.no_oos_row) oos = 0;
   if (oos) declare_out_of_sync(l, r);
 }
 
@@ -665,7 +701,7 @@ static void row_search(row_t *r, int n) {
     printf("[model] debug link %d row %lld state %d delta %lld autod %.2f t %lld earliest %lld latest %lld run %lld\n", n,
            (long long)r->w, l->state, (long long)delta, autod, (long long)r->t, (long long)earliest, (long long)latest,
            (long long)run_t);
-  if (out_range || r->t < earliest) {
+  if (out_range || r->t < earliest || r->w < l->admit_from) {
     r->ok[n] = down;
   } else if (r->t < latest || !in_range || orbit_pending) {
     r->ok[n] = (uint8_t)(down | SM_OK_EXACT);
@@ -700,6 +736,7 @@ static void compute_row(int64_t w, int64_t t) {
     link_t *l = L(n);
     r->delay[n] = -1;
     r->t_pin[n] = -1;
+    if (realign_row(r, n)) continue;
     if (r->a < 0) l->state = l->state == SM_LS_DISABLED ? SM_LS_DISABLED : SM_LS_UNKNOWN;
     switch (l->state) {
       case SM_LS_ALIGNED:
@@ -713,11 +750,6 @@ static void compute_row(int64_t w, int64_t t) {
       case SM_LS_DISABLED:
         r->ok[n] = SM_OK_MASKED;
         r->status[n] = SM_ST_MASKED;
-        if (w <= l->band_hi) {
-          int64_t d = -1;
-          predict_by_k(r, n, &d);
-          r->ok[n] = (uint8_t)(d >= 0 ? (SM_OK_MASKED | SM_OK_EXACT) : SM_OK_ALL);
-        }
         break;
       default:
         r->ok[n] = SM_OK_ALL;
@@ -726,8 +758,6 @@ static void compute_row(int64_t w, int64_t t) {
         r->ok[n] = SM_OK_ALL;
         break;
     }
-    /* rows inside the uncertainty of an enable change */
-    if (l->state != SM_LS_DISABLED && w <= l->band_hi) r->ok[n] |= SM_OK_MASKED;
     if (r->ok[n] == SM_OK_EXACT && r->status[n] == SM_ST_MASKED) r->stub[n] = 0;
   }
 }
@@ -745,81 +775,246 @@ void sm_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
   x->value = value;
   x->w_lo = w_lo;
   x->w_hi = w_hi < w_lo ? w_lo : w_hi;
-  if (addr == SEY_REG_LINK_ENABLE) x->w_hi += ENABLE_OPEN_ROWS;
-  x->applied_lo = 0;
+  /* the row after the crossing of a LINK_ENABLE write is the first it changes */
+  if (addr == SEY_REG_LINK_ENABLE) x->w_lo = x->w_hi = x->w_hi + 1;
 }
 
-/* the register changes in the first crossing, the links it masks from the last */
-static void apply_enable(uint32_t value, int64_t w_hi, int at_hi, int64_t t) {
-  if (at_hi) {
-    for (int n = 0; n < SM_LINKS; n++) {
-      link_t *l = L(n);
-      if (!((value >> n) & 1) && l->disable_at_band_end) {
-        l->state = SM_LS_DISABLED;
-        l->disable_at_band_end = 0;
-      }
-    }
-    return;
-  }
+/* applied before the row of S + 1: a cleared link is masked from that row, a set one searches with its
+   clean run counted from the word entering in S, and is admitted no earlier than the row of S + orbit + 1 */
+static void apply_enable(uint32_t value, int64_t w, int64_t t) {
   for (int n = 0; n < SM_LINKS; n++) {
     link_t *l = L(n);
     int was = (m.enable >> n) & 1, now = (value >> n) & 1;
     if (was == now) continue;
-    l->band_hi = w_hi;
-    if (!now) l->disable_at_band_end = 1;
-    if (now && l->state == SM_LS_DISABLED) {
-      /* the search may admit it at once, the run having been counted while disabled */
-      l->state = SM_LS_SEARCH;
-      l->search_from_t = t;
-      l->may_early = 1;
-      l->first_seen_after_search = -1;
+    if (!now) {
+      l->state = SM_LS_DISABLED;
+      l->delay = -1;
+      continue;
     }
+    if (l->state != SM_LS_DISABLED) continue;
+    l->state = SM_LS_SEARCH;
+    l->search_from_t = t - CROSSING_PS;
+    l->may_early = 1;
+    l->admit_from = w + m.orbit;
+    l->first_seen_after_search = -1;
   }
   m.enable = value & 0xFFFF;
 }
 
+/* realign-all, predicted for links whose delay-line entry is known; the rows from its start are masked
+   until it admits the links, or, where its end cannot be predicted, until the earliest end */
+
+static void realign_start(int64_t w) {
+  m.ra_active = 1;
+  m.ra_exact = 1;
+  m.ra_done = 0;
+  m.ra_start = w;
+  m.ra_end = -1;
+  m.ra_measured = -1;
+  m.ra_admit = -1;
+  m.ra_timeout = -1;
+  m.no_oos_row = w;
+}
+
+static int link_locked(int n, int64_t t) {
+  link_t *l = L(n);
+  if (t - l->last_push_t > CROSSING_PS || !l->last_normal) return 0;
+  if (l->state == SM_LS_RESTART && l->restart_clean_t > t - 8 * CROSSING_PS) return 0;
+  return 1;
+}
+
+/* the first clean word with the BC0 marker entering the delay line in crossings lo to hi */
+static int64_t arrival_between(int n, int64_t lo, int64_t hi) {
+  link_t *l = L(n);
+  for (int64_t e = lo; e <= hi; e++) {
+    inst_t *x = inst_by_seq(n, e - l->entry_c);
+    if (!x || x->st0 != SM_RX_NORMAL || x->st1 != SM_RX_NORMAL) continue;
+    if (((x->stub >> 31) & 1) == 1 && ((x->stub >> 15) & 1) == 0 && ((x->stub >> 30) & 1)) return e;
+  }
+  return -1;
+}
+
+static void realign_admit(int64_t w, int64_t t) {
+  int orbit = m.orbit;
+  int p[SM_LINKS];
+  int best = -1, best_cnt = 0, best_m = 0;
+  for (int n = 0; n < SM_LINKS; n++) p[n] = m.ra_arrival[n] >= 0 ? (int)(m.ra_arrival[n] % orbit) : -1;
+  for (int i = 0; i < SM_LINKS; i++) {
+    if (p[i] < 0) continue;
+    int cnt = 0, mx = 0;
+    for (int j = 0; j < SM_LINKS; j++) {
+      if (p[j] < 0) continue;
+      int d = ((p[j] - p[i]) % orbit + orbit) % orbit;
+      if (d < 64) {
+        cnt++;
+        if (d > mx) mx = d;
+      }
+    }
+    if (cnt > best_cnt) {
+      best = i;
+      best_cnt = cnt;
+      best_m = mx;
+    }
+  }
+  int R = (p[best] + best_m + m.ra_guard) % orbit;
+  for (int n = 0; n < SM_LINKS; n++) {
+    link_t *l = L(n);
+    if (!((m.enable >> n) & 1)) continue;
+    int d = p[n] >= 0 ? ((p[n] - p[best]) % orbit + orbit) % orbit : -1;
+    l->consec = l->span = 0;
+    l->bc0_orbit_valid = 0;
+    l->first_seen_after_search = -1;
+    l->may_early = 0;
+    if (d >= 0 && d < 64) {
+      l->state = SM_LS_ALIGNED;
+      l->delay = ((R - p[n]) % orbit + orbit) % orbit + m.offset;
+      l->delta = l->entry_c + l->delay;
+    } else {
+      l->state = d >= 0 ? SM_LS_OUT_OF_RANGE : SM_LS_SEARCH;
+      l->delay = -1;
+      l->search_from_t = t;
+    }
+  }
+  m.align_known = 1;
+  m.a_w0 = m.ra_arrival[best] + L(best)->delay;
+  m.a_k0 = 0;
+  m.stream_orbit = orbit;
+  m.e_lo = m.e_hi = w;
+  m.realign_untimed = 0;
+  m.orbit_realign_t = NEVER;
+  m.ra_done = 1;
+  if (m.verbose)
+    printf("[model] realign-all from crossing %lld: lock wait ended in %lld, measured in %lld, rows from %lld "
+           "admitted\n",
+           (long long)m.ra_start, (long long)m.ra_end, (long long)m.ra_measured, (long long)w);
+}
+
+static void realign_step(int64_t w, int64_t t) {
+  if (w == m.ra_start) m.ra_guard = m.guard;
+  if (m.ra_active == 1 && w > m.ra_start) {
+    int64_t count = w - m.ra_start - 1;
+    if (count > 65535) count = 65535;
+    uint32_t locked = 0;
+    for (int n = 0; n < SM_LINKS; n++)
+      if (((m.enable >> n) & 1) && link_locked(n, t)) locked |= 1u << n;
+    int limit = m.align_timeout < LOCK_EARLIEST ? LOCK_EARLIEST : m.align_timeout;
+    if (count >= LOCK_EARLIEST && locked == (m.enable & 0xFFFF)) {
+      m.ra_timeout = 0;
+    } else if (count >= limit) {
+      m.ra_timeout = 1;
+    } else {
+      return;
+    }
+    m.ra_end = w;
+    m.ra_part = locked;
+    for (int n = 0; n < SM_LINKS; n++) {
+      m.ra_arrival[n] = -1;
+      if (((locked >> n) & 1) && !L(n)->entry_known) m.ra_exact = 0;
+    }
+    m.ra_active = m.ra_exact ? 2 : 4;
+    return;
+  }
+  if (m.ra_active == 2 && w > m.ra_end) {
+    int all = 1, any = 0;
+    for (int n = 0; n < SM_LINKS; n++) {
+      if (!((m.ra_part >> n) & 1) || !((m.enable >> n) & 1)) continue;
+      if (m.ra_arrival[n] < 0) m.ra_arrival[n] = arrival_between(n, m.ra_end, w - 1);
+      if (m.ra_arrival[n] < 0)
+        all = 0;
+      else
+        any = 1;
+    }
+    if (!all && w < m.ra_end + m.orbit + 2) return;
+    m.ra_measured = w;
+    if (!any) {
+      realign_start(w);
+      m.no_oos_row = -1;
+      return;
+    }
+    /* a link taking part with no arrival at the measurement's limit is not covered by the rules */
+    m.ra_active = all ? 3 : 4;
+    m.ra_admit = w + REALIGN_ADMIT;
+    return;
+  }
+  if (m.ra_active == 3 && w == m.ra_admit + 1) {
+    m.ra_active = 0;
+    realign_admit(w, t);
+  }
+}
+
+/* rows of a realign-all: every enabled link masked from the row after its start until it admits
+   them; where its end is not predicted, until the earliest end and then open until the hand-over */
+static int realign_row(row_t *r, int n) {
+  if (!m.ra_active || r->w <= m.ra_start || !((m.enable >> n) & 1)) return 0;
+  r->status[n] = SM_ST_MASKED;
+  r->stub[n] = 0;
+  r->ok[n] = SM_OK_MASKED;
+  if (m.ra_active == 4) {
+    int64_t earliest = (m.ra_end >= 0 ? m.ra_end : m.ra_start + LOCK_EARLIEST + 1) + REALIGN_ADMIT + 2;
+    if (m.ra_measured >= 0) earliest = m.ra_measured + REALIGN_ADMIT + 1;
+    if (r->w >= earliest) {
+      r->ok[n] = SM_OK_ALL;
+      L(n)->state = SM_LS_UNKNOWN;
+    }
+  }
+  return 1;
+}
+
+int sm_align_wait(int64_t *w_start, int64_t *w_end) {
+  if (w_start) *w_start = m.ra_start;
+  if (w_end) *w_end = m.ra_end;
+  return m.ra_timeout;
+}
+
+int sm_shadow_status(void) { return (m.shadow_applied ? 1 : 0) | (m.shadow_written ? 2 : 0); }
+int sm_guard(void) { return m.guard; }
+
 static void apply_writes(int64_t w, int64_t t) {
   for (int i = 0; i < m.nwrites; i++) {
     regw_t *x = &m.writes[i];
-    if (!x->applied_lo && w >= x->w_lo) {
-      x->applied_lo = 1;
-      if (x->addr == SEY_REG_LINK_ENABLE) apply_enable(x->value, x->w_hi, 0, t);
-    }
     if (w < x->w_hi) continue;
     switch (x->addr) {
       case SEY_REG_COMMAND:
-        /* the row a realign-all first changes is not given, so alignment is forgotten from row w on
-           until the next hand-over */
-        if (x->value & SEY_COMMAND_REALIGN) sm_link_unknown(-1);
+        if (x->value & SEY_COMMAND_REALIGN) realign_start(w);
         break;
       case SEY_REG_LINK_ENABLE:
-        apply_enable(x->value, x->w_hi, 1, t);
+        apply_enable(x->value, w, t);
         break;
       case SEY_REG_LATENCY_DEPTH:
         m.sh_depth = clamp_depth(x->value);
         m.shadow_written = 1;
+        m.shadow_applied = 0;
         break;
       case SEY_REG_WINDOW_SIZE:
         m.sh_window = clamp_window(x->value);
         m.shadow_written = 1;
+        m.shadow_applied = 0;
         break;
       case SEY_REG_ORBIT_LENGTH:
         m.sh_orbit = clamp_orbit(x->value);
         m.shadow_written = 1;
+        m.shadow_applied = 0;
         break;
       case SEY_REG_GLOBAL_OFFSET:
         m.sh_offset = (int)(x->value & 0x1F);
         m.shadow_written = 1;
+        m.shadow_applied = 0;
         break;
       case SEY_REG_SYNC_CONTROL:
-        m.old_consecutive = m.err_consecutive;
-        m.old_in_span = m.err_in_span;
-        m.sync_open_hi = w + ENABLE_OPEN_ROWS;
         m.err_consecutive = (int)(x->value & 0xFF) ? (int)(x->value & 0xFF) : 1;
         m.err_in_span = (int)((x->value >> 8) & 0xFF) ? (int)((x->value >> 8) & 0xFF) : 1;
         break;
       case SEY_REG_TRUNC_LIMIT:
         m.trunc = clamp_trunc(x->value);
+        break;
+      case SEY_REG_RX_CONTROL:
+        smr_reg_write(x->addr, x->value);
+        break;
+      case SEY_REG_ALIGN_TIMEOUT:
+        m.align_timeout = (int)(x->value & SEY_ALIGN_TIMEOUT_MASK);
+        break;
+      case SEY_REG_ALIGN_CONTROL:
+        m.guard = (int)(x->value & SEY_ALIGN_GUARD_MASK);
         break;
       case SEY_REG_THROTTLE:
         m.thr_high = (int)(x->value & 0x7F);
@@ -860,6 +1055,7 @@ static void apply_shadow(int64_t w, int64_t t) {
   m.armed = 0;
   m.apply_at = NEVER;
   m.shadow_written = 0;
+  m.shadow_applied = 1;
   m.last_apply = w;
   /* only a new global offset or orbit length makes the aligned stream discontinuous, from the row
      two crossings on */
@@ -868,12 +1064,9 @@ static void apply_shadow(int64_t w, int64_t t) {
     m.stream_delta = m.offset - old_offset;
   }
   if (m.orbit != old_orbit) {
-    /* row w keeps the old delays and the old aligned count. Where the count reaches the end of either
-       orbit in it, the orbit that applies is not specified, so the row is left open. */
-    int a = aligned_crossing(w);
-    int shorter = m.orbit < old_orbit ? m.orbit : old_orbit;
-    if (a < 1 || a >= shorter - 1) forget_alignment();
+    /* row w keeps the old delays and counts in the old orbit, and the new orbit starts a realign-all */
     m.orbit_masked_row = w + 1;
+    realign_start(w);
     /* the realign-all cannot end before an arrival, and lock is judged 8 crossings into it, so no marker
        sampled before t - 4 crossings can end it. That bounds its discontinuity unless another
        realign-all is already running. */
@@ -1061,14 +1254,21 @@ void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
   m.stat[SM_STAT_CROSSINGS]++;
   flywheel(w, t_ps, strobe);
   resolve_pending_sampled();
+  /* a re-phase restarts every FIFO and its realign-all is left to the hand-over */
+  if (sm_phase_cycles(w) == 3)
+    for (int n = 0; n < SM_LINKS; n++) L(n)->entry_known = 0;
+
+  /* the crossing counter of the application crossing still counts in the old orbit, and the step
+     after it uses the new length */
+  if (m.bx_known) m.bx = m.bx + 1 >= m.orbit ? 0 : m.bx + 1;
 
   /* a shadow write landing in the crossing of the application stays pending */
   if (m.apply_at == w) apply_shadow(w, t_ps);
   apply_writes(w, t_ps);
   if (m.stream_at == w) apply_stream_change(w);
+  realign_step(w, t_ps);
 
-  /* crossing counter, aligned counter and commands */
-  if (m.bx_known) m.bx = (m.bx + 1) % m.orbit;
+  /* commands */
   int serve = !m.in_reset && w >= m.serve_from && strobe;
   if (serve) {
     sm_fcmd_t c = sm_fcmd_decode((uint8_t)byte);
@@ -1183,8 +1383,17 @@ int sm_align(int64_t w, uint32_t align_reference, const uint32_t *link_status, u
     m.a_w0 = m.w_last;
     m.a_k0 = ((m.bx - ref_bx) % orbit + orbit) % orbit;
   }
-  m.e_lo = disc_lo;
-  m.e_hi = disc_hi;
+  if (m.ra_done) {
+    /* the realign-all was followed to its end, which the polls must bracket */
+    if (m.ra_admit < disc_lo - 2 || m.ra_admit > disc_hi)
+      fails += failf("realign-all done in crossing %lld by the model, ALIGN_STATUS showed it between %lld and %lld",
+                     (long long)m.ra_admit, (long long)disc_lo, (long long)disc_hi);
+    m.ra_done = 0;
+  } else {
+    m.e_lo = disc_lo;
+    m.e_hi = disc_hi;
+  }
+  m.ra_active = 0;
   m.orbit_realign_t = NEVER;
   m.realign_untimed = 0;
   row_t probe;
@@ -1207,6 +1416,8 @@ int sm_align(int64_t w, uint32_t align_reference, const uint32_t *link_status, u
         l->state = SM_LS_ALIGNED;
         l->delta = d;
         l->delay = delay[n];
+        l->entry_c = d - delay[n];
+        l->entry_known = 1;
         l->fifo_lat = (double)(probe.t - probe.t_pin[n]) / CROSSING_PS - delay[n];
         l->have_fifo_lat = 1;
         if (l->fifo_lat < 0 || l->fifo_lat > 4)

@@ -393,9 +393,9 @@ static void test_system(void) {
                    stub != truth))
       wrong++;
     if (!sm_row_get(ap3 + 1, l, &st, &stub, &ok) || ok != SM_OK_EXACT || st != SM_ST_MASKED) wrong++;
-    if (l != 5 && (!sm_row_get(ap3 + 2, l, &st, &stub, &ok) || ok == SM_OK_EXACT)) wrong++;
+    if (l != 5 && (!sm_row_get(ap3 + 2, l, &st, &stub, &ok) || ok != SM_OK_MASKED)) wrong++;
   }
-  expect(wrong == 0, "orbit application row through the old delays, next row masked, the one after open");
+  expect(wrong == 0, "orbit application row through the old delays, every link masked in the rows after it");
 
   /* frames: the row of the application as sent, an empty frame for the next */
   before = sm_failed();
@@ -643,7 +643,7 @@ static void test_ring(void) {
 }
 
 /* a write reported for crossing S acts there: TRUNC_LIMIT from the accept of S, a shadow write in
-   the crossing of the application waits for the next Resync, LINK_ENABLE masks from row S + 3 */
+   the crossing of the application waits for the next Resync, LINK_ENABLE masks from row S + 1 */
 static void test_write_timing(void) {
   memset(stubs, 0, sizeof stubs);
   memset(st_override, 0, sizeof st_override);
@@ -685,12 +685,45 @@ static void test_write_timing(void) {
       wrong++;
       continue;
     }
-    if (w < s && (ok != SM_OK_EXACT || st != truth_status(7, w, &truth) || stub != truth)) wrong++;
-    if (w >= s && w <= s + 2 && ok != (SM_OK_EXACT | SM_OK_MASKED)) wrong++;
-    if (w > s + 2 && (ok != SM_OK_MASKED || st != SM_ST_MASKED)) wrong++;
+    if (w <= s && (ok != SM_OK_EXACT || st != truth_status(7, w, &truth) || stub != truth)) wrong++;
+    if (w > s && (ok != SM_OK_MASKED || st != SM_ST_MASKED)) wrong++;
   }
-  expect(wrong == 0, "LINK_ENABLE: rows before S as sent, S to S + 2 either, masked from S + 3");
+  expect(wrong == 0, "LINK_ENABLE: rows up to S as sent, masked from S + 1");
   expect(sm_active(SM_ACT_ENABLE) == (0xFFFF & ~(1 << 7)), "LINK_ENABLE value in force");
+}
+
+/* a realign-all command with nothing moved: masked from the row after its crossing, lock in S + 9, and
+   the same delays from the row after its admission */
+static void test_realign(void) {
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  global_offset = 0;
+  start_system();
+  for (int i = 0; i < 200; i++) step(0, 0);
+  sm_reg_write(SEY_REG_ALIGN_CONTROL, 2, w_now + 1, w_now + 1);
+  int64_t s = w_now + 3;
+  sm_reg_write(SEY_REG_COMMAND, SEY_COMMAND_REALIGN, s, s);
+  for (int i = 0; i < ORBIT + 200; i++) step(0, 0);
+  int64_t start = -1, end = -1;
+  int timeout = sm_align_wait(&start, &end);
+  expect(timeout == 0 && start == s && end == s + 9, "realign-all lock wait ends in S + 9");
+  int64_t first = -1;
+  int wrong = 0;
+  for (int64_t w = s; w < w_now - 1; w++) {
+    for (int l = 0; l < SM_LINKS; l++) {
+      int st, ok;
+      uint32_t stub, truth;
+      if (!sm_row_get(w, l, &st, &stub, &ok)) {
+        wrong++;
+        continue;
+      }
+      if (first < 0 && w > s && st != SM_ST_MASKED) first = w;
+      int masked = w > s && (first < 0 || w < first);
+      if (masked && (ok != SM_OK_MASKED || st != SM_ST_MASKED)) wrong++;
+      if (!masked && (ok != SM_OK_EXACT || st != truth_status(l, w, &truth) || stub != truth)) wrong++;
+    }
+  }
+  expect(first > end + 21 && wrong == 0, "realign-all rows masked until its admission, then as before");
 }
 
 int main(void) {
@@ -700,6 +733,7 @@ int main(void) {
   test_system();
   test_ring();
   test_write_timing();
+  test_realign();
   sm_report();
   printf("%d passed, %d failed\n", passed, failed + 0);
   return failed ? 1 : 0;

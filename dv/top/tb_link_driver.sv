@@ -138,6 +138,11 @@ module tb_link_driver
         link_errors_injected[Link]++;
       end
     end
+    if (link_marker_fault[Link] > 0) begin
+      link_marker_fault[Link]--;
+      word0[15] = ~word0[15];
+      word1[15] = ~word1[15];
+    end
     status0 = decode_status(ctl0);
     status1 = decode_status(ctl1);
   endtask

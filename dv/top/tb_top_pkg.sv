@@ -218,6 +218,8 @@ package tb_top_pkg;
   bit link_freeze[Links];
   bit link_clk_stop[Links];
   bit link_force_best[Links];
+  // crossings left in which both order markers of the link are sent inverted
+  int link_marker_fault[Links];
   int quality_mode = 0;
   longint link_seq[Links];
   int link_k[Links];

@@ -1,0 +1,100 @@
+#include "sey_model_rx.h"
+
+#include <string.h>
+
+#include "sey_model.h"
+#include "sey_roc_regs.h"
+
+typedef struct {
+  int second;     /* the next word completes a pair */
+  int word_phase; /* 0 pairs the words of one crossing, 1 the second word with the next first */
+  int held_normal;
+  int held_marker;
+  int nondata;
+  int both_wrong;
+  int64_t moves;
+} rx_pairing_t;
+
+static struct {
+  int order_slip;
+  rx_pairing_t link[SM_LINKS];
+} x;
+
+static int clamp_order_slip(uint32_t v) {
+  int n = (int)(v & SEY_RX_ORDER_SLIP_MASK);
+  return n ? n : 1;
+}
+
+void smr_init(void) {
+  memset(&x, 0, sizeof x);
+  x.order_slip = clamp_order_slip(SEY_RX_CONTROL_RESET);
+}
+
+void smr_core_reset(void) { x.order_slip = clamp_order_slip(SEY_RX_CONTROL_RESET); }
+
+void smr_rx_reset(int link) {
+  if (link < 0 || link >= SM_LINKS) return;
+  memset(&x.link[link], 0, sizeof x.link[link]);
+}
+
+void smr_reg_write(int addr, uint32_t value) {
+  if (addr == SEY_REG_RX_CONTROL) x.order_slip = clamp_order_slip(value);
+}
+
+int smr_order_slip(void) { return x.order_slip; }
+int64_t smr_moves(int link) { return (link >= 0 && link < SM_LINKS) ? x.link[link].moves : 0; }
+int smr_misplaced(int link) { return (link >= 0 && link < SM_LINKS) ? x.link[link].word_phase : 0; }
+
+/* one word at position pos of its crossing (0 first, 1 second) into the pairing; returns 1 when it
+   moves the word phase */
+static int word(rx_pairing_t *r, int marker, int status, int pos) {
+  int normal = status == SM_RX_NORMAL;
+  if (status == SM_RX_LOS || status == SM_RX_IDLE || status == SM_RX_CEXT) {
+    r->nondata = 1;
+    return 0;
+  }
+
+  /* the first normal word after a non-data period sets the phase from its marker */
+  if (normal && r->nondata) {
+    int was = r->word_phase;
+    r->nondata = 0;
+    r->both_wrong = 0;
+    r->held_normal = 1;
+    r->held_marker = marker;
+    r->second = marker;
+    r->word_phase = marker ? pos : pos ^ 1;
+    if (r->word_phase == was) return 0;
+    r->moves++;
+    return 1;
+  }
+
+  if (!r->second) {
+    r->held_normal = normal;
+    r->held_marker = marker;
+    r->second = 1;
+    return 0;
+  }
+  r->second = 0;
+  if (!(r->held_normal && normal) || r->held_marker == 1 || marker == 0) {
+    r->both_wrong = 0;
+    return 0;
+  }
+  if (++r->both_wrong < x.order_slip) return 0;
+
+  /* the word that completes the count carries marker 1 and opens the next pair */
+  r->both_wrong = 0;
+  r->held_normal = 1;
+  r->held_marker = 1;
+  r->second = 1;
+  r->word_phase = pos;
+  r->moves++;
+  return 1;
+}
+
+int smr_push(int link, uint32_t stub, int st0, int st1) {
+  if (link < 0 || link >= SM_LINKS) return 0;
+  rx_pairing_t *r = &x.link[link];
+  int moved = word(r, (int)((stub >> 31) & 1), st0, 0);
+  moved |= word(r, (int)((stub >> 15) & 1), st1, 1);
+  return moved;
+}
