@@ -3,7 +3,7 @@
 TOP_TESTS := top_smoke top_throughput top_latency top_word_errors top_consecutive top_lock_loss \
   top_backpressure top_overload top_truncation top_shadow top_mask_readmit top_orbit_wrap top_bc0_off \
   top_frozen top_reset_core top_reset_rx top_rephase top_rephase_write top_pattern top_trunc_change \
-  top_lost_window top_ring_error top_reg_midrun top_shadow_stretch top_orbit_end top_order_slip
+  top_lost_window top_ring_error top_reg_midrun top_reg_realign top_shadow_stretch top_orbit_end top_order_slip
 TESTS += top_model $(TOP_TESTS)
 
 TOP_BUILD := $(BUILD)/top

@@ -190,6 +190,7 @@ static struct {
   int fw_known;
   int64_t fw_next;
   int fw_misplaced;
+  int fw_byte_ignored; /* the strobe of this crossing fell in a phase-1 cycle */
   int64_t ph_w[PHASES];
   int64_t ph_edge[PHASES];
   int ph_cycles[PHASES];
@@ -467,7 +468,11 @@ void sm_link_push(int link, int64_t seq, int k, uint32_t stub, int st0, int st1,
   int normal = st0 == SM_RX_NORMAL && st1 == SM_RX_NORMAL;
   /* a move of the receiver's word phase restarts its FIFO, and its pairs are not clean until the
      phase is right again */
-  int moved = smr_push(link, stub, st0, st1);
+  int64_t either = smr_either();
+  int moved = smr_push(link, stub, st0, st1, t_pin_ps, CYCLE_PS);
+  if (smr_either() != either)
+    failf("link %d: order slip at %lld ps judged by a new RX_CONTROL value in the cycle that may see either",
+          link, (long long)t_pin_ps);
   if (smr_misplaced(link)) normal = 0;
   if (moved) {
     if (m.verbose) printf("[model] link %d word phase moved at %lld ps\n", link, (long long)t_pin_ps);
@@ -960,6 +965,9 @@ static int realign_row(row_t *r, int n) {
   return 1;
 }
 
+/* the crossing in which the last realign-all admitted its links, when the model followed it there */
+int64_t sm_realign_done(void) { return m.ra_done && !m.ra_active ? m.ra_admit : -1; }
+
 int sm_align_wait(int64_t *w_start, int64_t *w_end) {
   if (w_start) *w_start = m.ra_start;
   if (w_end) *w_end = m.ra_end;
@@ -1008,7 +1016,7 @@ static void apply_writes(int64_t w, int64_t t) {
         m.trunc = clamp_trunc(x->value);
         break;
       case SEY_REG_RX_CONTROL:
-        smr_reg_write(x->addr, x->value);
+        smr_reg_write(x->addr, x->value, t - CYCLE_PS, CYCLE_PS);
         break;
       case SEY_REG_ALIGN_TIMEOUT:
         m.align_timeout = (int)(x->value & SEY_ALIGN_TIMEOUT_MASK);
@@ -1173,11 +1181,13 @@ static void flywheel(int64_t w, int64_t t, int strobe) {
     m.fw_next = t;
     m.fw_misplaced = 0;
   }
+  m.fw_byte_ignored = 0;
   if (m.fw_known) {
     edge = m.fw_next;
     if (!strobe || t == edge) {
       m.fw_misplaced = 0;
     } else if (t == edge + CYCLE_PS) {
+      m.fw_byte_ignored = 1;
       if (++m.fw_misplaced == REPHASE_RUN) {
         cycles = 3;
         m.fw_misplaced = 0;
@@ -1269,7 +1279,8 @@ void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
   realign_step(w, t_ps);
 
   /* commands */
-  int serve = !m.in_reset && w >= m.serve_from && strobe;
+  /* the byte of a misplaced strobe is ignored */
+  int serve = !m.in_reset && w >= m.serve_from && strobe && !m.fw_byte_ignored;
   if (serve) {
     sm_fcmd_t c = sm_fcmd_decode((uint8_t)byte);
     if (c.valid) {

@@ -97,6 +97,7 @@ int sm_active(int which);
 int sm_last_shadow_apply(int64_t *w);
 int sm_row_status(int64_t w, int link, uint32_t *stub);
 int sm_align_wait(int64_t *w_start, int64_t *w_end);
+int64_t sm_realign_done(void);
 int sm_shadow_status(void);
 int sm_guard(void);
 

@@ -290,7 +290,7 @@ static void commit(int c, int loose) {
   if (p.timed) {
     p.stat[SMP_STAT_TIMED]++;
     printf("[model] %s, last data bit sampled in the phase-%d cycle of crossing %lld, took effect in crossing %lld\n",
-           event_name(p.ev_type), p.ev_sampled_phase, (long long)p.ev_sampled_w, (long long)(p.cand_row[c] - 2));
+           event_name(p.ev_type), p.ev_sampled_phase, (long long)p.ev_sampled_w, (long long)p.ev_sampled_w + 1);
     return;
   }
   if (!p.open_rows) return;
@@ -365,16 +365,17 @@ static void open_band(int type, int64_t w_lo, int64_t w_hi, int64_t row_lo, int6
   }
 }
 
-/* a start, a stop or a pattern word takes effect in the crossing S after the one that samples its
-   last data bit and changes exactly the row of S + 2 */
-static void open_timed(int type, int64_t w_lo, int64_t w_hi, int64_t row_lo, int64_t row_hi) {
+/* A write takes effect in the crossing S after the one that samples its last data bit. A start, a stop,
+   a pattern word and a PATTERN_CONTROL change act on the step to the row of S + 2, a PATTERN_ENABLE
+   change on the row of S. */
+static void open_timed(int type, int64_t w_lo, int64_t w_hi, int64_t row_lo, int64_t row_hi, int offset) {
   if (p.sampled_w < 0) {
     failp("%s in crossings %lld..%lld without the crossing that samples its last data bit", event_name(type),
           (long long)w_lo, (long long)w_hi);
     open_band(type, w_lo, w_hi, row_lo, row_hi);
     return;
   }
-  int64_t row = p.sampled_w + 1 + 2;
+  int64_t row = p.sampled_w + 1 + offset;
   open_band(type, w_lo, w_hi, row, row);
   p.timed = 1;
   if (p.cand_row[0] != row)
@@ -413,15 +414,15 @@ void smp_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
       int start = (value & SEY_COMMAND_PATTERN_START) != 0;
       int stop = (value & SEY_COMMAND_PATTERN_STOP) != 0;
       int type = start && stop ? EV_START_STOP : start ? EV_START : EV_STOP;
-      if (start || stop) open_timed(type, w_lo, w_hi, w_lo + 2, w_hi + 2);
+      if (start || stop) open_timed(type, w_lo, w_hi, w_lo + 2, w_hi + 2, 2);
       break;
     }
     case SEY_REG_PATTERN_ENABLE:
-      open_band(EV_ENABLE, w_lo, w_hi, w_lo, w_hi + 2);
+      open_timed(EV_ENABLE, w_lo, w_hi, w_lo, w_hi, 0);
       p.ev_value = value & SEY_LINK_BITS_MASK;
       break;
     case SEY_REG_PATTERN_CONTROL:
-      open_band(EV_CONTROL, w_lo, w_hi, w_lo, w_hi + 2);
+      open_timed(EV_CONTROL, w_lo, w_hi, w_lo + 2, w_hi + 2, 2);
       p.ev_value = value & (SEY_PATTERN_LAST_MASK | SEY_PATTERN_LOOP | SEY_PATTERN_ON_TEST_PULSE);
       break;
     case SEY_REG_PATTERN_ADDR:
@@ -437,7 +438,7 @@ void smp_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
       p.reg_errors[link][word] = 0;
       p.reg_flips[link][word] = 0;
       p.data_reg = value;
-      open_timed(EV_RAM, w_lo, w_hi, w_lo, w_hi + 3);
+      open_timed(EV_RAM, w_lo, w_hi, w_lo, w_hi + 3, 2);
       p.ev_link = link;
       p.ev_word = word;
       p.ev_value = value;

@@ -11,8 +11,9 @@ extern "C" {
 void smr_init(void);
 void smr_core_reset(void);
 void smr_rx_reset(int link);
-void smr_reg_write(int addr, uint32_t value);
-int smr_push(int link, uint32_t stub, int st0, int st1);
+void smr_reg_write(int addr, uint32_t value, int64_t crossing_start_ps, int64_t cycle_ps);
+int smr_push(int link, uint32_t stub, int st0, int st1, int64_t t_pin_ps, int64_t cycle_ps);
+int64_t smr_either(void);
 int smr_order_slip(void);
 int64_t smr_moves(int link);
 int smr_misplaced(int link);

@@ -3,6 +3,7 @@
 #include <string.h>
 
 #include "sey_model.h"
+#include "sey_model_rx.h"
 #include "sey_model_pattern.h"
 #include "sey_roc_regs.h"
 
@@ -726,6 +727,34 @@ static void test_realign(void) {
   expect(first > end + 21 && wrong == 0, "realign-all rows masked until its admission, then as before");
 }
 
+/* both order markers wrong in consecutive crossings of link 4: below RX_CONTROL the stubs are errored,
+   at it the word phase moves and the link restarts */
+static void test_order_slip(void) {
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  global_offset = 0;
+  start_system();
+  sm_reg_write(SEY_REG_RX_CONTROL, 6, w_now + 1, w_now + 1);
+  for (int i = 0; i < 20; i++) step(0, 0);
+  for (int i = 0; i < 5; i++) {
+    int64_t seq = w_now + i;
+    push_links(seq);
+    stubs[4][seq % 8192] ^= (1u << 31) | (1u << 15);
+  }
+  for (int i = 0; i < 100; i++) step(0, 0);
+  expect(smr_moves(4) == 0 && sm_link_state(4) == SM_LS_ALIGNED, "five crossings below a threshold of six");
+  sm_reg_write(SEY_REG_RX_CONTROL, 5, w_now + 1, w_now + 1);
+  for (int i = 0; i < 20; i++) step(0, 0);
+  for (int i = 0; i < 5; i++) {
+    int64_t seq = w_now + i;
+    push_links(seq);
+    stubs[4][seq % 8192] ^= (1u << 31) | (1u << 15);
+  }
+  for (int i = 0; i < 100; i++) step(0, 0);
+  expect(smr_moves(4) == 2 && sm_link_state(4) == SM_LS_RESTART,
+         "five crossings at a threshold of five move the word phase and back, and restart the link");
+}
+
 int main(void) {
   test_fcmd();
   test_crc();
@@ -734,6 +763,7 @@ int main(void) {
   test_ring();
   test_write_timing();
   test_realign();
+  test_order_slip();
   sm_report();
   printf("%d passed, %d failed\n", passed, failed + 0);
   return failed ? 1 : 0;
