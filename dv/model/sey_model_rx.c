@@ -13,6 +13,7 @@ typedef struct {
   int nondata;
   int both_wrong;
   int64_t moves;
+  int64_t order_errors;
 } rx_pairing_t;
 
 /* A new order_slip reaches the receive side between three and four core cycles into its crossing, so
@@ -58,6 +59,7 @@ int64_t smr_either(void) { return x.either; }
 
 int smr_order_slip(void) { return x.order_slip; }
 int64_t smr_moves(int link) { return (link >= 0 && link < SM_LINKS) ? x.link[link].moves : 0; }
+int64_t smr_order_errors(int link) { return (link >= 0 && link < SM_LINKS) ? x.link[link].order_errors : 0; }
 int smr_misplaced(int link) { return (link >= 0 && link < SM_LINKS) ? x.link[link].word_phase : 0; }
 
 /* one word at position pos of its crossing (0 first, 1 second) into the pairing; returns 1 when it
@@ -90,6 +92,7 @@ static int word(rx_pairing_t *r, int marker, int status, int pos, int64_t t_pin)
     return 0;
   }
   r->second = 0;
+  if ((r->held_normal && r->held_marker != 1) || (normal && marker != 0)) r->order_errors++;
   if (!(r->held_normal && normal) || r->held_marker == 1 || marker == 0) {
     r->both_wrong = 0;
     return 0;

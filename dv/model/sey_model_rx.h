@@ -16,6 +16,7 @@ int smr_push(int link, uint32_t stub, int st0, int st1, int64_t t_pin_ps, int64_
 int64_t smr_either(void);
 int smr_order_slip(void);
 int64_t smr_moves(int link);
+int64_t smr_order_errors(int link);
 int smr_misplaced(int link);
 
 #ifdef __cplusplus

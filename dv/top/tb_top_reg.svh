@@ -7,6 +7,7 @@ import "DPI-C" function int sm_align_wait(
 );
 import "DPI-C" function int sm_shadow_status();
 import "DPI-C" function longint smr_moves(input int link);
+import "DPI-C" function longint smr_order_errors(input int link);
 import "DPI-C" function longint sm_realign_done();
 
 int unsigned reg_rng;
@@ -566,20 +567,19 @@ endtask
 
 // ---------------------------------------------------------------------------------------------------
 
-// crossings with both order markers wrong on one link, against RX_CONTROL
-task automatic order_burst(input int link, input int slip, input int crossings, input bit moves,
-                           input bit out_of_sync);
-  int order0, order1, slip0, slip1, oos0, oos1;
-  longint moves0;
+// crossings with both order markers wrong on one link, against RX_CONTROL; the receiver counts a stub
+// with any wrong marker as an order error
+task automatic order_burst(input int link, input int slip, input int crossings, input bit moves);
+  int order0, order1;
+  longint moves0, model0;
   logic [31:0] v;
   accept_ppm = 25000;
   reg_phase();
   wr(RegRxControl, 32'(slip));
   wait_x(20);
   rd_link_counter(link, RxCntOrderError, order0);
-  rd_link_counter(link, RxCntFifoSlip, slip0);
-  rd_align_counter(link, AlignCntOutOfSync, oos0);
   moves0 = smr_moves(link);
+  model0 = smr_order_errors(link);
   // windows over the rows of the burst
   for (int i = 0; i < 8; i++) at(w_now + sm_active(ActDepth) + 4 * i, 1, CmdIdleCode);
   link_marker_fault[link] = crossings;
@@ -588,19 +588,12 @@ task automatic order_burst(input int link, input int slip, input int crossings, 
         "model: %0d word-phase moves on link %0d for %0d crossings with threshold %0d",
         smr_moves(link) - moves0, link, crossings, slip));
   rd_link_counter(link, RxCntOrderError, order1);
-  rd_link_counter(link, RxCntFifoSlip, slip1);
-  rd_align_counter(link, AlignCntOutOfSync, oos1);
-  if (!moves)
-    check(order1 - order0 == crossings, $sformatf(
-          "link %0d: %0d order errors counted for %0d crossings", link, order1 - order0, crossings));
-  check(slip1 == slip0, $sformatf("link %0d: %0d FIFO slips counted for a word-phase move", link,
-                                  slip1 - slip0));
-  check((oos1 > oos0) == out_of_sync, $sformatf(
-        "link %0d out of sync %0d times, threshold %0d, %0d crossings", link, oos1 - oos0, slip,
-        crossings));
-  $display("[tb] link %0d, %0d crossings with both markers wrong, threshold %0d: %0d order errors, %0d out of sync",
-           link, crossings, slip, order1 - order0, oos1 - oos0);
-  if (out_of_sync) begin
+  check(longint'(order1 - order0) == smr_order_errors(link) - model0, $sformatf(
+        "link %0d: %0d order errors counted for %0d crossings with threshold %0d, model %0d", link,
+        order1 - order0, crossings, slip, smr_order_errors(link) - model0));
+  $display("[tb] link %0d, %0d crossings with both markers wrong, threshold %0d: %0d order errors, %0d word-phase moves",
+           link, crossings, slip, order1 - order0, smr_moves(link) - moves0);
+  if (moves || crossings >= 8) begin
     wait_x(2 * sm_active(ActOrbit) + 500);
     rd(RegLinkMasked, v);
     check(!v[link], $sformatf("link %0d readmitted (LINK_MASKED %04x)", link, v[15:0]));
@@ -609,7 +602,8 @@ endtask
 
 task automatic test_order_slip();
   int unsigned seed;
-  int link;
+  int link, count;
+  longint oos0;
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   reg_rng = seed * 32'h7FEB_352D + 32'h846C_A68B;
   void'(xorshift(reg_rng));
@@ -617,14 +611,20 @@ task automatic test_order_slip();
   bring_up();
   wait_x(sm_active(ActDepth) + 16);
   tready_low_pct = 10;
+  oos0 = smd_stat(StatOutOfSync);
   // below the threshold: errored words only
-  order_burst(link, 6, 5, 1'b0, 1'b0);
-  // at the threshold: the word phase moves and the FIFO restarts
-  order_burst(link, 5, 5, 1'b1, 1'b1);
+  order_burst(link, 6, 5, 1'b0);
+  check(smd_stat(StatOutOfSync) == oos0, "model: no out-of-sync below the threshold");
+  // at the threshold: the word phase moves and back, and the FIFO restarts
+  order_burst(link, 5, 5, 1'b1);
   // 0 acts as 1
-  order_burst(link, 0, 1, 1'b1, 1'b1);
-  // above err_consecutive: out of sync by errored crossings with no move
-  order_burst(link, 15, 10, 1'b0, 1'b1);
+  order_burst(link, 0, 1, 1'b1);
+  // over err_consecutive and under the threshold: out of sync by errored crossings, no move
+  order_burst(link, 15, 10, 1'b0);
+  rd_align_counter(link, AlignCntOutOfSync, count);
+  check(count == 3, $sformatf("link %0d out of sync %0d times, expected 3", link, count));
+  rd_link_counter(link, RxCntFifoSlip, count);
+  check(count == 0, $sformatf("link %0d: %0d FIFO slips counted for word-phase moves", link, count));
   wr(RegRxControl, RxControlReset);
   accept_ppm = 25000;
   wait_x(500);
