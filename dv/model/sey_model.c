@@ -65,6 +65,9 @@ typedef struct {
   int64_t drain_delta;
   int may_early;
   int64_t admit_from; /* first row a search may admit the link in */
+  int64_t enable_s;   /* crossing of the LINK_ENABLE set the search follows, -1 none */
+  int64_t enable_b;   /* crossing in which its first marker from then on entered the delay line */
+  int prev_delay;     /* total delay before the link was disabled */
   int last_normal;    /* both words of the latest stub normal */
   int64_t entry_c;    /* a stub of sequence seq enters the delay line in crossing seq + entry_c */
   int entry_known;
@@ -365,6 +368,8 @@ static void link_clear_state(link_t *l) {
   l->restart_clean_t = 0;
   l->may_early = 0;
   l->admit_from = -1;
+  l->enable_s = -1;
+  l->enable_b = -1;
   l->drain_delta = -1;
   l->delay = -1;
   l->first_seen_after_search = -1;
@@ -501,6 +506,7 @@ void sm_link_restart(int link, int64_t t_clean_ps) {
   l->restart_t0 = m.w_last >= 0 ? row_at(m.w_last)->t + CROSSING_PS : 0;
   l->state = SM_LS_RESTART;
   l->entry_known = 0;
+  l->enable_s = -1;
   l->restart_clean_t = t_clean_ps;
   /* the receive side counts its clean run afresh */
   if (l->run_active && l->run_start_t < t_clean_ps) l->run_start_t = t_clean_ps;
@@ -594,6 +600,7 @@ static void predict_by_k(row_t *r, int n, int64_t *delta_out) {
 
 static void declare_out_of_sync(link_t *l, row_t *r) {
   l->state = SM_LS_SEARCH;
+  l->enable_s = -1;
   l->search_from_t = r->t;
   l->may_early = 0;
   l->first_seen_after_search = -1;
@@ -652,9 +659,49 @@ static void row_aligned(row_t *r, int n) {
   if (oos) declare_out_of_sync(l, r);
 }
 
+static int64_t arrival_between(int n, int64_t lo, int64_t hi);
+
+/* A link enabled again in crossing S with a clean input from S on comes back in the row of S + orbit + 1
+   when its arrival is unchanged, otherwise in the row after the later of S + orbit and b + 2, b being
+   the crossing in which its first marker from S on entered the delay line. Returns 0 where the model
+   cannot follow it and the search is judged within its window. */
+static int enable_search(row_t *r, int n) {
+  link_t *l = L(n);
+  int64_t s = l->enable_s;
+  if (!l->entry_known || !m.align_known || l->prev_delay < 0 || m.ra_active) return 0;
+  inst_t *first = inst_by_seq(n, s - l->entry_c);
+  if (!first || !l->run_active || l->run_start_t > first->t_pin) return 0;
+  if (l->enable_b < 0) l->enable_b = arrival_between(n, s, r->w - 1);
+  r->status[n] = SM_ST_MASKED;
+  r->stub[n] = 0;
+  r->ok[n] = SM_OK_MASKED;
+  if (l->enable_b < 0) return 1;
+  int orbit = m.stream_orbit;
+  int64_t zero_row = m.a_w0 - m.a_k0;
+  int total = (int)(((zero_row - l->enable_b) % orbit + orbit) % orbit);
+  int64_t admit = total == l->prev_delay ? s + orbit + 1 : (s + orbit > l->enable_b + 2 ? s + orbit : l->enable_b + 2) + 1;
+  if (r->w < admit) return 1;
+  int autod = total - m.offset;
+  l->enable_s = -1;
+  if (autod < 0 || autod > 63 + m.ra_guard) {
+    l->state = SM_LS_OUT_OF_RANGE;
+    return 1;
+  }
+  l->state = SM_LS_ALIGNED;
+  l->delay = total;
+  l->delta = l->entry_c + total;
+  l->consec = l->span = 0;
+  l->bc0_orbit_valid = 0;
+  m.stat[SM_STAT_READMIT]++;
+  if (m.verbose) printf("[model] link %d enabled in crossing %lld admitted in row %lld\n", n, (long long)s, (long long)r->w);
+  row_aligned(r, n);
+  return 1;
+}
+
 static void row_search(row_t *r, int n) {
   link_t *l = L(n);
   int64_t delta = -1;
+  if (l->enable_s >= 0 && enable_search(r, n)) return;
   if (l->state == SM_LS_RESTART && l->drain_delta >= 0) {
     inst_t *e = inst_by_seq(n, r->w - l->drain_delta);
     if (e && e->t_pin < l->restart_t0) {
@@ -792,6 +839,7 @@ static void apply_enable(uint32_t value, int64_t w, int64_t t) {
     int was = (m.enable >> n) & 1, now = (value >> n) & 1;
     if (was == now) continue;
     if (!now) {
+      l->prev_delay = l->state == SM_LS_ALIGNED ? l->delay : -1;
       l->state = SM_LS_DISABLED;
       l->delay = -1;
       continue;
@@ -801,6 +849,8 @@ static void apply_enable(uint32_t value, int64_t w, int64_t t) {
     l->search_from_t = t - CROSSING_PS;
     l->may_early = 1;
     l->admit_from = w + m.orbit;
+    l->enable_s = w - 1;
+    l->enable_b = -1;
     l->first_seen_after_search = -1;
   }
   m.enable = value & 0xFFFF;
@@ -821,11 +871,15 @@ static void realign_start(int64_t w) {
   m.no_oos_row = w;
 }
 
-static int link_locked(int n, int64_t t) {
+/* locked: the FIFO runs and the word entering the delay line in crossing w has both statuses normal */
+static int link_locked(int n, int64_t w, int64_t t) {
   link_t *l = L(n);
-  if (t - l->last_push_t > CROSSING_PS || !l->last_normal) return 0;
-  if (l->state == SM_LS_RESTART && l->restart_clean_t > t - 8 * CROSSING_PS) return 0;
-  return 1;
+  if (l->state == SM_LS_RESTART) return 0;
+  if (l->entry_known) {
+    inst_t *x = inst_by_seq(n, w - l->entry_c);
+    return x && x->st0 == SM_RX_NORMAL && x->st1 == SM_RX_NORMAL;
+  }
+  return t - l->last_push_t <= CROSSING_PS && l->last_normal;
 }
 
 /* the first clean word with the BC0 marker entering the delay line in crossings lo to hi */
@@ -901,7 +955,7 @@ static void realign_step(int64_t w, int64_t t) {
     if (count > 65535) count = 65535;
     uint32_t locked = 0;
     for (int n = 0; n < SM_LINKS; n++)
-      if (((m.enable >> n) & 1) && link_locked(n, t)) locked |= 1u << n;
+      if (((m.enable >> n) & 1) && link_locked(n, w, t)) locked |= 1u << n;
     int limit = m.align_timeout < LOCK_EARLIEST ? LOCK_EARLIEST : m.align_timeout;
     if (count >= LOCK_EARLIEST && locked == (m.enable & 0xFFFF)) {
       m.ra_timeout = 0;
@@ -936,8 +990,8 @@ static void realign_step(int64_t w, int64_t t) {
       m.no_oos_row = -1;
       return;
     }
-    /* a link taking part with no arrival at the measurement's limit is not covered by the rules */
-    m.ra_active = all ? 3 : 4;
+    /* a link taking part with no arrival when the measurement ends stays masked and searches */
+    m.ra_active = 3;
     m.ra_admit = w + REALIGN_ADMIT;
     return;
   }

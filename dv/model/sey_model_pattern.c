@@ -188,8 +188,8 @@ static void step(play_t *s, int event, int pulse) {
     s->count[SMP_STAT_STARTS]++;
     if (pulse_start && !start) s->count[SMP_STAT_PULSE_STARTS]++;
   } else if (s->running) {
-    /* a last address lowered below the current one ends playback instead of wrapping */
-    if (s->addr == last && loop) {
+    /* a pass ends at the last address or past it, where the last address was lowered below it */
+    if (s->addr >= last && loop) {
       s->addr = 0;
       s->count[SMP_STAT_LOOPS]++;
     } else if (s->addr >= last) {

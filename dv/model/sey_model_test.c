@@ -691,6 +691,23 @@ static void test_write_timing(void) {
   }
   expect(wrong == 0, "LINK_ENABLE: rows up to S as sent, masked from S + 1");
   expect(sm_active(SM_ACT_ENABLE) == (0xFFFF & ~(1 << 7)), "LINK_ENABLE value in force");
+
+  /* set again with its input clean and its arrival unchanged: back in the row of S + orbit + 1 */
+  s = w_now + 3;
+  sm_reg_write(SEY_REG_LINK_ENABLE, 0xFFFF, s, s);
+  for (int i = 0; i < ORBIT + 10; i++) step(0, 0);
+  wrong = 0;
+  for (int64_t w = s + ORBIT - 1; w <= s + ORBIT + 3; w++) {
+    int st, ok;
+    uint32_t stub, truth;
+    if (!sm_row_get(w, 7, &st, &stub, &ok)) {
+      wrong++;
+      continue;
+    }
+    if (w <= s + ORBIT && (ok != SM_OK_MASKED || st != SM_ST_MASKED)) wrong++;
+    if (w > s + ORBIT && (ok != SM_OK_EXACT || st != truth_status(7, w, &truth) || stub != truth)) wrong++;
+  }
+  expect(wrong == 0, "LINK_ENABLE set: masked up to the row of S + orbit, as sent from S + orbit + 1");
 }
 
 /* a realign-all command with nothing moved: masked from the row after its crossing, lock in S + 9, and

@@ -361,10 +361,10 @@
           "three starts by test pulse and three by COMMAND");
     check(smp_stat(PatStatLoops) > 4 && smp_stat(PatStatEnds) == 1 && smp_stat(PatStatStops) == 4,
           "looping, one-shot end and four stops played");
-    // every start, stop and pattern word written over I2C: the fourteen words loaded, the word
-    // rewritten during playback, the four words of the upset link, three starts, three stops and the
-    // start with the stop
-    timed = 14 + 1 + PatternUpsetWords + 7;
+    // every start, stop, pattern word and playback setting written over I2C: the fourteen words
+    // loaded, the word rewritten during playback, the four words of the upset link, three starts, three
+    // stops, the start with the stop, and three PATTERN_ENABLE and four PATTERN_CONTROL writes
+    timed = 14 + 1 + PatternUpsetWords + 7 + 7;
     check(smp_stat(PatStatTimed) == timed, $sformatf(
           "%0d writes held to an exact take-effect crossing, expected %0d",
           smp_stat(
