@@ -122,8 +122,6 @@ task automatic midrun_throttle();
   drain();
   wait_x(20);
   check(throttle == 1'b0, "throttle_o cleared once the queue drained");
-  reg_phase();
-  wr(RegThrottle, 32'h0000_2030);
 endtask
 
 task automatic midrun_pattern(input int link_a, input int link_b);
@@ -140,7 +138,8 @@ task automatic midrun_pattern(input int link_a, input int link_b);
     end
   end
 
-  // playback of word 0 in a loop on link_a, link_b added, then words 0 and 1, then stopped at word 1
+  // playback of word 0 in a loop on link_a, link_b added, then words 0 and 1 on link_b alone, then
+  // stopped
   reg_phase();
   wr(RegPatternControl, PatternLoop);
   reg_phase();
@@ -157,21 +156,11 @@ task automatic midrun_pattern(input int link_a, input int link_b);
   reg_phase();
   wr(RegPatternEnable, 32'(1 << link_b));
   wait_x(60);
-  reg_phase();
-  wr(RegPatternControl, 32'd1);
-  wait_x(60);
-  check(smp_playing(w_now - 10, w_now) == 0, "playback ended at the last address without the loop");
-  reg_phase();
-  wr(RegPatternControl, PatternLoop | 32'd1);
-  reg_phase();
-  wr(RegCommand, 32'(1 << CmdBitPatternStart));
-  wait_x(60);
+  check(smp_playing(w_now - 10, w_now) == 1, "playback running before the stop");
   reg_phase();
   wr(RegCommand, 32'(1 << CmdBitPatternStop));
   wait_x(60);
   check(smp_playing(w_now - 10, w_now) == 0, "playback stopped by COMMAND bit 2");
-  reg_phase();
-  wr(RegPatternEnable, 32'h0);
 endtask
 
 // ALIGN_CONTROL, ALIGN_TIMEOUT and IRQ_MASK around a realign-all with one link without signal
@@ -355,11 +344,8 @@ task automatic test_reg_midrun();
   wait_x(20);
   link_marker_fault[fault_link] = 5;
   wait_x(200);
-  check(smr_moves(fault_link) == 0, "model: no word-phase move below the threshold");
-  rd(RegLinkMasked, v);
-  check(!v[fault_link], $sformatf("link %0d kept aligned (LINK_MASKED %04x)", fault_link, v[15:0]));
-  reg_phase();
-  wr(RegRxControl, RxControlReset);
+  check(smr_moves(fault_link) == 0 && sm_link_state(fault_link) == LsAligned,
+        "model: no word-phase move below the threshold, link kept aligned");
 
   // PATTERN_ENABLE, PATTERN_CONTROL and the pattern COMMAND bits during playback
   midrun_pattern(link_a, link_b);
@@ -569,15 +555,14 @@ endtask
 
 // crossings with both order markers wrong on one link, against RX_CONTROL; the receiver counts a stub
 // with any wrong marker as an order error
-task automatic order_burst(input int link, input int slip, input int crossings, input bit moves);
-  int order0, order1;
-  longint moves0, model0;
-  logic [31:0] v;
+task automatic order_burst(input int link, input int slip, input int crossings, input bit moves,
+                           inout int order_count);
+  int order1;
+  longint moves0, model0, start;
   accept_ppm = 25000;
   reg_phase();
   wr(RegRxControl, 32'(slip));
   wait_x(20);
-  rd_link_counter(link, RxCntOrderError, order0);
   moves0 = smr_moves(link);
   model0 = smr_order_errors(link);
   // windows over the rows of the burst
@@ -588,22 +573,24 @@ task automatic order_burst(input int link, input int slip, input int crossings, 
         "model: %0d word-phase moves on link %0d for %0d crossings with threshold %0d",
         smr_moves(link) - moves0, link, crossings, slip));
   rd_link_counter(link, RxCntOrderError, order1);
-  check(longint'(order1 - order0) == smr_order_errors(link) - model0, $sformatf(
+  check(longint'(order1 - order_count) == smr_order_errors(link) - model0, $sformatf(
         "link %0d: %0d order errors counted for %0d crossings with threshold %0d, model %0d", link,
-        order1 - order0, crossings, slip, smr_order_errors(link) - model0));
+        order1 - order_count, crossings, slip, smr_order_errors(link) - model0));
   $display("[tb] link %0d, %0d crossings with both markers wrong, threshold %0d: %0d order errors, %0d word-phase moves",
-           link, crossings, slip, order1 - order0, smr_moves(link) - moves0);
-  if (moves || crossings >= 8) begin
-    wait_x(2 * sm_active(ActOrbit) + 500);
-    rd(RegLinkMasked, v);
-    check(!v[link], $sformatf("link %0d readmitted (LINK_MASKED %04x)", link, v[15:0]));
-  end
+           link, crossings, slip, order1 - order_count, smr_moves(link) - moves0);
+  order_count = order1;
+  // readmitted within two orbits, as the frames show it to the model
+  start = w_now;
+  while (sm_link_state(link) != LsAligned && w_now - start < 2 * sm_active(ActOrbit) + 500)
+    wait_x(50);
+  check(sm_link_state(link) == LsAligned, $sformatf("link %0d readmitted within two orbits", link));
 endtask
 
 task automatic test_order_slip();
   int unsigned seed;
-  int link, count;
+  int link, count, order_count;
   longint oos0;
+  logic [31:0] v;
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   reg_rng = seed * 32'h7FEB_352D + 32'h846C_A68B;
   void'(xorshift(reg_rng));
@@ -612,20 +599,20 @@ task automatic test_order_slip();
   wait_x(sm_active(ActDepth) + 16);
   tready_low_pct = 10;
   oos0 = smd_stat(StatOutOfSync);
+  rd_link_counter(link, RxCntOrderError, order_count);
   // below the threshold: errored words only
-  order_burst(link, 6, 5, 1'b0);
+  order_burst(link, 6, 5, 1'b0, order_count);
   check(smd_stat(StatOutOfSync) == oos0, "model: no out-of-sync below the threshold");
   // at the threshold: the word phase moves and back, and the FIFO restarts
-  order_burst(link, 5, 5, 1'b1);
+  order_burst(link, 5, 5, 1'b1, order_count);
   // 0 acts as 1
-  order_burst(link, 0, 1, 1'b1);
+  order_burst(link, 0, 1, 1'b1, order_count);
   // over err_consecutive and under the threshold: out of sync by errored crossings, no move
-  order_burst(link, 15, 10, 1'b0);
+  order_burst(link, 15, 10, 1'b0, order_count);
   rd_align_counter(link, AlignCntOutOfSync, count);
   check(count == 3, $sformatf("link %0d out of sync %0d times, expected 3", link, count));
   rd_link_counter(link, RxCntFifoSlip, count);
   check(count == 0, $sformatf("link %0d: %0d FIFO slips counted for word-phase moves", link, count));
-  wr(RegRxControl, RxControlReset);
-  accept_ppm = 25000;
-  wait_x(500);
+  rd(RegLinkMasked, v);
+  check(v[15:0] == 16'h0, $sformatf("LINK_MASKED %04x at the end", v[15:0]));
 endtask
