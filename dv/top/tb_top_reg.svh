@@ -1,6 +1,3 @@
-// register writes in mid-run, shadowed writes in a stretched crossing, orbit changes at the orbit end
-// and the receiver's order-slip threshold
-
 import "DPI-C" function int sm_align_wait(
   output longint w_start,
   output longint w_end
@@ -86,8 +83,6 @@ task automatic handover_first(input int links, input longint disc_lo, input long
            w_now, last_reference, masked[15:0], disc_lo, disc_hi);
   void'(smd_align(w_now + 1, last_reference, masked, disc_lo, disc_hi));
 endtask
-
-// ---------------------------------------------------------------------------------------------------
 
 task automatic midrun_throttle();
   int count;
@@ -380,8 +375,6 @@ task automatic test_reg_realign();
   check(v[15:0] == 16'h0, $sformatf("LINK_MASKED %04x at the end", v[15:0]));
 endtask
 
-// ---------------------------------------------------------------------------------------------------
-
 // A held WINDOW_SIZE write whose last data bit is sampled in the stretched crossing of a re-phase, with
 // a Resync before it whose application the accepts delay to one crossing count_before, in or after the
 // crossing the write takes effect in
@@ -478,8 +471,6 @@ task automatic test_shadow_stretch();
   end
 endtask
 
-// ---------------------------------------------------------------------------------------------------
-
 localparam int OrbitEndLinks = 4;
 
 // an orbit change applied in the crossing whose row has aligned crossing a, with windows over the rows
@@ -550,8 +541,6 @@ task automatic test_orbit_end();
   handover_first(OrbitEndLinks, lo, hi);
   wait_x(200);
 endtask
-
-// ---------------------------------------------------------------------------------------------------
 
 // crossings with both order markers wrong on one link, against RX_CONTROL; the receiver counts a stub
 // with any wrong marker as an order error
