@@ -136,7 +136,7 @@ static struct {
   int shadow_written;
   int shadow_applied;
   int armed;
-  /* realign-all: guard, lock wait and its timeout */
+  /* realign-all in progress */
   int guard;
   int align_timeout;
   int ra_active; /* 0 none, 1 waiting for lock, 2 measuring, 3 admitting, 4 end not predicted */
@@ -831,8 +831,8 @@ void sm_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
   if (addr == SEY_REG_LINK_ENABLE) x->w_lo = x->w_hi = x->w_hi + 1;
 }
 
-/* applied before the row of S + 1: a cleared link is masked from that row, a set one searches with its
-   clean run counted from the word entering in S, and is admitted no earlier than the row of S + orbit + 1 */
+/* Applied before the row of S + 1. A cleared link is masked from that row. A set one searches with its
+   clean run counted from the word entering in S and is admitted no earlier than the row of S + orbit + 1. */
 static void apply_enable(uint32_t value, int64_t w, int64_t t) {
   for (int n = 0; n < SM_LINKS; n++) {
     link_t *l = L(n);
@@ -856,8 +856,9 @@ static void apply_enable(uint32_t value, int64_t w, int64_t t) {
   m.enable = value & 0xFFFF;
 }
 
-/* realign-all, predicted for links whose delay-line entry is known; the rows from its start are masked
-   until it admits the links, or, where its end cannot be predicted, until the earliest end */
+/* A realign-all is followed to its end for links whose delay-line entry is known. The rows from its
+   start are masked until it admits the links, or until its earliest end where that end cannot be
+   followed. */
 
 static void realign_start(int64_t w) {
   m.ra_active = 1;
@@ -871,7 +872,7 @@ static void realign_start(int64_t w) {
   m.no_oos_row = w;
 }
 
-/* locked: the FIFO runs and the word entering the delay line in crossing w has both statuses normal */
+/* a link is locked when its FIFO runs and the word entering its delay line in crossing w is normal */
 static int link_locked(int n, int64_t w, int64_t t) {
   link_t *l = L(n);
   if (l->state == SM_LS_RESTART) return 0;
@@ -1001,8 +1002,8 @@ static void realign_step(int64_t w, int64_t t) {
   }
 }
 
-/* rows of a realign-all: every enabled link masked from the row after its start until it admits
-   them; where its end is not predicted, until the earliest end and then open until the hand-over */
+/* Every enabled link is masked from the row after the start of a realign-all until it admits them.
+   Where the end is not followed, rows after the earliest end stay open until the hand-over. */
 static int realign_row(row_t *r, int n) {
   if (!m.ra_active || r->w <= m.ra_start || !((m.enable >> n) & 1)) return 0;
   r->status[n] = SM_ST_MASKED;
