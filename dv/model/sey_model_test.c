@@ -3,6 +3,7 @@
 #include <string.h>
 
 #include "sey_model.h"
+#include "sey_model_rx.h"
 #include "sey_model_pattern.h"
 #include "sey_roc_regs.h"
 
@@ -236,6 +237,7 @@ static int feed(const uint32_t *f, int n) {
 
 static void start_system(void) {
   sm_init();
+  guard = 0;
   for (int n = 0; n < SM_LINKS; n++) off[n] = 100 + (int)(rnd() % 50);
   w_now = 0;
   sm_core_reset(0, 0);
@@ -394,9 +396,9 @@ static void test_system(void) {
                    stub != truth))
       wrong++;
     if (!sm_row_get(ap3 + 1, l, &st, &stub, &ok) || ok != SM_OK_EXACT || st != SM_ST_MASKED) wrong++;
-    if (l != 5 && (!sm_row_get(ap3 + 2, l, &st, &stub, &ok) || ok == SM_OK_EXACT)) wrong++;
+    if (l != 5 && (!sm_row_get(ap3 + 2, l, &st, &stub, &ok) || ok != SM_OK_MASKED)) wrong++;
   }
-  expect(wrong == 0, "orbit application row through the old delays, next row masked, the one after open");
+  expect(wrong == 0, "orbit application row through the old delays, every link masked in the rows after it");
 
   /* frames: the row of the application as sent, an empty frame for the next */
   before = sm_failed();
@@ -644,7 +646,7 @@ static void test_ring(void) {
 }
 
 /* a write reported for crossing S acts there: TRUNC_LIMIT from the accept of S, a shadow write in
-   the crossing of the application waits for the next Resync, LINK_ENABLE masks from row S + 3 */
+   the crossing of the application waits for the next Resync, LINK_ENABLE masks from row S + 1 */
 static void test_write_timing(void) {
   memset(stubs, 0, sizeof stubs);
   memset(st_override, 0, sizeof st_override);
@@ -686,12 +688,91 @@ static void test_write_timing(void) {
       wrong++;
       continue;
     }
-    if (w < s && (ok != SM_OK_EXACT || st != truth_status(7, w, &truth) || stub != truth)) wrong++;
-    if (w >= s && w <= s + 2 && ok != (SM_OK_EXACT | SM_OK_MASKED)) wrong++;
-    if (w > s + 2 && (ok != SM_OK_MASKED || st != SM_ST_MASKED)) wrong++;
+    if (w <= s && (ok != SM_OK_EXACT || st != truth_status(7, w, &truth) || stub != truth)) wrong++;
+    if (w > s && (ok != SM_OK_MASKED || st != SM_ST_MASKED)) wrong++;
   }
-  expect(wrong == 0, "LINK_ENABLE: rows before S as sent, S to S + 2 either, masked from S + 3");
+  expect(wrong == 0, "LINK_ENABLE: rows up to S as sent, masked from S + 1");
   expect(sm_active(SM_ACT_ENABLE) == (0xFFFF & ~(1 << 7)), "LINK_ENABLE value in force");
+
+  /* set again with its input clean and its arrival unchanged: back in the row of S + orbit + 1 */
+  s = w_now + 3;
+  sm_reg_write(SEY_REG_LINK_ENABLE, 0xFFFF, s, s);
+  for (int i = 0; i < ORBIT + 10; i++) step(0, 0);
+  wrong = 0;
+  for (int64_t w = s + ORBIT - 1; w <= s + ORBIT + 3; w++) {
+    int st, ok;
+    uint32_t stub, truth;
+    if (!sm_row_get(w, 7, &st, &stub, &ok)) {
+      wrong++;
+      continue;
+    }
+    if (w <= s + ORBIT && (ok != SM_OK_MASKED || st != SM_ST_MASKED)) wrong++;
+    if (w > s + ORBIT && (ok != SM_OK_EXACT || st != truth_status(7, w, &truth) || stub != truth)) wrong++;
+  }
+  expect(wrong == 0, "LINK_ENABLE set: masked up to the row of S + orbit, as sent from S + orbit + 1");
+}
+
+/* a realign-all command at guard 2 with nothing moved: masked from the row after its crossing, lock in S + 9,
+   then delays longer by the guard from the row after its admission */
+static void test_realign(void) {
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  global_offset = 0;
+  start_system();
+  for (int i = 0; i < 200; i++) step(0, 0);
+  sm_reg_write(SEY_REG_ALIGN_CONTROL, 2, w_now + 1, w_now + 1);
+  int64_t s = w_now + 3;
+  sm_reg_write(SEY_REG_COMMAND, SEY_COMMAND_REALIGN, s, s);
+  for (int i = 0; i < ORBIT + 200; i++) step(0, 0);
+  int64_t start = -1, end = -1;
+  int timeout = sm_align_wait(&start, &end);
+  expect(timeout == 0 && start == s && end == s + 9, "realign-all lock wait ends in S + 9");
+  int64_t first = -1;
+  int wrong = 0;
+  for (int64_t w = s; w < w_now - 1; w++) {
+    for (int l = 0; l < SM_LINKS; l++) {
+      int st, ok;
+      uint32_t stub, truth;
+      if (!sm_row_get(w, l, &st, &stub, &ok)) {
+        wrong++;
+        continue;
+      }
+      if (first < 0 && w > s && st != SM_ST_MASKED) first = w;
+      int masked = w > s && (first < 0 || w < first);
+      if (masked && (ok != SM_OK_MASKED || st != SM_ST_MASKED)) wrong++;
+      guard = first >= 0 && w >= first ? 2 : 0;
+      if (!masked && (ok != SM_OK_EXACT || st != truth_status(l, w, &truth) || stub != truth)) wrong++;
+    }
+  }
+  expect(first > end + 21 && wrong == 0, "realign-all rows masked until its admission, then later by the guard of 2");
+}
+
+/* both order markers wrong in consecutive crossings of link 4: below RX_CONTROL the stubs are errored,
+   at it the word phase moves and the link restarts */
+static void test_order_slip(void) {
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  global_offset = 0;
+  start_system();
+  sm_reg_write(SEY_REG_RX_CONTROL, 6, w_now + 1, w_now + 1);
+  for (int i = 0; i < 20; i++) step(0, 0);
+  for (int i = 0; i < 5; i++) {
+    int64_t seq = w_now + i;
+    push_links(seq);
+    stubs[4][seq % 8192] ^= (1u << 31) | (1u << 15);
+  }
+  for (int i = 0; i < 100; i++) step(0, 0);
+  expect(smr_moves(4) == 0 && sm_link_state(4) == SM_LS_ALIGNED, "five crossings below a threshold of six");
+  sm_reg_write(SEY_REG_RX_CONTROL, 5, w_now + 1, w_now + 1);
+  for (int i = 0; i < 20; i++) step(0, 0);
+  for (int i = 0; i < 5; i++) {
+    int64_t seq = w_now + i;
+    push_links(seq);
+    stubs[4][seq % 8192] ^= (1u << 31) | (1u << 15);
+  }
+  for (int i = 0; i < 100; i++) step(0, 0);
+  expect(smr_moves(4) == 2 && sm_link_state(4) == SM_LS_RESTART,
+         "five crossings at a threshold of five move the word phase and back, and restart the link");
 }
 
 /* a fresh stub for every crossing, so that a long run does not reuse stubs sent with another offset */
@@ -828,6 +909,8 @@ int main(void) {
   test_ring();
   test_write_timing();
   test_guard();
+  test_realign();
+  test_order_slip();
   sm_report();
   printf("%d passed, %d failed\n", passed, failed + 0);
   return failed ? 1 : 0;
