@@ -16,7 +16,8 @@ TOP_JOBS ?= 8
 TOP_TIMEOUT ?= 600
 TOP_TB := dv/top/tb_top_pkg.sv dv/top/tb_link_driver.sv dv/top/tb_fcmd_driver.sv dv/top/tb_i2c_master.sv \
   dv/top/tb_axis_sink.sv dv/top/tb_trig_monitor.sv dv/top/tb_top.sv
-TOP_CSOURCES := dv/model/sey_model.c dv/model/sey_model_pattern.c dv/model/sey_model_dpi.c
+TOP_CSOURCES := dv/model/sey_model.c dv/model/sey_model_pattern.c dv/model/sey_model_prbs.c dv/model/sey_model_spy.c \
+  dv/model/sey_model_dpi.c
 # lint owns the warnings of the design, so they do not stop the test build
 TOP_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -O3 --threads 1 --timescale 1ps/1ps \
   --x-initial unique --x-assign unique -Irtl/pkg -Idv/top $(LINT_WAIVERS) dv/top/tb_top.vlt
@@ -55,6 +56,6 @@ $(foreach test,$(patsubst top_%,%,$(TOP_TESTS)),$(eval $(call top_test,$(test)))
 .PHONY: top_model
 top_model:
 	@mkdir -p $(TOP_BUILD)
-	@gcc -std=c11 -O2 -Wall -Wextra -Werror -Isw -Idv/model dv/model/sey_model.c dv/model/sey_model_pattern.c \
+	@gcc -std=c11 -O2 -Wall -Wextra -Werror -Isw -Idv/model dv/model/sey_model.c dv/model/sey_model_pattern.c dv/model/sey_model_prbs.c dv/model/sey_model_spy.c \
 	  dv/model/sey_model_test.c -lz -o $(TOP_BUILD)/model_test
 	@$(TOP_BUILD)/model_test

@@ -7,6 +7,8 @@
 #include <zlib.h>
 
 #include "sey_model_pattern.h"
+#include "sey_model_prbs.h"
+#include "sey_model_spy.h"
 #include "sey_roc_regs.h"
 
 #define CROSSING_PS 25000
@@ -123,6 +125,7 @@ static struct {
   long stat[SM_STAT_COUNT];
   /* configuration */
   uint32_t enable;
+  uint32_t prbs;
   int depth, window, orbit, offset, trunc;
   int err_consecutive, err_in_span;
   int old_consecutive, old_in_span;
@@ -309,6 +312,7 @@ static int clamp_trunc(uint32_t v) {
 
 static void config_reset(void) {
   m.enable = SEY_LINK_ENABLE_RESET;
+  m.prbs = SEY_PRBS_ENABLE_RESET;
   m.depth = clamp_depth(SEY_LATENCY_DEPTH_RESET);
   m.window = clamp_window(SEY_WINDOW_SIZE_RESET);
   m.orbit = clamp_orbit(SEY_ORBIT_LENGTH_RESET);
@@ -355,6 +359,8 @@ void sm_init(void) {
   m.verbose = v;
   config_reset();
   smp_init();
+  sm_prbs_init();
+  sm_spy_init();
   for (int n = 0; n < SM_LINKS; n++) {
     link_t *l = L(n);
     for (int k = 0; k < MAX_ORBIT; k++) l->by_k[k][0] = l->by_k[k][1] = -1;
@@ -386,6 +392,8 @@ void sm_core_reset(int64_t w, int64_t t_ps) {
   m.nsampled = 0;
   config_reset();
   smp_core_reset();
+  sm_prbs_core_reset();
+  sm_spy_core_reset();
   m.evt = 0;
   m.bx_known = 0;
   m.align_known = 0;
@@ -421,6 +429,7 @@ void sm_core_release(int64_t w) {
 
 void sm_link_push(int link, int64_t seq, int k, uint32_t stub, int st0, int st1, int64_t t_pin_ps) {
   if (link < 0 || link >= SM_LINKS || seq < 0) return;
+  sm_prbs_push(link, stub, st0, st1, t_pin_ps);
   link_t *l = L(link);
   inst_t *e = &l->hist[seq % HIST];
   e->present = 1;
@@ -554,6 +563,7 @@ static void declare_out_of_sync(link_t *l, row_t *r) {
   l->may_early = 0;
   l->first_seen_after_search = -1;
   m.stat[SM_STAT_OUT_OF_SYNC]++;
+  sm_spy_out_of_sync((int)(l - m.links), r->w);
   if (m.verbose) printf("[model] link %d out of sync at row %lld\n", (int)(l - m.links), (long long)r->w);
 }
 
@@ -736,6 +746,8 @@ static void compute_row(int64_t w, int64_t t) {
 
 void sm_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
   smp_reg_write(addr, value, w_lo, w_hi);
+  sm_prbs_reg_write(addr, value, w_lo, w_hi);
+  sm_spy_reg_write(addr, value, w_lo, w_hi);
   if (m.nwrites >= 64) {
     sm_fail("model register write queue full");
     return;
@@ -745,7 +757,7 @@ void sm_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
   x->value = value;
   x->w_lo = w_lo;
   x->w_hi = w_hi < w_lo ? w_lo : w_hi;
-  if (addr == SEY_REG_LINK_ENABLE) x->w_hi += ENABLE_OPEN_ROWS;
+  if (addr == SEY_REG_LINK_ENABLE || addr == SEY_REG_PRBS_ENABLE) x->w_hi += ENABLE_OPEN_ROWS;
   x->applied_lo = 0;
 }
 
@@ -763,7 +775,7 @@ static void apply_enable(uint32_t value, int64_t w_hi, int at_hi, int64_t t) {
   }
   for (int n = 0; n < SM_LINKS; n++) {
     link_t *l = L(n);
-    int was = (m.enable >> n) & 1, now = (value >> n) & 1;
+    int was = ((m.enable & ~m.prbs) >> n) & 1, now = (value >> n) & 1;
     if (was == now) continue;
     l->band_hi = w_hi;
     if (!now) l->disable_at_band_end = 1;
@@ -775,7 +787,6 @@ static void apply_enable(uint32_t value, int64_t w_hi, int at_hi, int64_t t) {
       l->first_seen_after_search = -1;
     }
   }
-  m.enable = value & 0xFFFF;
 }
 
 static void apply_writes(int64_t w, int64_t t) {
@@ -783,7 +794,15 @@ static void apply_writes(int64_t w, int64_t t) {
     regw_t *x = &m.writes[i];
     if (!x->applied_lo && w >= x->w_lo) {
       x->applied_lo = 1;
-      if (x->addr == SEY_REG_LINK_ENABLE) apply_enable(x->value, x->w_hi, 0, t);
+      /* a link in PRBS mode is masked as a disabled one */
+      if (x->addr == SEY_REG_LINK_ENABLE) {
+        apply_enable(x->value & ~m.prbs, x->w_hi, 0, t);
+        m.enable = x->value & 0xFFFF;
+      }
+      if (x->addr == SEY_REG_PRBS_ENABLE) {
+        apply_enable(m.enable & ~x->value, x->w_hi, 0, t);
+        m.prbs = x->value & 0xFFFF;
+      }
     }
     if (w < x->w_hi) continue;
     switch (x->addr) {
@@ -793,7 +812,8 @@ static void apply_writes(int64_t w, int64_t t) {
         if (x->value & SEY_COMMAND_REALIGN) sm_link_unknown(-1);
         break;
       case SEY_REG_LINK_ENABLE:
-        apply_enable(x->value, x->w_hi, 1, t);
+      case SEY_REG_PRBS_ENABLE:
+        apply_enable(m.enable & ~m.prbs, x->w_hi, 1, t);
         break;
       case SEY_REG_LATENCY_DEPTH:
         m.sh_depth = clamp_depth(x->value);
@@ -1100,6 +1120,8 @@ void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
     r->t = t_ps;
   }
   smp_crossing(w, serve, byte, m.in_reset);
+  sm_prbs_crossing(w, t_ps, m.in_reset);
+  sm_spy_crossing(w, serve, byte, m.in_reset);
   do_reads(w);
 
   /* shadow configuration waits for a crossing with no window open or pending */
@@ -1895,6 +1917,11 @@ int sm_pending(void) { return (int)(m.acc_tail - m.acc_head); }
 int sm_outstanding(void) { return (int)(m.accepts_since_reset - m.completed_since_reset); }
 int sm_link_state(int link) { return L(link)->state; }
 int sm_link_delta(int link) { return (int)L(link)->delta; }
+
+double sm_link_fifo_lat(int link) {
+  if (link < 0 || link >= SM_LINKS) return -1;
+  return L(link)->have_fifo_lat ? L(link)->fifo_lat : median_fifo_lat();
+}
 int sm_event_counter(void) { return (int)m.evt; }
 int sm_bx(void) { return m.bx_known ? m.bx : -1; }
 

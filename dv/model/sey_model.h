@@ -87,6 +87,7 @@ int sm_outstanding(void);
 int64_t sm_expected_shadow_apply(void);
 int sm_link_state(int link);
 int sm_link_delta(int link);
+double sm_link_fifo_lat(int link);
 int sm_event_counter(void);
 int sm_bx(void);
 int sm_aligned_crossing(int64_t w);

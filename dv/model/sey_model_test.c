@@ -4,6 +4,7 @@
 
 #include "sey_model.h"
 #include "sey_model_pattern.h"
+#include "sey_model_prbs.h"
 #include "sey_roc_regs.h"
 
 #define ORBIT 3564
@@ -693,7 +694,121 @@ static void test_write_timing(void) {
   expect(sm_active(SM_ACT_ENABLE) == (0xFFFF & ~(1 << 7)), "LINK_ENABLE value in force");
 }
 
+/* PRBS-31 of O.150 bit by bit: b(k) = b(k - 31) ^ b(k - 28) */
+#define PRBS_BITS (32 * 4000 + 64)
+static uint8_t prbs_sent[PRBS_BITS], prbs_rcvd[PRBS_BITS];
+
+static void prbs_generate(uint32_t seed) {
+  for (int k = 0; k < 31; k++) prbs_sent[k] = (uint8_t)((seed >> k) & 1);
+  for (int k = 31; k < PRBS_BITS; k++) prbs_sent[k] = prbs_sent[k - 31] ^ prbs_sent[k - 28];
+}
+
+static uint32_t prbs_pair(const uint8_t *bits, int first) {
+  uint32_t v = 0;
+  for (int i = 0; i < 32; i++) v = (v << 1) | bits[first + i];
+  return v;
+}
+
+/* the predictor against a bit-serial checker, at every pairing phase, with and without bit errors */
+static void test_prbs_predictor(void) {
+  int wrong = 0, errored = 0, clean = 0;
+  for (int phase = 0; phase < 32; phase++) {
+    prbs_generate(rnd() | 1u);
+    memcpy(prbs_rcvd, prbs_sent, sizeof prbs_rcvd);
+    int pairs = (PRBS_BITS - 64) / 32;
+    for (int k = 0; k < PRBS_BITS; k++)
+      if (phase % 2 && rnd() % 700 == 0) prbs_rcvd[k] ^= 1;
+    for (int j = 1; j < pairs; j++) {
+      int first = phase + 32 * j;
+      int serial = 0;
+      for (int k = first; k < first + 32; k++) serial |= prbs_rcvd[k] != (prbs_rcvd[k - 31] ^ prbs_rcvd[k - 28]);
+      uint32_t previous = prbs_pair(prbs_rcvd, first - 32), pair = prbs_pair(prbs_rcvd, first);
+      int model = sm_prbs_predict(previous, pair) != pair;
+      if (model != serial) wrong++;
+      if (serial) errored++;
+      else clean++;
+    }
+  }
+  printf("PRBS predictor: %d pairs clean, %d errored\n", clean, errored);
+  expect(wrong == 0 && errored > 1000 && clean > 1000, "PRBS predictor equals the bit-serial checker");
+  /* a single bit error is mispredicted at its own place, 28 and 31 bits on */
+  prbs_generate(0x1234567u);
+  memcpy(prbs_rcvd, prbs_sent, sizeof prbs_rcvd);
+  prbs_rcvd[32 * 10 + 2] ^= 1;
+  int hits = 0;
+  for (int j = 1; j < 20; j++) {
+    uint32_t pair = prbs_pair(prbs_rcvd, 32 * j);
+    hits += sm_prbs_predict(prbs_pair(prbs_rcvd, 32 * (j - 1)), pair) != pair;
+  }
+  expect(hits == 2, "a bit error near the end of a pair errs that pair and the next");
+}
+
+/* lock, counted errors, lock loss, a missing pair, counters and monitor events */
+static void test_prbs_checker(void) {
+  const int a = 3, b = 11;
+  const int64_t w0 = 100;
+  prbs_generate(0x2468ACEu);
+  sm_init();
+  sm_set_verbose(-1);
+  sm_prbs_core_reset();
+  sm_prbs_reg_write(SEY_REG_PRBS_ENABLE, (1u << a) | (1u << b), w0, w0);
+  /* pair index j reaches the checkers in crossing w0 + j; per crossing, what each link sends:
+     0 clean, 1 one bit flipped, 2 not delivered */
+  static const char plan_a[] = "00000000000000000000" "1001" "000000" "11111" "0000000000000000000" "2000000000";
+  static const char plan_b[] = "00000000000000000000" "1000" "000000" "00000" "0000000000000000000" "0000000000";
+  int len = (int)strlen(plan_a);
+  int locked_a = -1;
+  for (int j = 0; j < len; j++) {
+    int64_t w = w0 + j, t = w * CROSSING_PS;
+    for (int l = 0; l < 2; l++) {
+      int link = l ? b : a;
+      char c = (l ? plan_b : plan_a)[j];
+      uint32_t pair = prbs_pair(prbs_sent, 32 * j);
+      if (c == '1') pair ^= 1u << (rnd() % 32);
+      /* the model takes two crossings from the pin to the FIFO read */
+      if (c != '2') sm_prbs_push(link, pair, SM_RX_NORMAL, SM_RX_NORMAL, t - 2 * CROSSING_PS);
+    }
+    sm_prbs_crossing(w, t, 0);
+    if (locked_a < 0 && (sm_prbs_value(SM_PRBS_STATUS, 0, w) >> a) & 1) locked_a = j;
+  }
+  int64_t end = w0 + len - 1;
+  /* the first pair has no history, so lock comes with pair 16 after it */
+  expect(locked_a == 16, "PRBS lock after 16 clean pairs following the first");
+  /* link a: pairs 20 and 23 (two with one pair between, flips errors as the next pairs may carry
+     them), a run of five that loses the lock after four counted, then after relocking a missing
+     pair and the pair after it */
+  int64_t err_a = sm_prbs_value(SM_PRBS_COUNTER, 200 + a, end);
+  int64_t loss_a = sm_prbs_value(SM_PRBS_COUNTER, 216 + a, end);
+  int64_t err_b = sm_prbs_value(SM_PRBS_COUNTER, 200 + b, end);
+  printf("PRBS checker: link %d %lld errored pairs, %lld lock losses; link %d %lld errored pairs\n", a,
+         (long long)err_a, (long long)loss_a, b, (long long)err_b);
+  expect(sm_prbs_stat(a, SM_PRBS_STAT_LOSSES) == 1 && loss_a == 1, "one lock loss counted");
+  expect(err_a == sm_prbs_stat(a, SM_PRBS_STAT_COUNTED) && err_a >= 2 + 4 + 1 && err_a <= 4 + 4 + 2,
+         "errored pairs counted while locked only");
+  expect(err_b >= 1 && err_b <= 2, "one flipped bit counts one or two pairs");
+  expect(((sm_prbs_value(SM_PRBS_STATUS, 0, end) >> a) & 1) == 1, "a missing pair and its successor keep the lock");
+  expect(sm_prbs_value(SM_PRBS_ALARM, 0, end) == 1, "PRBS alarm set");
+  expect(sm_prbs_value(SM_PRBS_COUNTER, 160 + 33, end) == 1, "one crossing with a lock loss");
+  /* both links err in the crossing of pair 20, so the monitor counts fewer crossings than pairs */
+  expect(sm_prbs_value(SM_PRBS_COUNTER, 160 + 32, end) < err_a + err_b, "monitor counts crossings, not pairs");
+  for (int j = len; j < len + 2; j++)
+    for (int l = 0; l < 2; l++)
+      sm_prbs_push(l ? b : a, prbs_pair(prbs_sent, 32 * j), SM_RX_NORMAL, SM_RX_NORMAL, (w0 + j - 2) * CROSSING_PS);
+  sm_prbs_reg_write(SEY_REG_COUNTER_CLEAR, 200 + a, end + 1, end + 1);
+  sm_prbs_reg_write(SEY_REG_ALARM, 1u << 16, end + 1, end + 1);
+  sm_prbs_crossing(end + 1, (end + 1) * CROSSING_PS, 0);
+  expect(sm_prbs_value(SM_PRBS_COUNTER, 200 + a, end + 1) == 0 && sm_prbs_value(SM_PRBS_COUNTER, 216 + a, end + 1) == 1,
+         "COUNTER_CLEAR clears one counter");
+  expect(sm_prbs_value(SM_PRBS_ALARM, 0, end + 1) == 0, "ALARM bit 16 cleared by a written one");
+  sm_prbs_reg_write(SEY_REG_PRBS_ENABLE, 0, end + 2, end + 2);
+  sm_prbs_crossing(end + 2, (end + 2) * CROSSING_PS, 0);
+  expect(sm_prbs_value(SM_PRBS_STATUS, 0, end + 2) == 0 && sm_prbs_value(SM_PRBS_COUNTER, 216 + b, end + 2) == 0,
+         "leaving PRBS mode unlocks without a lock loss");
+}
+
 int main(void) {
+  test_prbs_predictor();
+  test_prbs_checker();
   test_fcmd();
   test_crc();
   test_flywheel();
