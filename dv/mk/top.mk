@@ -3,7 +3,7 @@
 TOP_TESTS := top_smoke top_throughput top_latency top_word_errors top_consecutive top_lock_loss \
   top_backpressure top_overload top_truncation top_shadow top_mask_readmit top_orbit_wrap top_bc0_off \
   top_frozen top_reset_core top_reset_rx top_rephase top_rephase_write top_pattern top_trunc_change \
-  top_lost_window top_ring_error
+  top_lost_window top_ring_error top_prbs top_spy
 TESTS += top_model $(TOP_TESTS)
 
 TOP_BUILD := $(BUILD)/top
@@ -23,6 +23,7 @@ TOP_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -O3 --threads 1 --time
   --x-initial unique --x-assign unique -Irtl/pkg -Idv/top $(LINT_WAIVERS) dv/top/tb_top.vlt
 TOP_DEPS := $(wildcard $(shell cat $(FILELIST) $(CHKLIST) 2>/dev/null)) $(MODEL_FILES) $(TOP_TB) $(TOP_CSOURCES) \
   dv/model/sey_model.h dv/model/sey_model_pattern.h dv/top/tb_top_pattern.svh dv/top/tb_top_stretch.svh \
+  dv/model/sey_model_prbs.h dv/model/sey_model_spy.h dv/top/tb_top_prbs.svh dv/top/tb_top_spy.svh \
   sw/sey_roc_regs.h \
   dv/top/tb_top.vlt $(FILELIST) $(CHKLIST)
 

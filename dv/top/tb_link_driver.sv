@@ -20,6 +20,8 @@ module tb_link_driver
   int status0, status1;
   logic [15:0] frozen0, frozen1;
   bit have_frozen;
+  logic [30:0] prbs_state;
+  bit pair_prbs;
 
   // recovered clock with its own fixed phase
   initial begin
@@ -45,7 +47,21 @@ module tb_link_driver
     k = 0;
     second = 1'b1;
     have_frozen = 1'b0;
+    prbs_state = '0;
+    pair_prbs = 1'b0;
+    link_prbs_from_ps[Link] = -1;
+    link_los_at_ps[Link] = -1;
   end
+
+  // bit 0 holds b(k - 1); b(k) = b(k - 31) ^ b(k - 28), sent most significant bit first
+  function automatic logic [15:0] prbs_word();
+    logic [15:0] word;
+    for (int i = 15; i >= 0; i--) begin
+      word[i] = prbs_state[30] ^ prbs_state[27];
+      prbs_state = {prbs_state[29:0], word[i]};
+    end
+    return word;
+  endfunction
 
   function automatic int decode_status(logic [2:0] ctl);
     // ctl is {sd, dv, er}
@@ -76,6 +92,8 @@ module tb_link_driver
     logic [3:0] quality;
     bit valid;
     int orbit;
+    longint pin_ps;
+    int flip;
     orbit = link_orbit[Link];
     seq++;
     if (seq == 0) k = (orbit - (link_offset[Link] % orbit)) % orbit;
@@ -105,6 +123,31 @@ module tb_link_driver
     word1 = stub[15:0];
     ctl0  = 3'b110;
     ctl1  = 3'b110;
+
+    // the second word of this pair is sampled 18750 ps from now
+    pin_ps = $time + 18750;
+    pair_prbs = link_prbs_from_ps[Link] >= 0 && pin_ps >= link_prbs_from_ps[Link] &&
+        pin_ps < link_prbs_until_ps[Link];
+    if (pair_prbs) begin
+      if (prbs_state == '0) prbs_state = 31'(xorshift(rng)) | 31'd1;
+      word0 = prbs_word();
+      word1 = prbs_word();
+      link_prbs_pairs[Link]++;
+      if (link_prbs_flips[Link] > 0) begin
+        flip = int'(xorshift(rng) % 32);
+        link_prbs_flips[Link]--;
+        if (flip >= 16) word0[flip-16] ^= 1'b1;
+        else word1[flip] ^= 1'b1;
+      end else if (link_prbs_status_errors[Link] > 0) begin
+        link_prbs_status_errors[Link]--;
+        if (xorshift(rng) % 2 == 0) ctl0 = 3'b111;
+        else ctl1 = 3'b111;
+      end
+    end
+    if (link_los_at_ps[Link] >= 0 && pin_ps >= link_los_at_ps[Link]) begin
+      link_los[Link] = link_los_count[Link];
+      link_los_at_ps[Link] = -1;
+    end
 
     if (link_freeze[Link]) begin
       if (!have_frozen) begin
@@ -153,7 +196,7 @@ module tb_link_driver
       rx_data_o = word1;
       {rx_sd_o, rx_dv_o, rx_er_o} = ctl1;
       second = 1'b1;
-      sm_link_push(Link, seq, k, {word0, word1}, status0, status1, $time + 6250);
+      sm_link_push(Link, seq, pair_prbs ? -1 : k, {word0, word1}, status0, status1, $time + 6250);
     end
   end
 

@@ -1219,6 +1219,8 @@ module tb_top;
 
   `include "tb_top_pattern.svh"
   `include "tb_top_stretch.svh"
+  `include "tb_top_prbs.svh"
+  `include "tb_top_spy.svh"
 
   // The reset synchronizers have no reset of their own, so the design is reset only from the third
   // core edge at power-up and its state before that edge is undefined.
@@ -1280,6 +1282,8 @@ module tb_top;
       "rephase": test_rephase();
       "rephase_write": test_rephase_write();
       "pattern": test_pattern();
+      "prbs": test_prbs();
+      "spy": test_spy();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

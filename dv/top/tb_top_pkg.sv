@@ -222,6 +222,16 @@ package tb_top_pkg;
   longint link_seq[Links];
   int link_k[Links];
   longint link_errors_injected[Links];
+  // PRBS-31 in place of stubs for the pairs whose second word is sampled from prbs_from to
+  // prbs_until; the next pairs get one flipped bit, or a word with error propagation, each
+  longint link_prbs_from_ps[Links];
+  longint link_prbs_until_ps[Links];
+  int link_prbs_flips[Links];
+  int link_prbs_status_errors[Links];
+  longint link_prbs_pairs[Links];
+  // loss of signal for link_los_count crossings from the pair sampled at link_los_at_ps on
+  longint link_los_at_ps[Links];
+  int link_los_count[Links];
 
   // fast commands
   int accept_ppm = 0;
