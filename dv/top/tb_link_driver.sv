@@ -118,11 +118,11 @@ module tb_link_driver
     end else if (quality_mode == 2 && quality == 4'd15) begin
       quality = 4'd14;
     end
-    stub  = {1'b1, k == 0, 2'(k), valid, quality, payload[21:15], 1'b0, payload[14:0]};
+    stub = {1'b1, k == 0, 2'(k), valid, quality, payload[21:15], 1'b0, payload[14:0]};
     word0 = stub[31:16];
     word1 = stub[15:0];
-    ctl0  = 3'b110;
-    ctl1  = 3'b110;
+    ctl0 = 3'b110;
+    ctl1 = 3'b110;
 
     // the second word of this pair is sampled 18750 ps from now
     pin_ps = $time + 18750;

@@ -1,282 +1,295 @@
-  // spy capture
+// spy capture
 
-  import "DPI-C" function void sm_spy_data_read(input longint w);
-  import "DPI-C" function int unsigned sm_spy_addr_reg();
-  import "DPI-C" function int unsigned sm_spy_data_reg();
-  import "DPI-C" function longint sm_spy_status(input longint w);
-  import "DPI-C" function int sm_spy_status_ok(
-    input int unsigned value,
-    input longint w_lo,
-    input longint w_hi
-  );
-  import "DPI-C" function longint sm_spy_word(input int addr);
-  import "DPI-C" function void sm_spy_upset(
-    input int addr,
-    input longint unsigned data_flips,
-    input int errors
-  );
-  import "DPI-C" function longint sm_spy_stat(input int which);
+import "DPI-C" function void sm_spy_data_read(input longint w);
+import "DPI-C" function int unsigned sm_spy_addr_reg();
+import "DPI-C" function int unsigned sm_spy_data_reg();
+import "DPI-C" function longint sm_spy_status(input longint w);
+import "DPI-C" function int sm_spy_status_ok(
+  input int unsigned value,
+  input longint w_lo,
+  input longint w_hi
+);
+import "DPI-C" function longint sm_spy_word(input int addr);
+import "DPI-C" function void sm_spy_upset(
+  input int addr,
+  input longint unsigned data_flips,
+  input int errors
+);
+import "DPI-C" function longint sm_spy_stat(input int which);
 
-  localparam int SpyStatArms = 0;
-  localparam int SpyStatRearms = 1;
-  localparam int SpyStatTriggers = 2;
-  localparam int SpyStatEarly = 3;
-  localparam int SpyStatDone = 4;
-  localparam int SpyStatNotReady = 5;
-  localparam int SpyStatReads = 6;
-  localparam int SpyStatCorrected = 7;
-  localparam int SpyStatUncorrectable = 8;
-  localparam int SpyStatOpen = 9;
+localparam int SpyStatArms = 0;
+localparam int SpyStatRearms = 1;
+localparam int SpyStatTriggers = 2;
+localparam int SpyStatEarly = 3;
+localparam int SpyStatDone = 4;
+localparam int SpyStatNotReady = 5;
+localparam int SpyStatReads = 6;
+localparam int SpyStatCorrected = 7;
+localparam int SpyStatUncorrectable = 8;
+localparam int SpyStatOpen = 9;
 
-  localparam int SpyWords = 64;
-  localparam int SpyMacroWords = 64;
-  localparam int SpyEccMemory = 5;
-  localparam int SpyCounterCorrected = CounterBaseMonitor + MonEccBase + 2 * SpyEccMemory;
-  localparam int SpyCounterUncorrectable = SpyCounterCorrected + 1;
-  localparam logic [31:0] SpyAutoIncrement = 32'h8000_0000;
-  // the row of crossing T + 2 triggers for an accept or a trigger command in crossing T
-  localparam int SpyTriggerLead = 2;
-  // a held SPY_ADDR write is released this many crossings before the one it should act in
-  localparam int HeldWriteLead = 5;
+localparam int SpyWords = 64;
+localparam int SpyMacroWords = 64;
+localparam int SpyEccMemory = 5;
+localparam int SpyCounterCorrected = CounterBaseMonitor + MonEccBase + 2 * SpyEccMemory;
+localparam int SpyCounterUncorrectable = SpyCounterCorrected + 1;
+localparam logic [31:0] SpyAutoIncrement = 32'h8000_0000;
+// the row of crossing T + 2 triggers for an accept or a trigger command in crossing T
+localparam int SpyTriggerLead = 2;
+// a held SPY_ADDR write is released this many crossings before the one it should act in
+localparam int HeldWriteLead = 5;
 
-  longint spy_arm_w;
+longint spy_arm_w;
 
-  function automatic logic [31:0] spy_control(input int link, input int source, input int pre);
-    return 32'((pre & 63) << 8 | (source & 7) << 4 | (link & 15));
-  endfunction
+function automatic logic [31:0] spy_control(input int link, input int source, input int pre);
+  return 32'((pre & 63) << 8 | (source & 7) << 4 | (link & 15));
+endfunction
 
-  // The spy RAM macro has no name the testbench may take from the RTL source. Its path, taken from
-  // the elaborated hierarchy, is given by SEY_TB_SPY_MACRO once the spy is in the design.
-  function automatic logic [63:0] spy_macro_word(input int address);
+// The spy RAM macro has no name the testbench may take from the RTL source. Its path, taken from
+// the elaborated hierarchy, is given by SEY_TB_SPY_MACRO once the spy is in the design.
+function automatic logic [63:0] spy_macro_word(input int address);
 `ifdef SEY_TB_SPY_MACRO
-    return `SEY_TB_SPY_MACRO.u_core.memory[address];
+  return `SEY_TB_SPY_MACRO.u_core.memory[address];
 `else
-    return 'x;
+  return 'x;
 `endif
-  endfunction
+endfunction
 
-  task automatic spy_macro_flip(input int address, input int position);
+task automatic spy_macro_flip(input int address, input int position);
 `ifdef SEY_TB_SPY_MACRO
-    `SEY_TB_SPY_MACRO.flip_bit(address, position);
+  `SEY_TB_SPY_MACRO.flip_bit(address, position);
 `else
-    check(0, "the spy RAM macro is not known to the testbench, so no bit of it was flipped");
+  check(0, "the spy RAM macro is not known to the testbench, so no bit of it was flipped");
 `endif
-  endtask
+endtask
 
-  // the macro address holding a word of the capture, with {status, stub} in the low data bits;
-  // -1 unless exactly one does
-  function automatic int spy_macro_address(input int word);
-    longint expected;
-    int found, hits;
-    expected = sm_spy_word(word);
-    found = -1;
-    hits = 0;
-    for (int a = 0; a < SpyMacroWords; a++)
-      if (expected >= 0 && spy_macro_word(a)[AlignedW-1:0] === AlignedW'(expected)) begin
-        found = a;
-        hits++;
-      end
-    return hits == 1 ? found : -1;
-  endfunction
+// the macro address holding a word of the capture, with {status, stub} in the low data bits;
+// -1 unless exactly one does
+function automatic int spy_macro_address(input int word);
+  longint expected;
+  int found, hits;
+  expected = sm_spy_word(word);
+  found = -1;
+  hits = 0;
+  for (int a = 0; a < SpyMacroWords; a++)
+  if (expected >= 0 && spy_macro_word(a) [AlignedW-1:0] === AlignedW'(expected)) begin
+    found = a;
+    hits++;
+  end
+  return hits == 1 ? found : -1;
+endfunction
 
-  // an arm over I2C, with accepts in the given crossings after the one it acts in
-  task automatic spy_arm(input logic [31:0] control, input int accept_first = -1,
-                         input int accept_second = -1);
-    wr(RegSpyControl, control);
-    fork
-      begin
-        @(u_i2c.write_sampled);
-        spy_arm_w = u_i2c.write_sampled_w + 1;
-        if (accept_first >= 0) at(spy_arm_w + accept_first, 1, CmdIdleCode);
-        if (accept_second >= 0) at(spy_arm_w + accept_second, 1, CmdIdleCode);
-      end
-    join_none
-    wr(RegCommand, 32'(1 << CmdBitSpyArm));
-    $display("[tb] spy armed in crossing %0d: link %0d, source %0d, pre-trigger %0d", spy_arm_w,
-             control[3:0], control[6:4], control[13:8]);
-  endtask
-
-  task automatic spy_wait_done(input longint limit);
-    longint start;
-    start = w_now;
-    while ((sm_spy_status(w_now) & 4) == 0 && w_now - start < limit) wait_x(8);
-    check((sm_spy_status(w_now) & 4) != 0, $sformatf(
-          "model capture done within %0d crossings (status %0h)", limit, sm_spy_status(w_now)));
-    wait_x(20);
-  endtask
-
-  task automatic spy_check_status(input string when);
-    logic [31:0] d[];
-    bit ok;
-    longint cap;
-    u_i2c.reg_read(RegSpyStatus, 1, d, ok, cap);
-    check(ok && sm_spy_status_ok(d[0], cap - ReadCaptureBefore, cap + ReadCaptureAfter) != 0,
-          $sformatf("SPY_STATUS %08x %s, model %08x", ok ? d[0] : 32'hDEAD_BEEF, when, sm_spy_status(
-          cap)));
-  endtask
-
-  // SPY_ADDR and SPY_DATA in one read, then the address moves on in the model as in the design
-  task automatic spy_read_current(input string when);
-    logic [31:0] d[];
-    bit ok;
-    longint cap;
-    u_i2c.reg_read(RegSpyAddr, 2, d, ok, cap);
-    check(ok, "I2C read of SPY_ADDR and SPY_DATA acknowledged");
-    if (ok) begin
-      check(d[0] == sm_spy_addr_reg(), $sformatf(
-            "SPY_ADDR %08x %s, model %08x", d[0], when, sm_spy_addr_reg()));
-      check(d[1] == sm_spy_data_reg(), $sformatf(
-            "SPY_DATA %08x at word %0d %s, model %08x", d[1], d[0][5:0], when, sm_spy_data_reg()));
+// an arm over I2C, with accepts in the given crossings after the one it acts in
+task automatic spy_arm(input logic [31:0] control, input int accept_first = -1,
+                       input int accept_second = -1);
+  wr(RegSpyControl, control);
+  fork
+    begin
+      @(u_i2c.write_sampled);
+      spy_arm_w = u_i2c.write_sampled_w + 1;
+      if (accept_first >= 0) at(spy_arm_w + accept_first, 1, CmdIdleCode);
+      if (accept_second >= 0) at(spy_arm_w + accept_second, 1, CmdIdleCode);
     end
-    sm_spy_data_read(w_now);
-  endtask
+  join_none
+  wr(RegCommand, 32'(1 << CmdBitSpyArm));
+  $display("[tb] spy armed in crossing %0d: link %0d, source %0d, pre-trigger %0d", spy_arm_w,
+           control[3:0], control[6:4], control[13:8]);
+endtask
 
-  task automatic spy_read(input int first, input int count, input string when);
-    wr(RegSpyAddr, SpyAutoIncrement | 32'(first));
-    for (int i = 0; i < count; i++) spy_read_current(when);
-  endtask
+task automatic spy_wait_done(input longint limit);
+  longint start;
+  start = w_now;
+  while ((sm_spy_status(w_now) & 4) == 0 && w_now - start < limit) wait_x(8);
+  check((sm_spy_status(w_now) & 4) != 0, $sformatf(
+        "model capture done within %0d crossings (status %0h)", limit, sm_spy_status(w_now)));
+  wait_x(20);
+endtask
 
-  // the row, from now + lead on, whose crossing counter has the given value
-  function automatic longint row_with_bx(input int bx, input longint lead);
-    int orbit, bx_lead;
-    orbit = sm_active(ActOrbit);
-    bx_lead = (sm_bx() + int'(lead)) % orbit;
-    return w_now + lead + longint'(((bx - bx_lead) % orbit + orbit) % orbit);
-  endfunction
+task automatic spy_check_status(input string when);
+  logic [31:0] d[];
+  bit ok;
+  longint cap;
+  u_i2c.reg_read(RegSpyStatus, 1, d, ok, cap);
+  check(ok && sm_spy_status_ok(d[0], cap - ReadCaptureBefore, cap + ReadCaptureAfter) != 0,
+        $sformatf(
+        "SPY_STATUS %08x %s, model %08x", ok ? d[0] : 32'hDEAD_BEEF, when, sm_spy_status(cap)));
+endtask
 
-  // the row, from now + lead on, at the given aligned crossing
-  function automatic longint row_with_aligned(input int a, input longint lead);
-    int orbit;
-    orbit = sm_active(ActOrbit);
-    return w_now + lead + longint'(((a - sm_aligned_crossing(w_now + lead)) % orbit + orbit) % orbit);
-  endfunction
+// SPY_ADDR and SPY_DATA in one read, then the address moves on in the model as in the design
+task automatic spy_read_current(input string when);
+  logic [31:0] d[];
+  bit ok;
+  longint cap;
+  u_i2c.reg_read(RegSpyAddr, 2, d, ok, cap);
+  check(ok, "I2C read of SPY_ADDR and SPY_DATA acknowledged");
+  if (ok) begin
+    check(d[0] == sm_spy_addr_reg(), $sformatf(
+          "SPY_ADDR %08x %s, model %08x", d[0], when, sm_spy_addr_reg()));
+    check(d[1] == sm_spy_data_reg(), $sformatf(
+          "SPY_DATA %08x at word %0d %s, model %08x", d[1], d[0][5:0], when, sm_spy_data_reg()));
+  end
+  sm_spy_data_read(w_now);
+endtask
 
-  task automatic test_spy();
-    logic [31:0] v;
-    bit ok;
-    longint t, x, r, boundary, held_w;
-    int orbit, delay, address;
-    longint corrected0, uncorrectable0;
-    logic [31:0] c0, u0;
-    watchdog_limit = 1_000_000;
-    bring_up();
-    orbit = sm_active(ActOrbit);
-    wait_x(sm_active(ActDepth) + 16);
-    spy_check_status("after reset");
+task automatic spy_read(input int first, input int count, input string when);
+  wr(RegSpyAddr, SpyAutoIncrement | 32'(first));
+  for (int i = 0; i < count; i++) spy_read_current(when);
+endtask
 
-    // L1 accept, pre-trigger 32: an accept three rows after the arm is ignored, the one taken has
-    // the crossing counter wrap inside the capture, and a read lands during the capture
-    spy_arm(spy_control(7, int'(SpyOnAccept), 32), 3);
-    t = row_with_bx(orbit - 10 - SpyTriggerLead, 2600);
-    at(t, 1, CmdIdleCode);
-    fork
-      u_i2c.reg_write(RegSpyAddr, SpyAutoIncrement | 32'd40, ok, 1'b1, 1'b1);
-      begin
-        wait (u_i2c.parked);
-        wait_until(t + SpyTriggerLead + 12 - HeldWriteLead);
-        u_i2c.release_at = longint'($time) + 1000;
-      end
-    join
-    held_w = u_i2c.write_sampled_w + 1;
-    check(ok, "held SPY_ADDR write acknowledged");
-    check(held_w > t + SpyTriggerLead && held_w < t + SpyTriggerLead + 31, $sformatf(
-          "SPY_ADDR write in crossing %0d, inside the capture from %0d", held_w, t + SpyTriggerLead));
-    spy_wait_done(400);
-    check(sm_spy_stat(SpyStatEarly) == 1, "the accept before the pre-trigger part was full ignored");
-    check(sm_spy_stat(SpyStatNotReady) == 1, "the read during the capture found it not ready");
-    spy_read_current("after a read during the capture");
-    spy_check_status("after the accept capture");
-    spy_read(31, 2, "around the accept trigger");
-    spy_read(41, 2, "around the crossing counter wrap");
-    spy_read(63, 2, "at the end of the accept capture");
+// the row, from now + lead on, whose crossing counter has the given value
+function automatic longint row_with_bx(input int bx, input longint lead);
+  int orbit, bx_lead;
+  orbit   = sm_active(ActOrbit);
+  bx_lead = (sm_bx() + int'(lead)) % orbit;
+  return w_now + lead + longint'(((bx - bx_lead) % orbit + orbit) % orbit);
+endfunction
 
-    // a capture armed for accepts, read while armed, then re-armed for the register command with
-    // pre-trigger 1; an accept after the re-arm no longer triggers
-    spy_arm(spy_control(4, int'(SpyOnAccept), 0));
-    wr(RegSpyAddr, 32'd3);
-    spy_read_current("while armed");
-    wr(RegSpyControl, spy_control(5, int'(SpyOnCommand), 1));
-    wr(RegCommand, 32'(1 << CmdBitSpyArm));
-    check(sm_spy_stat(SpyStatRearms) == 1, "re-armed while armed");
-    at(w_now + 10, 1, CmdIdleCode);
-    wait_x(40);
-    wr(RegCommand, 32'(1 << CmdBitSpyTrigger));
-    x = u_i2c.write_sampled_w + 1;
-    $display("[tb] spy trigger command in crossing %0d", x);
-    spy_wait_done(400);
-    spy_check_status("after the command capture");
-    spy_read(0, 3, "around the command trigger");
-    spy_read(63, 1, "at the end of the command capture");
+// the row, from now + lead on, at the given aligned crossing
+function automatic longint row_with_aligned(input int a, input longint lead);
+  int orbit;
+  orbit = sm_active(ActOrbit);
+  return w_now + lead + longint'(((a - sm_aligned_crossing(w_now + lead)) % orbit + orbit) % orbit);
+endfunction
 
-    // BC0, pre-trigger 63: the capture ends with the row at aligned crossing 0
-    spy_arm(spy_control(9, int'(SpyOnBc0), 63));
-    spy_wait_done(orbit + 400);
-    spy_check_status("after the BC0 capture");
-    spy_read(62, 3, "around the BC0 row");
+task automatic test_spy();
+  logic [31:0] v;
+  bit ok;
+  longint t, x, r, boundary, held_w;
+  int orbit, delay, address;
+  longint corrected0, uncorrectable0;
+  logic [31:0] c0, u0;
+  watchdog_limit = 1_000_000;
+  bring_up();
+  orbit = sm_active(ActOrbit);
+  wait_x(sm_active(ActDepth) + 16);
+  spy_check_status("after reset");
 
-    // an errored word on the link, pre-trigger 0, with aligned crossing 0 inside the capture
-    spy_arm(spy_control(10, int'(SpyOnError), 0));
-    r = row_with_aligned(orbit - 20, 300);
-    delay = int'(last_status[10][6:0]);
-    boundary = sm_prbs_pin_boundary(10, crossing_time(r - delay));
-    link_los_count[10] = 1;
-    link_los_at_ps[10] = boundary;
-    $display("[tb] loss of signal on link 10 for the row of crossing %0d", r);
-    spy_wait_done(orbit + 800);
-    spy_check_status("after the error capture");
-    spy_read(0, 1, "at the errored word");
-    spy_read(19, 2, "around aligned crossing 0");
-    spy_read(63, 1, "at the end of the error capture");
-
-    // the link going out of sync, pre-trigger 32
-    spy_arm(spy_control(11, int'(SpyOnOutOfSync), 32));
-    wait_x(100);
-    link_los[11] = 20;
-    spy_wait_done(400);
-    spy_check_status("after the out-of-sync capture");
-    spy_read(31, 3, "around the out-of-sync word");
-    spy_read(0, 1, "at the start of the out-of-sync capture");
-
-    // a single and a double error in the spy RAM; the double error flips two check bits, so the
-    // word is returned as stored
-    rd_counter(SpyCounterCorrected, c0);
-    rd_counter(SpyCounterUncorrectable, u0);
-    corrected0 = sm_spy_stat(SpyStatCorrected);
-    uncorrectable0 = sm_spy_stat(SpyStatUncorrectable);
-    wr(RegAlarm, 32'((1 << AlarmEccCorrected) | (1 << AlarmEccUncorrectable)));
-    address = spy_macro_address(5);
-    check(address >= 0, "word 5 of the capture found at exactly one spy RAM address");
-    if (address >= 0) begin
-      spy_macro_flip(address, 3);
-      sm_spy_upset(5, 64'h8, 1);
+  // L1 accept, pre-trigger 32: an accept three rows after the arm is ignored, the one taken has
+  // the crossing counter wrap inside the capture, and a read lands during the capture
+  spy_arm(spy_control(7, int'(SpyOnAccept), 32), 3);
+  t = row_with_bx(orbit - 10 - SpyTriggerLead, 2600);
+  at(t, 1, CmdIdleCode);
+  fork
+    u_i2c.reg_write(RegSpyAddr, SpyAutoIncrement | 32'd40, ok, 1'b1, 1'b1);
+    begin
+      wait (u_i2c.parked);
+      wait_until(t + SpyTriggerLead + 12 - HeldWriteLead);
+      u_i2c.release_at = longint'($time) + 1000;
     end
-    address = spy_macro_address(15);
-    check(address >= 0, "word 15 of the capture found at exactly one spy RAM address");
-    if (address >= 0) begin
-      spy_macro_flip(address, AlignedW);
-      spy_macro_flip(address, AlignedW + 3);
-      sm_spy_upset(15, 64'h0, 2);
-    end
-    spy_read(5, 1, "with a single error");
-    spy_read(15, 1, "with a double error");
-    rd_counter(SpyCounterCorrected, v);
-    check(longint'(v[15:0]) == longint'(c0[15:0]) + sm_spy_stat(SpyStatCorrected) - corrected0,
-          $sformatf("spy corrected count %0d, was %0d, model adds %0d", v[15:0], c0[15:0], sm_spy_stat(
-          SpyStatCorrected) - corrected0));
-    rd_counter(SpyCounterUncorrectable, v);
-    check(longint'(v[15:0]) == longint'(u0[15:0]) + sm_spy_stat(SpyStatUncorrectable) - uncorrectable0,
-          $sformatf("spy uncorrectable count %0d, was %0d, model adds %0d", v[15:0], u0[15:0],
-          sm_spy_stat(SpyStatUncorrectable) - uncorrectable0));
-    rd(RegAlarm, v);
-    check(v[AlarmEccCorrected] && v[AlarmEccUncorrectable], $sformatf(
-          "ALARM %05x after the spy ECC errors, both ECC bits expected", v));
+  join
+  held_w = u_i2c.write_sampled_w + 1;
+  check(ok, "held SPY_ADDR write acknowledged");
+  check(held_w > t + SpyTriggerLead && held_w < t + SpyTriggerLead + 31, $sformatf(
+        "SPY_ADDR write in crossing %0d, inside the capture from %0d", held_w, t + SpyTriggerLead));
+  spy_wait_done(400);
+  check(sm_spy_stat(SpyStatEarly) == 1, "the accept before the pre-trigger part was full ignored");
+  check(sm_spy_stat(SpyStatNotReady) == 1, "the read during the capture found it not ready");
+  spy_read_current("after a read during the capture");
+  spy_check_status("after the accept capture");
+  spy_read(31, 2, "around the accept trigger");
+  spy_read(41, 2, "around the crossing counter wrap");
+  spy_read(63, 2, "at the end of the accept capture");
 
-    $display(
-        "[tb] spy: %0d arms (%0d re-arms), %0d triggers, %0d ignored early, %0d done, %0d reads (%0d not ready)",
-        sm_spy_stat(SpyStatArms), sm_spy_stat(SpyStatRearms), sm_spy_stat(SpyStatTriggers),
-        sm_spy_stat(SpyStatEarly), sm_spy_stat(SpyStatDone), sm_spy_stat(SpyStatReads), sm_spy_stat(
-        SpyStatNotReady));
-    check(sm_spy_stat(SpyStatTriggers) == 5 && sm_spy_stat(SpyStatDone) == 5,
-          "five captures triggered and done in the model");
-    check(sm_spy_stat(SpyStatOpen) == 0, "every captured word and trigger known exactly to the model");
-  endtask
+  // a capture armed for accepts, read while armed, then re-armed for the register command with
+  // pre-trigger 1; an accept after the re-arm no longer triggers
+  spy_arm(spy_control(4, int'(SpyOnAccept), 0));
+  wr(RegSpyAddr, 32'd3);
+  spy_read_current("while armed");
+  wr(RegSpyControl, spy_control(5, int'(SpyOnCommand), 1));
+  wr(RegCommand, 32'(1 << CmdBitSpyArm));
+  check(sm_spy_stat(SpyStatRearms) == 1, "re-armed while armed");
+  at(w_now + 10, 1, CmdIdleCode);
+  wait_x(40);
+  wr(RegCommand, 32'(1 << CmdBitSpyTrigger));
+  x = u_i2c.write_sampled_w + 1;
+  $display("[tb] spy trigger command in crossing %0d", x);
+  spy_wait_done(400);
+  spy_check_status("after the command capture");
+  spy_read(0, 3, "around the command trigger");
+  spy_read(63, 1, "at the end of the command capture");
+
+  // BC0, pre-trigger 63: the capture ends with the row at aligned crossing 0
+  spy_arm(spy_control(9, int'(SpyOnBc0), 63));
+  spy_wait_done(orbit + 400);
+  spy_check_status("after the BC0 capture");
+  spy_read(62, 3, "around the BC0 row");
+
+  // an errored word on the link, pre-trigger 0, with aligned crossing 0 inside the capture
+  spy_arm(spy_control(10, int'(SpyOnError), 0));
+  r = row_with_aligned(orbit - 20, 300);
+  delay = int'(last_status[10][6:0]);
+  boundary = sm_prbs_pin_boundary(10, crossing_time(r - delay));
+  link_los_count[10] = 1;
+  link_los_at_ps[10] = boundary;
+  $display("[tb] loss of signal on link 10 for the row of crossing %0d", r);
+  spy_wait_done(orbit + 800);
+  spy_check_status("after the error capture");
+  spy_read(0, 1, "at the errored word");
+  spy_read(19, 2, "around aligned crossing 0");
+  spy_read(63, 1, "at the end of the error capture");
+
+  // the link going out of sync, pre-trigger 32
+  spy_arm(spy_control(11, int'(SpyOnOutOfSync), 32));
+  wait_x(100);
+  link_los[11] = 20;
+  spy_wait_done(400);
+  spy_check_status("after the out-of-sync capture");
+  spy_read(31, 3, "around the out-of-sync word");
+  spy_read(0, 1, "at the start of the out-of-sync capture");
+
+  // a single and a double error in the spy RAM; the double error flips two check bits, so the
+  // word is returned as stored
+  rd_counter(SpyCounterCorrected, c0);
+  rd_counter(SpyCounterUncorrectable, u0);
+  corrected0 = sm_spy_stat(SpyStatCorrected);
+  uncorrectable0 = sm_spy_stat(SpyStatUncorrectable);
+  wr(RegAlarm, 32'((1 << AlarmEccCorrected) | (1 << AlarmEccUncorrectable)));
+  address = spy_macro_address(5);
+  check(address >= 0, "word 5 of the capture found at exactly one spy RAM address");
+  if (address >= 0) begin
+    spy_macro_flip(address, 3);
+    sm_spy_upset(5, 64'h8, 1);
+  end
+  address = spy_macro_address(15);
+  check(address >= 0, "word 15 of the capture found at exactly one spy RAM address");
+  if (address >= 0) begin
+    spy_macro_flip(address, AlignedW);
+    spy_macro_flip(address, AlignedW + 3);
+    sm_spy_upset(15, 64'h0, 2);
+  end
+  spy_read(5, 1, "with a single error");
+  spy_read(15, 1, "with a double error");
+  rd_counter(SpyCounterCorrected, v);
+  check(longint'(v[15:0]) == longint'(c0[15:0]) + sm_spy_stat(SpyStatCorrected) - corrected0,
+        $sformatf(
+        "spy corrected count %0d, was %0d, model adds %0d",
+        v[15:0],
+        c0[15:0],
+        sm_spy_stat(
+            SpyStatCorrected
+        ) - corrected0
+        ));
+  rd_counter(SpyCounterUncorrectable, v);
+  check(longint'(v[15:0]) == longint'(u0[15:0]) + sm_spy_stat(SpyStatUncorrectable
+        ) - uncorrectable0, $sformatf(
+        "spy uncorrectable count %0d, was %0d, model adds %0d",
+        v[15:0],
+        u0[15:0],
+        sm_spy_stat(
+            SpyStatUncorrectable
+        ) - uncorrectable0
+        ));
+  rd(RegAlarm, v);
+  check(v[AlarmEccCorrected] && v[AlarmEccUncorrectable], $sformatf(
+        "ALARM %05x after the spy ECC errors, both ECC bits expected", v));
+
+  $display(
+      "[tb] spy: %0d arms (%0d re-arms), %0d triggers, %0d ignored early, %0d done, %0d reads (%0d not ready)",
+      sm_spy_stat(SpyStatArms), sm_spy_stat(SpyStatRearms), sm_spy_stat(SpyStatTriggers),
+      sm_spy_stat(SpyStatEarly), sm_spy_stat(SpyStatDone), sm_spy_stat(SpyStatReads), sm_spy_stat(
+      SpyStatNotReady));
+  check(sm_spy_stat(SpyStatTriggers) == 5 && sm_spy_stat(SpyStatDone) == 5,
+        "five captures triggered and done in the model");
+  check(sm_spy_stat(SpyStatOpen) == 0,
+        "every captured word and trigger known exactly to the model");
+endtask
