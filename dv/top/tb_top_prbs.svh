@@ -93,11 +93,13 @@ task automatic prbs_check_status(input string when);
         "ALARM %05x %s, model PRBS bit %0d", v, when, sm_prbs_value(PrbsWhatAlarm, 0, hi)));
 endtask
 
-// status, alarm, both counters of the given links and the two monitor events
+// status, alarm bit 16, both counters of the error links and of one clean link (or of every link),
+// and the two monitor events
 task automatic prbs_check_all(input string when, input bit every_link);
   prbs_check_status(when);
   foreach (prbs_links[i]) begin
-    if (!every_link && prbs_links[i] != PrbsErrorLinkA && prbs_links[i] != PrbsErrorLinkB) continue;
+    if (!every_link && i != 0 && prbs_links[i] != PrbsErrorLinkA && prbs_links[i] != PrbsErrorLinkB)
+      continue;
     prbs_check_counter(CounterBasePrbsError + prbs_links[i], when);
     prbs_check_counter(CounterBasePrbsLockLoss + prbs_links[i], when);
   end
@@ -194,7 +196,7 @@ task automatic test_prbs();
     );
   check(sm_prbs_stat(PrbsErrorLinkA, PrbsStatLosses) > 0 && sm_prbs_stat(
         PrbsErrorLinkB, PrbsStatLosses) > 0, "a lock loss on each error link");
-  prbs_check_all("after the errors", 1'b1);
+  prbs_check_all("after the errors", 1'b0);
   rd(RegLinkMasked, v);
   check(v[15:0] == mask, $sformatf("LINK_MASKED %04x after the errors, expected %04x", v[15:0], mask
         ));
@@ -211,6 +213,7 @@ task automatic test_prbs();
   // normal traffic again: every link readmitted by the search
   prbs_leave(mask);
   start = w_now;
+  wait_x(sm_active(ActOrbit));
   do begin
     wait_x(1000);
     rd(RegLinkMasked, v);

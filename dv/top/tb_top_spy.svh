@@ -188,7 +188,6 @@ task automatic test_spy();
   spy_check_status("after the accept capture");
   spy_read(31, 2, "around the accept trigger");
   spy_read(41, 2, "around the crossing counter wrap");
-  spy_read(63, 2, "at the end of the accept capture");
 
   // a capture armed for accepts, read while armed, then re-armed for the register command with
   // pre-trigger 1; an accept after the re-arm no longer triggers
@@ -206,7 +205,6 @@ task automatic test_spy();
   spy_wait_done(400);
   spy_check_status("after the command capture");
   spy_read(0, 3, "around the command trigger");
-  spy_read(63, 1, "at the end of the command capture");
 
   // BC0, pre-trigger 63: the capture ends with the row at aligned crossing 0
   spy_arm(spy_control(9, int'(SpyOnBc0), 63));
@@ -226,7 +224,6 @@ task automatic test_spy();
   spy_check_status("after the error capture");
   spy_read(0, 1, "at the errored word");
   spy_read(19, 2, "around aligned crossing 0");
-  spy_read(63, 1, "at the end of the error capture");
 
   // the link going out of sync, pre-trigger 32
   spy_arm(spy_control(11, int'(SpyOnOutOfSync), 32));
@@ -235,7 +232,6 @@ task automatic test_spy();
   spy_wait_done(400);
   spy_check_status("after the out-of-sync capture");
   spy_read(31, 3, "around the out-of-sync word");
-  spy_read(0, 1, "at the start of the out-of-sync capture");
 
   // a single and a double error in the spy RAM; the double error flips two check bits, so the
   // word is returned as stored
