@@ -5,6 +5,7 @@
 #include "sey_model.h"
 #include "sey_model_pattern.h"
 #include "sey_model_prbs.h"
+#include "sey_model_spy.h"
 #include "sey_roc_regs.h"
 
 #define ORBIT 3564
@@ -806,6 +807,77 @@ static void test_prbs_checker(void) {
          "leaving PRBS mode unlocks without a lock loss");
 }
 
+/* spy: status over a capture, the words against the rows as sent, an early trigger, a read while
+   capturing, auto-increment and a double error */
+static uint64_t spy_truth(int link, int64_t w) {
+  uint32_t stub;
+  int st = truth_status(link, w, &stub);
+  return ((uint64_t)st << 32) | stub;
+}
+
+static void spy_write(int addr, uint32_t value) {
+  sm_reg_write(addr, value, w_now, w_now);
+  step(0, 0);
+}
+
+static void test_spy(void) {
+  const int link = 4, pre = 2;
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  global_offset = 0;
+  start_system();
+  spy_write(SEY_REG_SPY_ADDR, 9);
+  expect(sm_spy_addr_reg() == (SEY_SPY_NOT_READY | 9) && sm_spy_data_reg() == 0, "a read before any capture is not ready");
+
+  /* register command, pre-trigger 2 */
+  spy_write(SEY_REG_SPY_CONTROL, (uint32_t)(link | SEY_SPY_SOURCE_COMMAND << 4 | pre << 8));
+  int64_t arm = w_now;
+  spy_write(SEY_REG_COMMAND, SEY_COMMAND_SPY_ARM);
+  for (int i = 0; i < 5; i++) step(0, 0);
+  int64_t x = w_now;
+  spy_write(SEY_REG_COMMAND, SEY_COMMAND_SPY_TRIGGER);
+  int64_t t = x + 2, last = t + 63 - pre;
+  for (int i = 0; i < 10; i++) step(0, 0);
+  spy_write(SEY_REG_SPY_ADDR, SEY_SPY_AUTO_INCREMENT | 1);
+  expect(sm_spy_addr_reg() == (SEY_SPY_AUTO_INCREMENT | SEY_SPY_NOT_READY | 1), "a read during the capture is not ready");
+  while (w_now <= last + 12) step(0, 0);
+  uint32_t bx = (uint32_t)((t - bcr_w) % ORBIT) << SEY_SPY_TRIGGER_BX_SHIFT;
+  expect(sm_spy_status(arm) == 0 && sm_spy_status(arm + 1) == SEY_SPY_ARMED, "armed from the crossing after the arm");
+  expect(sm_spy_status(t - 1) == SEY_SPY_ARMED && sm_spy_status(t) == (SEY_SPY_TRIGGERED | bx) &&
+             sm_spy_status(last) == (SEY_SPY_TRIGGERED | bx) && sm_spy_status(last + 1) == (SEY_SPY_DONE | bx),
+         "triggered from the trigger row to the last row, then done");
+  int wrong = 0;
+  for (int i = 0; i < 64; i++)
+    if (sm_spy_word(i) != (int64_t)spy_truth(link, t - pre + i)) wrong++;
+  expect(wrong == 0, "the 64 words are the rows from t - P on");
+  spy_write(SEY_REG_SPY_ADDR, SEY_SPY_AUTO_INCREMENT | 63);
+  uint64_t w63 = spy_truth(link, t - pre + 63), w0 = spy_truth(link, t - pre);
+  expect(sm_spy_addr_reg() == (SEY_SPY_AUTO_INCREMENT | (uint32_t)(w63 >> 32) << 16 | 63) && sm_spy_data_reg() == (uint32_t)w63,
+         "word 63 read after done");
+  sm_spy_data_read(w_now);
+  expect(sm_spy_addr_reg() == (SEY_SPY_AUTO_INCREMENT | (uint32_t)(w0 >> 32) << 16 | 0) && sm_spy_data_reg() == (uint32_t)w0,
+         "auto-increment wraps from 63 to 0");
+  sm_spy_upset(7, 0x300000001ull, 2);
+  spy_write(SEY_REG_SPY_ADDR, 7);
+  uint64_t w7 = spy_truth(link, t - pre + 7) ^ 0x300000001ull;
+  expect(sm_spy_addr_reg() == (SEY_SPY_READ_ERROR | (uint32_t)((w7 >> 32) & 3) << 16 | 7) && sm_spy_data_reg() == (uint32_t)w7 &&
+             sm_spy_stat(SM_SPY_STAT_UNCORRECTABLE) == 1,
+         "a double error is returned as stored and flagged");
+
+  /* accepts, pre-trigger 40: the accept three rows into the capture is ignored */
+  spy_write(SEY_REG_SPY_CONTROL, (uint32_t)(link | SEY_SPY_SOURCE_ACCEPT << 4 | 40 << 8));
+  arm = w_now;
+  sm_reg_write(SEY_REG_COMMAND, SEY_COMMAND_SPY_ARM, arm, arm);
+  step(0, 0);
+  step(1, 0);
+  for (int i = 0; i < 60; i++) step(0, 0);
+  int64_t accept = w_now;
+  step(1, 0);
+  while (w_now <= accept + 2 + 63 - 40 + 2) step(0, 0);
+  expect(sm_spy_stat(SM_SPY_STAT_EARLY) == 1 && sm_spy_stat(SM_SPY_STAT_TRIGGERS) == 2, "an early accept ignored, a later one taken");
+  expect(sm_spy_word(40) == (int64_t)spy_truth(link, accept + 2), "the accept row at address P");
+}
+
 int main(void) {
   test_prbs_predictor();
   test_prbs_checker();
@@ -815,6 +887,7 @@ int main(void) {
   test_system();
   test_ring();
   test_write_timing();
+  test_spy();
   sm_report();
   printf("%d passed, %d failed\n", passed, failed + 0);
   return failed ? 1 : 0;
