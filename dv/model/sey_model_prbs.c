@@ -196,12 +196,19 @@ static void keep(int64_t w) {
   k->event_loss = (uint16_t)q.event_loss;
 }
 
-void sm_prbs_crossing(int64_t w, int64_t t_ps, int in_reset) {
+static int is_clear(const write_t *x) { return x->addr == SEY_REG_COMMAND || x->addr == SEY_REG_COUNTER_CLEAR; }
+
+/* a counter clear in crossing w holds the counter at 0 through w, so it acts after the pairs of w */
+static void apply_writes(int64_t w, int clears, int in_reset) {
   for (int i = 0; i < q.nwrites; i++)
-    if (q.writes[i].w <= w) {
+    if (q.writes[i].w <= w && is_clear(&q.writes[i]) == clears) {
       if (!in_reset) apply_write(&q.writes[i]);
       q.writes[i--] = q.writes[--q.nwrites];
     }
+}
+
+void sm_prbs_crossing(int64_t w, int64_t t_ps, int in_reset) {
+  apply_writes(w, 0, in_reset);
   int any_error = 0, any_loss = 0;
   for (int n = 0; n < SM_LINKS && !in_reset; n++) {
     checker_t *c = &q.link[n];
@@ -246,6 +253,7 @@ void sm_prbs_crossing(int64_t w, int64_t t_ps, int in_reset) {
   if (any_error) q.event_error = saturate(q.event_error);
   if (any_loss) q.event_loss = saturate(q.event_loss);
   if (any_error || any_loss) q.alarm = 1;
+  apply_writes(w, 1, in_reset);
   keep(w);
 }
 
