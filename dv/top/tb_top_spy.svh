@@ -136,6 +136,14 @@ task automatic spy_read(input int first, input int count, input string when);
   for (int i = 0; i < count; i++) spy_read_current(when);
 endtask
 
+// loss of signal on a link for the one pair that its delay line delivers to row r
+task automatic spy_los_row(input int link, input longint r);
+  link_los_count[link] = 1;
+  link_los_at_ps[link] =
+      sm_prbs_pin_boundary(link, crossing_time(r - longint'(last_status[link][6:0])));
+  $display("[tb] loss of signal on link %0d for the row of crossing %0d", link, r);
+endtask
+
 // the row, from now + lead on, whose crossing counter has the given value
 function automatic longint row_with_bx(input int bx, input longint lead);
   int orbit, bx_lead;
@@ -154,8 +162,8 @@ endfunction
 task automatic test_spy();
   logic [31:0] v;
   bit ok;
-  longint t, x, r, boundary, held_w;
-  int orbit, delay, address;
+  longint t, x, r, held_w;
+  int orbit, address;
   longint corrected0, uncorrectable0;
   logic [31:0] c0, u0;
   watchdog_limit = 1_000_000;
@@ -212,14 +220,26 @@ task automatic test_spy();
   spy_check_status("after the BC0 capture");
   spy_read(62, 3, "around the BC0 row");
 
-  // an errored word on the link, pre-trigger 0, with aligned crossing 0 inside the capture
+  // an errored word on the link, pre-trigger 0: the first capture is re-armed while triggered, the
+  // second has aligned crossing 0 inside it
   spy_arm(spy_control(10, int'(SpyOnError), 0));
+  r = row_with_aligned(orbit - 20, 2800);
+  spy_los_row(10, r);
+  fork
+    u_i2c.reg_write(RegCommand, 32'(1 << CmdBitSpyArm), ok, 1'b1, 1'b1);
+    begin
+      wait (u_i2c.parked);
+      wait_until(r + 30 - HeldWriteLead);
+      u_i2c.release_at = longint'($time) + 1000;
+    end
+  join
+  held_w = u_i2c.write_sampled_w + 1;
+  check(ok, "held re-arm acknowledged");
+  check(held_w > r && held_w < r + 63, $sformatf(
+        "re-arm in crossing %0d, inside the capture from %0d", held_w, r));
+  check(sm_spy_stat(SpyStatRearms) == 2, "re-armed while triggered");
   r = row_with_aligned(orbit - 20, 300);
-  delay = int'(last_status[10][6:0]);
-  boundary = sm_prbs_pin_boundary(10, crossing_time(r - delay));
-  link_los_count[10] = 1;
-  link_los_at_ps[10] = boundary;
-  $display("[tb] loss of signal on link 10 for the row of crossing %0d", r);
+  spy_los_row(10, r);
   spy_wait_done(orbit + 800);
   spy_check_status("after the error capture");
   spy_read(0, 1, "at the errored word");
@@ -284,8 +304,8 @@ task automatic test_spy();
       sm_spy_stat(SpyStatArms), sm_spy_stat(SpyStatRearms), sm_spy_stat(SpyStatTriggers),
       sm_spy_stat(SpyStatEarly), sm_spy_stat(SpyStatDone), sm_spy_stat(SpyStatReads), sm_spy_stat(
       SpyStatNotReady));
-  check(sm_spy_stat(SpyStatTriggers) == 5 && sm_spy_stat(SpyStatDone) == 5,
-        "five captures triggered and done in the model");
+  check(sm_spy_stat(SpyStatTriggers) == 6 && sm_spy_stat(SpyStatDone) == 5,
+        "six triggers and five captures done in the model");
   check(sm_spy_stat(SpyStatOpen) == 0,
         "every captured word and trigger known exactly to the model");
 endtask
