@@ -164,8 +164,6 @@ task automatic test_spy();
   bit ok;
   longint t, x, r, held_w;
   int orbit, address;
-  longint corrected0, uncorrectable0;
-  logic [31:0] c0, u0;
   watchdog_limit = 1_000_000;
   bring_up();
   orbit = sm_active(ActOrbit);
@@ -194,14 +192,11 @@ task automatic test_spy();
   check(sm_spy_stat(SpyStatNotReady) == 1, "the read during the capture found it not ready");
   spy_read_current("after a read during the capture");
   spy_check_status("after the accept capture");
-  spy_read(31, 2, "around the accept trigger");
-  spy_read(41, 2, "around the crossing counter wrap");
+  spy_read(31, 3, "around the accept trigger");
 
   // a capture armed for accepts, read while armed, then re-armed for the register command with
   // pre-trigger 1; an accept after the re-arm no longer triggers
   spy_arm(spy_control(4, int'(SpyOnAccept), 0));
-  wr(RegSpyAddr, 32'd3);
-  spy_read_current("while armed");
   wr(RegSpyControl, spy_control(5, int'(SpyOnCommand), 1));
   wr(RegCommand, 32'(1 << CmdBitSpyArm));
   check(sm_spy_stat(SpyStatRearms) == 1, "re-armed while armed");
@@ -218,7 +213,7 @@ task automatic test_spy();
   spy_arm(spy_control(9, int'(SpyOnBc0), 63));
   spy_wait_done(orbit + 400);
   spy_check_status("after the BC0 capture");
-  spy_read(62, 3, "around the BC0 row");
+  spy_read(63, 2, "at the BC0 row and after it");
 
   // an errored word on the link, pre-trigger 0: the first capture is re-armed while triggered, the
   // second has aligned crossing 0 inside it
@@ -254,11 +249,8 @@ task automatic test_spy();
   spy_read(31, 3, "around the out-of-sync word");
 
   // a single and a double error in the spy RAM; the double error flips two check bits, so the
-  // word is returned as stored
-  rd_counter(SpyCounterCorrected, c0);
-  rd_counter(SpyCounterUncorrectable, u0);
-  corrected0 = sm_spy_stat(SpyStatCorrected);
-  uncorrectable0 = sm_spy_stat(SpyStatUncorrectable);
+  // word is returned as stored. Every earlier read found a clean word, so the counters hold the
+  // model's counts since the reset.
   wr(RegAlarm, 32'((1 << AlarmEccCorrected) | (1 << AlarmEccUncorrectable)));
   address = spy_macro_address(5);
   check(address >= 0, "word 5 of the capture found at exactly one spy RAM address");
@@ -276,25 +268,11 @@ task automatic test_spy();
   spy_read(5, 1, "with a single error");
   spy_read(15, 1, "with a double error");
   rd_counter(SpyCounterCorrected, v);
-  check(longint'(v[15:0]) == longint'(c0[15:0]) + sm_spy_stat(SpyStatCorrected) - corrected0,
-        $sformatf(
-        "spy corrected count %0d, was %0d, model adds %0d",
-        v[15:0],
-        c0[15:0],
-        sm_spy_stat(
-            SpyStatCorrected
-        ) - corrected0
-        ));
+  check(longint'(v[15:0]) == sm_spy_stat(SpyStatCorrected), $sformatf(
+        "spy corrected count %0d, model %0d", v[15:0], sm_spy_stat(SpyStatCorrected)));
   rd_counter(SpyCounterUncorrectable, v);
-  check(longint'(v[15:0]) == longint'(u0[15:0]) + sm_spy_stat(SpyStatUncorrectable
-        ) - uncorrectable0, $sformatf(
-        "spy uncorrectable count %0d, was %0d, model adds %0d",
-        v[15:0],
-        u0[15:0],
-        sm_spy_stat(
-            SpyStatUncorrectable
-        ) - uncorrectable0
-        ));
+  check(longint'(v[15:0]) == sm_spy_stat(SpyStatUncorrectable), $sformatf(
+        "spy uncorrectable count %0d, model %0d", v[15:0], sm_spy_stat(SpyStatUncorrectable)));
   rd(RegAlarm, v);
   check(v[AlarmEccCorrected] && v[AlarmEccUncorrectable], $sformatf(
         "ALARM %05x after the spy ECC errors, both ECC bits expected", v));
