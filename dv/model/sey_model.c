@@ -8,6 +8,8 @@
 
 #include "sey_model_pattern.h"
 #include "sey_model_rx.h"
+#include "sey_model_prbs.h"
+#include "sey_model_spy.h"
 #include "sey_roc_regs.h"
 
 #define CROSSING_PS 25000
@@ -131,6 +133,7 @@ static struct {
   long stat[SM_STAT_COUNT];
   /* configuration */
   uint32_t enable;
+  uint32_t prbs;
   int depth, window, orbit, offset, trunc;
   int err_consecutive, err_in_span;
   int guard;     /* ALIGN_CONTROL in force */
@@ -334,6 +337,7 @@ static int clamp_trunc(uint32_t v) {
 
 static void config_reset(void) {
   m.enable = SEY_LINK_ENABLE_RESET;
+  m.prbs = SEY_PRBS_ENABLE_RESET;
   m.depth = clamp_depth(SEY_LATENCY_DEPTH_RESET);
   m.window = clamp_window(SEY_WINDOW_SIZE_RESET);
   m.orbit = clamp_orbit(SEY_ORBIT_LENGTH_RESET);
@@ -392,6 +396,8 @@ void sm_init(void) {
   config_reset();
   smp_init();
   smr_init();
+  sm_prbs_init();
+  sm_spy_init();
   for (int n = 0; n < SM_LINKS; n++) {
     link_t *l = L(n);
     for (int k = 0; k < MAX_ORBIT; k++) l->by_k[k][0] = l->by_k[k][1] = -1;
@@ -424,6 +430,8 @@ void sm_core_reset(int64_t w, int64_t t_ps) {
   config_reset();
   smp_core_reset();
   smr_core_reset();
+  sm_prbs_core_reset();
+  sm_spy_core_reset();
   m.evt = 0;
   m.bx_known = 0;
   m.align_known = 0;
@@ -467,6 +475,7 @@ void sm_core_release(int64_t w) {
 
 void sm_link_push(int link, int64_t seq, int k, uint32_t stub, int st0, int st1, int64_t t_pin_ps) {
   if (link < 0 || link >= SM_LINKS || seq < 0) return;
+  sm_prbs_push(link, stub, st0, st1, t_pin_ps);
   link_t *l = L(link);
   inst_t *e = &l->hist[seq % HIST];
   e->present = 1;
@@ -617,6 +626,7 @@ static void declare_out_of_sync(link_t *l, row_t *r) {
   l->may_early = 0;
   l->first_seen_after_search = -1;
   m.stat[SM_STAT_OUT_OF_SYNC]++;
+  sm_spy_out_of_sync((int)(l - m.links), r->w);
   if (m.verbose) printf("[model] link %d out of sync at row %lld\n", (int)(l - m.links), (long long)r->w);
 }
 
@@ -838,6 +848,8 @@ static void compute_row(int64_t w, int64_t t) {
 
 void sm_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
   smp_reg_write(addr, value, w_lo, w_hi);
+  sm_prbs_reg_write(addr, value, w_lo, w_hi);
+  sm_spy_reg_write(addr, value, w_lo, w_hi);
   if (m.nwrites >= 64) {
     sm_fail("model register write queue full");
     return;
@@ -847,8 +859,8 @@ void sm_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
   x->value = value;
   x->w_lo = w_lo;
   x->w_hi = w_hi < w_lo ? w_lo : w_hi;
-  /* the row after the crossing of a LINK_ENABLE write is the first it changes */
-  if (addr == SEY_REG_LINK_ENABLE) x->w_lo = x->w_hi = x->w_hi + 1;
+  /* the row after the crossing of a LINK_ENABLE or PRBS_ENABLE write is the first it changes */
+  if (addr == SEY_REG_LINK_ENABLE || addr == SEY_REG_PRBS_ENABLE) x->w_lo = x->w_hi = x->w_hi + 1;
 }
 
 /* Applied before the row of S + 1. A cleared link is masked from that row. A set one searches with its
@@ -856,7 +868,7 @@ void sm_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
 static void apply_enable(uint32_t value, int64_t w, int64_t t) {
   for (int n = 0; n < SM_LINKS; n++) {
     link_t *l = L(n);
-    int was = (m.enable >> n) & 1, now = (value >> n) & 1;
+    int was = ((m.enable & ~m.prbs) >> n) & 1, now = (value >> n) & 1;
     if (was == now) continue;
     if (!now) {
       l->prev_delay = l->state == SM_LS_ALIGNED ? l->delay : -1;
@@ -873,12 +885,14 @@ static void apply_enable(uint32_t value, int64_t w, int64_t t) {
     l->enable_b = -1;
     l->first_seen_after_search = -1;
   }
-  m.enable = value & 0xFFFF;
 }
 
 /* A realign-all is followed to its end for links whose delay-line entry is known. The rows from its
    start are masked until it admits the links, or until its earliest end where that end cannot be
    followed. */
+
+/* a link in PRBS mode takes no part in a realign-all */
+static uint32_t enabled_links(void) { return m.enable & ~m.prbs & 0xFFFF; }
 
 static void realign_start(int64_t w) {
   m.ra_active = 1;
@@ -939,7 +953,7 @@ static void realign_admit(int64_t w, int64_t t) {
   int R = (p[best] + best_m + m.ra_guard) % orbit;
   for (int n = 0; n < SM_LINKS; n++) {
     link_t *l = L(n);
-    if (!((m.enable >> n) & 1)) continue;
+    if (!((enabled_links() >> n) & 1)) continue;
     int d = p[n] >= 0 ? ((p[n] - p[best]) % orbit + orbit) % orbit : -1;
     l->consec = l->span = 0;
     l->bc0_orbit_valid = 0;
@@ -978,9 +992,9 @@ static void realign_step(int64_t w, int64_t t) {
     if (count > 65535) count = 65535;
     uint32_t locked = 0;
     for (int n = 0; n < SM_LINKS; n++)
-      if (((m.enable >> n) & 1) && link_locked(n, w, t)) locked |= 1u << n;
+      if (((enabled_links() >> n) & 1) && link_locked(n, w, t)) locked |= 1u << n;
     int limit = m.align_timeout < LOCK_EARLIEST ? LOCK_EARLIEST : m.align_timeout;
-    if (count >= LOCK_EARLIEST && locked == (m.enable & 0xFFFF)) {
+    if (count >= LOCK_EARLIEST && locked == enabled_links()) {
       m.ra_timeout = 0;
     } else if (count >= limit) {
       m.ra_timeout = 1;
@@ -999,7 +1013,7 @@ static void realign_step(int64_t w, int64_t t) {
   if (m.ra_active == 2 && w > m.ra_end) {
     int all = 1, any = 0;
     for (int n = 0; n < SM_LINKS; n++) {
-      if (!((m.ra_part >> n) & 1) || !((m.enable >> n) & 1)) continue;
+      if (!((m.ra_part >> n) & 1) || !((enabled_links() >> n) & 1)) continue;
       if (m.ra_arrival[n] < 0) m.ra_arrival[n] = arrival_between(n, m.ra_end, w - 1);
       if (m.ra_arrival[n] < 0)
         all = 0;
@@ -1027,7 +1041,7 @@ static void realign_step(int64_t w, int64_t t) {
 /* Every enabled link is masked from the row after the start of a realign-all until it admits them.
    Where the end is not followed, rows after the earliest end stay open until the hand-over. */
 static int realign_row(row_t *r, int n) {
-  if (!m.ra_active || r->w <= m.ra_start || !((m.enable >> n) & 1)) return 0;
+  if (!m.ra_active || r->w <= m.ra_start || !((enabled_links() >> n) & 1)) return 0;
   r->status[n] = SM_ST_MASKED;
   r->stub[n] = 0;
   r->ok[n] = SM_OK_MASKED;
@@ -1063,7 +1077,13 @@ static void apply_writes(int64_t w, int64_t t) {
         if (x->value & SEY_COMMAND_REALIGN) realign_start(w);
         break;
       case SEY_REG_LINK_ENABLE:
-        apply_enable(x->value, w, t);
+        /* a link in PRBS mode is masked as a disabled one */
+        apply_enable(x->value & ~m.prbs, w, t);
+        m.enable = x->value & 0xFFFF;
+        break;
+      case SEY_REG_PRBS_ENABLE:
+        apply_enable(m.enable & ~x->value, w, t);
+        m.prbs = x->value & 0xFFFF;
         break;
       case SEY_REG_LATENCY_DEPTH:
         m.sh_depth = clamp_depth(x->value);
@@ -1395,6 +1415,8 @@ void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
     r->t = t_ps;
   }
   smp_crossing(w, serve, byte, m.in_reset);
+  sm_prbs_crossing(w, t_ps, m.in_reset);
+  sm_spy_crossing(w, serve, byte, m.in_reset);
   do_reads(w);
 
   /* shadow configuration waits for a crossing with no window open or pending */
@@ -2206,6 +2228,11 @@ int sm_pending(void) { return (int)(m.acc_tail - m.acc_head); }
 int sm_outstanding(void) { return (int)(m.accepts_since_reset - m.completed_since_reset); }
 int sm_link_state(int link) { return L(link)->state; }
 int sm_link_delta(int link) { return (int)L(link)->delta; }
+
+double sm_link_fifo_lat(int link) {
+  if (link < 0 || link >= SM_LINKS) return -1;
+  return L(link)->have_fifo_lat ? L(link)->fifo_lat : median_fifo_lat();
+}
 int sm_event_counter(void) { return (int)m.evt; }
 int sm_bx(void) { return m.bx_known ? m.bx : -1; }
 

@@ -1206,6 +1206,8 @@ module tb_top;
   `include "tb_top_stretch.svh"
   `include "tb_top_latency.svh"
   `include "tb_top_reg.svh"
+  `include "tb_top_prbs.svh"
+  `include "tb_top_spy.svh"
 
   // The reset synchronizers have no reset of their own, so the design is reset only from the third
   // core edge at power-up and its state before that edge is undefined.
@@ -1276,6 +1278,8 @@ module tb_top;
       "shadow_stretch": test_shadow_stretch();
       "orbit_end": test_orbit_end();
       "order_slip": test_order_slip();
+      "prbs": test_prbs();
+      "spy": test_spy();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     finish_test();
