@@ -5,7 +5,11 @@ TOP_TESTS := top_smoke top_throughput top_latency top_word_errors top_consecutiv
   top_frozen top_reset_core top_reset_rx top_rephase top_rephase_write top_pattern top_trunc_change \
   top_lost_window top_ring_error top_near_edge top_relock_latest top_late_slip top_guard top_reg_midrun \
   top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy
-TESTS += top_model $(TOP_TESTS)
+# run again at seeds 2 and 3 by make test, each as top_<test>_seed2 and top_<test>_seed3
+TOP_SEEDED_TESTS := top_reg_midrun top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy
+TOP_EXTRA_SEEDS := 2 3
+TESTS += top_model $(TOP_TESTS) \
+  $(foreach test,$(TOP_SEEDED_TESTS),$(foreach seed,$(TOP_EXTRA_SEEDS),$(test)_seed$(seed)))
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/sim
@@ -54,6 +58,14 @@ top_$(1):
 endef
 
 $(foreach test,$(patsubst top_%,%,$(TOP_TESTS)),$(eval $(call top_test,$(test))))
+
+define top_seeded_test
+.PHONY: $(1)_seed$(2)
+$(1)_seed$(2):
+	@$$(MAKE) --no-print-directory $(1) TOP_SEED=$(2)
+endef
+
+$(foreach test,$(TOP_SEEDED_TESTS),$(foreach seed,$(TOP_EXTRA_SEEDS),$(eval $(call top_seeded_test,$(test),$(seed)))))
 
 # the reference model's own unit test, against a bitwise CRC and hand-built fragments
 .PHONY: top_model
