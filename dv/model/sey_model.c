@@ -546,6 +546,8 @@ void sm_link_unknown(int link) {
     if (link < 0 || link == n) {
       L(n)->state = SM_LS_UNKNOWN;
       L(n)->delay = -1;
+      /* its read point may have moved, so a realign-all is no longer followed through its arrivals */
+      L(n)->entry_known = 0;
     }
 }
 
@@ -1468,8 +1470,8 @@ int sm_align(int64_t w, uint32_t align_reference, const uint32_t *link_status, u
       best_m = mx;
     }
   }
-  /* a realign-all the model saw start uses the guard of that crossing */
-  int g = m.ra_active || m.ra_done ? m.ra_guard : m.guard;
+  /* the guard in force when the realign-all started, the reset value for the one after a core reset */
+  int g = m.ra_guard;
   if (best >= 0) {
     int r_exp = (p[best] + best_m + g) % orbit;
     if (r_exp != R) fails += failf("ALIGN_REFERENCE R %d, spans of the arrivals give %d", R, r_exp);

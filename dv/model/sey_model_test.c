@@ -800,6 +800,8 @@ static void start_guarded(int g, int skew) {
   sm_reg_write(SEY_REG_ALIGN_CONTROL, (uint32_t)g, w_now, w_now);
   bcr_w = w_now;
   step_fresh(0, 2);
+  /* the realign-all after the core reset keeps the reset guard, so a new one takes g */
+  sm_reg_write(SEY_REG_COMMAND, SEY_COMMAND_REALIGN, w_now, w_now);
   for (int i = 0; i < 600; i++) step_fresh(0, 0);
 }
 
