@@ -898,6 +898,22 @@ static void test_guard(void) {
   int f = sm_align(w_now, (uint32_t)R | ((uint32_t)ref_bx << 16), ls, 0, 0, 0);
   expect(f > 0 && sm_failed() > before, "a reference without the guard of ALIGN_CONTROL fails the hand-over");
 
+  /* a guard written after the core reset leaves the reference of the realign-all after it at 0 */
+  sm_init();
+  guard = 0;
+  global_offset = 0;
+  for (int n = 0; n < SM_LINKS; n++) off[n] = 100 + (int)(rnd() % 40u);
+  w_now = 0;
+  sm_core_reset(0, 0);
+  for (int i = 0; i < 10; i++) step_fresh(0, 0);
+  sm_core_release(w_now);
+  sm_reg_write(SEY_REG_ALIGN_CONTROL, 2, w_now, w_now);
+  bcr_w = w_now;
+  step_fresh(0, 2);
+  for (int i = 0; i < 600; i++) step_fresh(0, 0);
+  handover();
+  expect(sm_active(SM_ACT_REF_GUARD) == 0, "reference after a core reset taken with the reset guard");
+
   late_return(0, 0);
   late_return(0, 1);
   late_return(2, 1);
