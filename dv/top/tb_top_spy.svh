@@ -1,6 +1,6 @@
 // spy capture
 
-// the spy RAM macro, a path taken from the elaborated hierarchy because the RTL source gives it no name
+// spy RAM macro, from the elaborated hierarchy since the RTL source gives it no name
 `define SEY_TB_SPY_MACRO u_dut.u_pattern.u_spy.u_ram.gen_tile[0].gen_macro.u_macro
 
 import "DPI-C" function void sm_spy_data_read(input longint w);
