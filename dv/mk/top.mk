@@ -3,7 +3,7 @@
 TOP_TESTS := top_smoke top_throughput top_latency top_word_errors top_consecutive top_lock_loss \
   top_backpressure top_overload top_truncation top_shadow top_mask_readmit top_orbit_wrap top_bc0_off \
   top_frozen top_reset_core top_reset_rx top_rephase top_rephase_write top_pattern top_trunc_change \
-  top_lost_window top_ring_error
+  top_lost_window top_ring_error top_seu top_seu_double_copy
 TESTS += top_model $(TOP_TESTS)
 
 TOP_BUILD := $(BUILD)/top
@@ -14,14 +14,16 @@ top_run = $(TOP_BUILD)/$(1)$(if $(filter-out 1,$(TOP_SEED)),_seed$(TOP_SEED))
 TOP_JOBS ?= 8
 # the longest passing run takes about four minutes on a loaded machine
 TOP_TIMEOUT ?= 600
-TOP_TB := dv/top/tb_top_pkg.sv dv/top/tb_link_driver.sv dv/top/tb_fcmd_driver.sv dv/top/tb_i2c_master.sv \
-  dv/top/tb_axis_sink.sv dv/top/tb_trig_monitor.sv dv/top/tb_top.sv
-TOP_CSOURCES := dv/model/sey_model.c dv/model/sey_model_pattern.c dv/model/sey_model_dpi.c
+TOP_TB := dv/seu/tb_seu_pkg.sv dv/seu/tb_seu_tmr_tap.sv dv/seu/tb_seu_bind.sv dv/top/tb_top_pkg.sv \
+  dv/top/tb_link_driver.sv dv/top/tb_fcmd_driver.sv dv/top/tb_i2c_master.sv dv/top/tb_axis_sink.sv \
+  dv/top/tb_trig_monitor.sv dv/top/tb_top.sv
+TOP_CSOURCES := dv/model/sey_model.c dv/model/sey_model_pattern.c dv/model/sey_model_seu.c dv/model/sey_model_dpi.c
 # lint owns the warnings of the design, so they do not stop the test build
 TOP_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -O3 --threads 1 --timescale 1ps/1ps \
   --x-initial unique --x-assign unique -Irtl/pkg -Idv/top $(LINT_WAIVERS) dv/top/tb_top.vlt
 TOP_DEPS := $(wildcard $(shell cat $(FILELIST) $(CHKLIST) 2>/dev/null)) $(MODEL_FILES) $(TOP_TB) $(TOP_CSOURCES) \
-  dv/model/sey_model.h dv/model/sey_model_pattern.h dv/top/tb_top_pattern.svh dv/top/tb_top_stretch.svh \
+  dv/model/sey_model.h dv/model/sey_model_pattern.h dv/model/sey_model_seu.h dv/top/tb_top_pattern.svh \
+  dv/top/tb_top_stretch.svh dv/top/tb_top_seu.svh \
   sw/sey_roc_regs.h \
   dv/top/tb_top.vlt $(FILELIST) $(CHKLIST)
 
@@ -56,5 +58,5 @@ $(foreach test,$(patsubst top_%,%,$(TOP_TESTS)),$(eval $(call top_test,$(test)))
 top_model:
 	@mkdir -p $(TOP_BUILD)
 	@gcc -std=c11 -O2 -Wall -Wextra -Werror -Isw -Idv/model dv/model/sey_model.c dv/model/sey_model_pattern.c \
-	  dv/model/sey_model_test.c -lz -o $(TOP_BUILD)/model_test
+	  dv/model/sey_model_seu.c dv/model/sey_model_test.c -lz -o $(TOP_BUILD)/model_test
 	@$(TOP_BUILD)/model_test

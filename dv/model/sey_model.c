@@ -7,6 +7,7 @@
 #include <zlib.h>
 
 #include "sey_model_pattern.h"
+#include "sey_model_seu.h"
 #include "sey_roc_regs.h"
 
 #define CROSSING_PS 25000
@@ -102,6 +103,7 @@ typedef struct {
   int nrows;
   int closed;
   uint16_t ring_error[8]; /* links whose ring word of that row has a double error */
+  int descriptor_error;   /* both descriptor copies fail to decode */
 } accept_t;
 
 typedef struct {
@@ -570,7 +572,7 @@ static void row_aligned(row_t *r, int n) {
     l->restart_clean_t = r->t;
     return;
   }
-  int st = check_word(e, r->a);
+  int st = sm_seu_delay_row(n, r->w, e->stub, check_word(e, r->a));
   r->status[n] = (uint8_t)st;
   r->stub[n] = e->stub;
   r->t_pin[n] = e->t_pin;
@@ -1307,6 +1309,7 @@ static void explain_stub(const row_t *r, int n, uint32_t stub) {
 static int sm_frame_body(int64_t t_edge_ps, const uint32_t *frame);
 
 int sm_frame(int64_t t_edge_ps, const uint32_t *frame) {
+  if (sm_seu_relaxed()) return 0;
   fail_kind = 0;
   int f = sm_frame_body(t_edge_ps, frame);
   fail_kind = 2;
@@ -1596,6 +1599,16 @@ static int build_lost(const accept_t *a, uint32_t *out) {
   return 5;
 }
 
+/* the same five-word form, with the descriptor-error flag instead of the lost flag */
+static int build_descriptor_error(const accept_t *a, uint32_t *out) {
+  out[0] = (0xAu << 28) | ((uint32_t)a->N << 24) | a->evt;
+  out[1] = 0xFFF;
+  out[2] = (uint32_t)FLAG_DESCRIPTOR << 8;
+  out[3] = (0xEu << 28) | ((uint32_t)FLAG_DESCRIPTOR << 20) | 5u;
+  out[4] = sm_crc32_words(out, 4);
+  return 5;
+}
+
 /* a fragment checked against the outcomes the model allows for each link word */
 static int check_loose(const accept_t *a, const uint32_t *f, int n) {
   int fails = 0;
@@ -1765,12 +1778,28 @@ static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
   if ((int)(f[n - 2] & 0xFFF) != n) fails += failf("evt %u: word count %u, %d words sent", a->evt, f[n - 2] & 0xFFF, n);
   uint32_t crc = sm_crc32_words(f, n - 1);
   if (crc != f[n - 1]) fails += failf("evt %u: CRC %08x, zlib gives %08x", a->evt, f[n - 1], crc);
+  if (sm_seu_relaxed()) {
+    sm_seu_relaxed_fragment(a->evt, f, n);
+    if (!fails) sm_pass();
+    return fails;
+  }
   uint32_t head_flags = (f[2] >> 8) & 0xFF, tail_flags = (f[n - 2] >> 20) & 0xFF;
   if ((head_flags ^ tail_flags) & ~(uint32_t)FLAGS_TRAILER_OWN)
     fails += failf("evt %u: header flags %02x, trailer flags %02x", a->evt, head_flags, tail_flags);
   if (head_flags & FLAG_RING) fails += failf("evt %u: ring-error flag in header 2", a->evt);
   if (!(tail_flags & FLAG_RING) != !ring_expected(a))
     fails += failf("evt %u: ring-error flag %d in trailer 0, model %d", a->evt, (tail_flags >> 5) & 1, ring_expected(a));
+  if (a->descriptor_error) {
+    uint32_t exp[5];
+    build_descriptor_error(a, exp);
+    if (n != 5 || memcmp(exp, f, sizeof exp) != 0) {
+      fails += failf("evt %u: fragment of a descriptor lost in both copies differs", a->evt);
+      dump_words("observed", f, n);
+      dump_words("expected", exp, 5);
+    }
+    if (!fails) sm_pass();
+    return fails;
+  }
   if (f[1] & 0xF000) fails += failf("evt %u: header 1 bits 15:12 set", a->evt);
   if (f[n - 2] & 0xFF000) fails += failf("evt %u: trailer bits 19:12 set", a->evt);
   if ((f[0] & 0xFFFFFF) != a->evt) fails += failf("fragment evt %u, expected %u", f[0] & 0xFFFFFF, a->evt);
@@ -1857,6 +1886,7 @@ void sm_axis_abort(void) {
 int sm_throttle(int64_t w, int throttle) {
   (void)w;
   if (throttle) m.stat[SM_STAT_THROTTLE_CROSSINGS]++;
+  if (sm_seu_relaxed()) return 0;
   int64_t out = m.accepts_since_reset - m.completed_since_reset;
   if (throttle && out < m.thr_low) {
     m.thr_run++;
@@ -1869,15 +1899,38 @@ int sm_throttle(int64_t w, int throttle) {
 
 /* a ring word read with a double error: every fragment still to come whose window holds the row */
 int sm_ring_error(int64_t w, int link) {
-  if (link < 0 || link >= SM_LINKS) return 0;
+  /* link -1 only counts the windows */
+  if (link < -1 || link >= SM_LINKS) return 0;
   int hit = 0;
   for (int64_t i = m.acc_head; i < m.acc_tail; i++) {
     accept_t *a = &m.acc[i % ACCEPTS];
     for (int j = 0; j < a->nrows; j++)
       if (a->rows[j] == w) {
-        a->ring_error[j] |= (uint16_t)(1u << link);
+        if (link >= 0) a->ring_error[j] |= (uint16_t)(1u << link);
         hit++;
       }
+  }
+  return hit;
+}
+
+/* a latency-buffer word read with a double error: the row as read has that link word errored */
+int sm_row_errored(int64_t w, int link) {
+  row_t *r = row_at(w);
+  if (r->w != w || !r->valid || link < 0 || link >= SM_LINKS || eff_ok(r, link) != SM_OK_EXACT) return 0;
+  if (r->status[link] == SM_ST_MASKED) r->stub[link] = 0;
+  r->status[link] = SM_ST_ERRORED;
+  return 1;
+}
+
+/* a descriptor lost in both copies; returns the number of outstanding accepts of crossing T */
+int sm_descriptor_error(int64_t T) {
+  int hit = 0;
+  for (int64_t i = m.acc_head; i < m.acc_tail; i++) {
+    accept_t *a = &m.acc[i % ACCEPTS];
+    if (a->T == T) {
+      a->descriptor_error = 1;
+      hit++;
+    }
   }
   return hit;
 }

@@ -3,6 +3,7 @@
 #include <string.h>
 
 #include "sey_model.h"
+#include "sey_model_seu.h"
 #include "sey_model_pattern.h"
 #include "sey_roc_regs.h"
 
@@ -693,6 +694,76 @@ static void test_write_timing(void) {
   expect(sm_active(SM_ACT_ENABLE) == (0xFFFF & ~(1 << 7)), "LINK_ENABLE value in force");
 }
 
+/* SECDED code, and the expectations the SEU campaign takes from the model */
+static void test_seu(void) {
+  expect(sm_ecc_check(1, 34) == 0x07 && sm_ecc_check(2, 34) == 0x0B && sm_ecc_check(1ull << 33, 34) == 0x68,
+         "Hsiao columns are the three-bit values of 7 bits in ascending order");
+  int bad = 0;
+  for (int i = 0; i < 200; i++) {
+    uint64_t data = ((uint64_t)rnd() << 2 | (rnd() & 3)) & ((1ull << 34) - 1);
+    uint64_t word = data | ((uint64_t)sm_ecc_check(data, 34) << 34);
+    int a = (int)(rnd() % 41), b = (int)((a + 1 + rnd() % 40) % 41);
+    uint32_t one = sm_ecc_syndrome(word ^ (1ull << a), 34), two = sm_ecc_syndrome(word ^ (1ull << a) ^ (1ull << b), 34);
+    if (sm_ecc_syndrome(word, 34) != 0 || __builtin_popcount(one) % 2 != 1 || two == 0 || __builtin_popcount(two) % 2)
+      bad++;
+  }
+  expect(bad == 0, "clean words decode, single errors have odd syndromes, double errors even nonzero ones");
+
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  global_offset = 0;
+  start_system();
+  for (int i = 0; i < 200; i++) step(0, 0);
+  sm_seu_clear();
+
+  /* a delay-line double error makes the word errored in the row that reads it */
+  int64_t w = w_now + 1;
+  int link = -1;
+  uint32_t stub = 0;
+  for (int l = 0; l < SM_LINKS && link < 0; l++)
+    if (truth_status(l, w, &stub) == SM_ST_VALID && stub) link = l;
+  expect(link >= 0 && sm_seu_delay_word(link, stub, 2, w_now, w_now + 10), "delay-line upset registered");
+  for (int i = 0; i < 4; i++) step(0, 0);
+  int st = -1, ok = 0;
+  uint32_t got = 0;
+  expect(sm_row_get(w, link, &st, &got, &ok) && st == SM_ST_ERRORED && got == stub,
+         "the row reading a delay-line double error has the word errored, stub as stored");
+  expect(sm_seu_delay_open(w_now) == 0 && sm_seu_expected(2 * SM_MEM_DELAY + 1) == 1, "one delay-line uncorrectable");
+
+  /* a latency-buffer double error of a row not yet read, and one already read */
+  expect(sm_seu_latency_word(w_now - 3, 0, 2, w_now) == 1 && sm_row_get(w_now - 3, 0, &st, &got, &ok) &&
+             st == SM_ST_ERRORED,
+         "a latency-buffer double error makes the row word errored");
+  expect(sm_seu_latency_word(w_now - 200, 0, 2, w_now) == 0, "a row already read takes no upset");
+  expect(sm_seu_expected(2 * SM_MEM_LATENCY + 1) == 1, "one latency-buffer uncorrectable");
+
+  /* both descriptor copies lost: the five-word form with the descriptor-error flag */
+  uint32_t evt, f[8];
+  int bx;
+  int64_t first = ring_accept(128, &evt, &bx);
+  int64_t T = first - SM_K + 128;
+  expect(sm_seu_descriptor(T, 2, 2) == 1, "the accept of the lost descriptor is outstanding");
+  f[0] = 0xA0000000u | (3u << 24) | evt;
+  f[1] = 0xFFF;
+  f[2] = 0x04u << 8;
+  f[3] = 0xE0000000u | (0x04u << 20) | 5u;
+  f[4] = crc_bitwise(f, 4);
+  int before = sm_failed();
+  feed(f, 5);
+  expect(sm_failed() == before, "a descriptor lost in both copies gives the five-word form");
+  expect(sm_seu_expected(2 * SM_MEM_DESCRIPTOR + 1) == 2 && sm_seu_expected(SM_SEU_EXP_DESCRIPTOR) == 1,
+         "two descriptor uncorrectables and one descriptor error");
+  first = ring_accept(128, &evt, &bx);
+  T = first - SM_K + 128;
+  sm_seu_descriptor(T, 2, 2);
+  f[0] = 0xA0000000u | (3u << 24) | evt;
+  f[1] = 0xFFF;
+  f[2] = 0x02u << 8;
+  f[3] = 0xE0000000u | (0x02u << 20) | 5u;
+  f[4] = crc_bitwise(f, 4);
+  expect(feed_quiet(f, 5), "a lost-event form in place of a descriptor error is reported");
+}
+
 int main(void) {
   test_fcmd();
   test_crc();
@@ -700,6 +771,7 @@ int main(void) {
   test_system();
   test_ring();
   test_write_timing();
+  test_seu();
   sm_report();
   printf("%d passed, %d failed\n", passed, failed + 0);
   return failed ? 1 : 0;

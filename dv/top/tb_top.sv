@@ -1219,6 +1219,7 @@ module tb_top;
 
   `include "tb_top_pattern.svh"
   `include "tb_top_stretch.svh"
+  `include "tb_top_seu.svh"
 
   // The reset synchronizers have no reset of their own, so the design is reset only from the third
   // core edge at power-up and its state before that edge is undefined.
@@ -1280,6 +1281,8 @@ module tb_top;
       "rephase": test_rephase();
       "rephase_write": test_rephase_write();
       "pattern": test_pattern();
+      "seu": test_seu();
+      "seu_double_copy": test_seu_double_copy();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

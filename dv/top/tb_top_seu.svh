@@ -1,0 +1,629 @@
+// SEU campaign
+
+import tb_seu_pkg::*;
+
+localparam int SeuCrossings = 20000;
+localparam int SeuMacroW = 64;
+localparam int SeuDelayTiles = 1;
+localparam int SeuPatternTiles = 10;
+localparam int SeuRowTiles = 11;
+localparam int SeuDescriptorTiles = 2;
+localparam int SeuDescriptorCopies = 2;
+localparam int SeuDelayWords = 256;
+localparam int SeuLatencyWords = 1024;
+localparam int SeuDescriptorWords = 64;
+localparam int SeuDelayMinimum = 4;
+localparam int SeuDelayReach = 80;
+localparam int SeuPatternLink = 3;
+localparam int SeuPatternWords = 32;
+localparam int SeuEpisodeGap = 12;
+localparam int SeuCounterSeu = CounterBaseMonitor + MonSeu;
+localparam int SeuCounterDescError = CounterBaseMonitor + MonDescError;
+localparam longint SeuCoreEdgePs = CorePeriodPs / 2;
+
+// injection kinds, in the order of the statistics
+localparam int SeuDelaySingle = 0;
+localparam int SeuDelayDouble = 1;
+localparam int SeuLatencySingle = 2;
+localparam int SeuLatencyDouble = 3;
+localparam int SeuPatternSingle = 4;
+localparam int SeuPatternDouble = 5;
+localparam int SeuRingSingle = 6;
+localparam int SeuRingDouble = 7;
+localparam int SeuDescriptorSingle = 8;
+localparam int SeuDescriptorDouble = 9;
+localparam int SeuDescriptorBoth = 10;
+localparam int SeuKinds = 11;
+
+typedef sey_sram_model_pkg::sram_handle seu_sram_t;
+typedef tb_seu_pkg::tmr_handle seu_tmr_t;
+
+seu_sram_t seu_delay[NumLinks];
+seu_sram_t seu_pattern[SeuPatternTiles];
+seu_sram_t seu_latency[SeuRowTiles];
+seu_sram_t seu_ring[SeuRowTiles];
+seu_sram_t seu_descriptor[SeuDescriptorCopies][SeuDescriptorTiles];
+int seu_spy_macros = 0;
+int seu_unknown_macros = 0;
+int seu_done[SeuKinds];
+int seu_skipped[SeuKinds];
+int seu_pattern_next = 0;
+int unsigned seu_rng;
+int seu_tmr_core = 0;
+int seu_tmr_rx = 0;
+bit seu_tmr_stop = 0;
+bit seu_tmr_busy = 0;
+
+string seu_kind_names[SeuKinds] = '{
+    "delay-line single",
+    "delay-line double",
+    "latency-buffer single",
+    "latency-buffer double",
+    "pattern single",
+    "pattern double",
+    "row-ring single",
+    "row-ring double",
+    "descriptor single",
+    "descriptor double in one copy",
+    "descriptor double in both copies"
+};
+
+// the number in brackets after key in an instance path, -1 without one
+function automatic int seu_path_index(input string path, input string key);
+  int value;
+  for (int i = 0; i + key.len() < path.len(); i++) begin
+    if (path.substr(i, i + key.len() - 1) != key || path[i+key.len()] != "[") continue;
+    value = 0;
+    for (int j = i + key.len() + 1; j < path.len() && path[j] != "]"; j++)
+    value = value * 10 + int'(path[j] - "0");
+    return value;
+  end
+  return -1;
+endfunction
+
+function automatic bit seu_path_has(input string path, input string part);
+  for (int i = 0; i + part.len() <= path.len(); i++)
+  if (path.substr(i, i + part.len() - 1) == part) return 1'b1;
+  return 1'b0;
+endfunction
+
+// sorts the registered macro models by what they hold, from their paths and sizes alone
+task automatic seu_sort_macros();
+  int tile, copy, link;
+  foreach (sey_sram_model_pkg::instances[i]) begin
+    seu_sram_t h;
+    h = sey_sram_model_pkg::instances[i];
+    tile = seu_path_index(h.path, "gen_tile");
+    if (tile < 0) tile = 0;
+    if (seu_path_has(h.path, "u_aligner") && h.words == SeuDelayWords) begin
+      link = seu_path_index(h.path, "g_link");
+      if (link >= 0 && link < NumLinks && tile < SeuDelayTiles) seu_delay[link] = h;
+      else seu_unknown_macros++;
+    end else if (seu_path_has(h.path, "u_pattern") && tile < SeuPatternTiles) begin
+      seu_pattern[tile] = h;
+    end else if (seu_path_has(h.path, "u_latency_buffer") && tile < SeuRowTiles) begin
+      seu_latency[tile] = h;
+    end else if (seu_path_has(h.path, "u_ring") && tile < SeuRowTiles) begin
+      seu_ring[tile] = h;
+    end else if (seu_path_has(h.path, "u_desc") && tile < SeuDescriptorTiles) begin
+      copy = seu_path_index(h.path, "gen_copy");
+      if (copy >= 0 && copy < SeuDescriptorCopies) seu_descriptor[copy][tile] = h;
+      else seu_unknown_macros++;
+    end else if (seu_path_has(h.path, "spy")) begin
+      seu_spy_macros++;
+    end else begin
+      seu_unknown_macros++;
+      $display("[tb] macro model %s (%0d x %0d) not placed by the campaign", h.path, h.words,
+               h.bits);
+    end
+  end
+  $display("[tb] %0d macro model instances registered, %0d spy, %0d not placed",
+           sey_sram_model_pkg::instances.size(), seu_spy_macros, seu_unknown_macros);
+  for (int n = 0; n < NumLinks; n++)
+    check(seu_delay[n] != null, $sformatf("delay line of link %0d", n));
+  for (int t = 0; t < SeuPatternTiles; t++)
+    check(seu_pattern[t] != null, $sformatf("pattern macro %0d", t));
+  for (int t = 0; t < SeuRowTiles; t++) begin
+    check(seu_latency[t] != null, $sformatf("latency-buffer macro %0d", t));
+    check(seu_ring[t] != null, $sformatf("row-ring macro %0d", t));
+  end
+  for (int c = 0; c < SeuDescriptorCopies; c++)
+    for (int t = 0; t < SeuDescriptorTiles; t++)
+      check(seu_descriptor[c][t] != null, $sformatf("descriptor copy %0d macro %0d", c, t));
+  check(seu_unknown_macros == 0, "every macro model placed");
+endtask
+
+// one row of the latency buffer or the ring across its macros, link n's code word at bit 41n
+function automatic logic [SeuRowTiles*SeuMacroW-1:0] seu_row_image(input bit ring,
+                                                                   input int address);
+  logic [SeuRowTiles*SeuMacroW-1:0] image;
+  for (int t = 0; t < SeuRowTiles; t++)
+  image[t*SeuMacroW+:SeuMacroW] = ring ? seu_ring[t].peek(address) : seu_latency[t].peek(address);
+  return image;
+endfunction
+
+function automatic logic [63:0] seu_row_word(input bit ring, input int address, input int link);
+  logic [SeuRowTiles*SeuMacroW-1:0] image;
+  image = seu_row_image(ring, address);
+  return 64'(image[EccWordW*link+:EccWordW]);
+endfunction
+
+task automatic seu_row_flip(input bit ring, input int address, input int link, input int index);
+  int position;
+  position = EccWordW * link + index;
+  if (ring) seu_ring[position/SeuMacroW].flip(address, position % SeuMacroW);
+  else seu_latency[position/SeuMacroW].flip(address, position % SeuMacroW);
+endtask
+
+// how many known link words of the model's row w the stored row matches, -1 on any difference
+function automatic int seu_row_match(input bit ring, input int address, input longint w);
+  int known, status;
+  int unsigned stub;
+  logic [SeuRowTiles*SeuMacroW-1:0] image;
+  image = seu_row_image(ring, address);
+  known = 0;
+  for (int n = 0; n < NumLinks; n++) begin
+    status = sm_row_status(w, n, stub);
+    if (status < 0) continue;
+    if (status == 3) stub = 0;
+    if (image[EccWordW*n+:AlignedW] != {2'(status), stub}) return -1;
+    known++;
+  end
+  return known;
+endfunction
+
+// a link whose word of row w the model knows exactly, -1 if none
+function automatic int seu_known_link(input longint w);
+  int links[$];
+  int unsigned stub;
+  for (int n = 0; n < NumLinks; n++) if (sm_row_status(w, n, stub) >= 0) links.push_back(n);
+  if (links.size() == 0) return -1;
+  return links[xorshift(seu_rng)%links.size()];
+endfunction
+
+// two distinct check bits of a code word with the given data width
+task automatic seu_two_check_bits(input int data_bits, output int first, output int second);
+  first = data_bits + int'(xorshift(seu_rng) % EccCheckW);
+  second = data_bits +
+      int'((first - data_bits + 1 + xorshift(seu_rng) % (EccCheckW - 1)) % EccCheckW);
+endtask
+
+// the one address of a memory written between two looks, -1 unless exactly one changed
+function automatic int seu_changed(input logic [63:0] earlier[], input logic [63:0] later[]);
+  int found, hits;
+  found = -1;
+  hits  = 0;
+  foreach (earlier[a]) begin
+    if (earlier[a] !== later[a]) begin
+      found = a;
+      hits++;
+    end
+  end
+  return hits == 1 ? found : -1;
+endfunction
+
+function automatic void seu_snapshot(input seu_sram_t h, output logic [63:0] image[]);
+  image = new[h.words];
+  foreach (image[a]) image[a] = h.peek(a);
+endfunction
+
+// delay lines: the word written in the last crossing, read a delay later
+
+task automatic seu_delay_upset(input int errors);
+  int candidates[$];
+  int link, address, first, second, index;
+  logic [63:0] earlier[], later[];
+  logic [63:0] word;
+  for (int n = 0; n < NumLinks; n++)
+    if (last_status[n][9:8] == 2'd1 && int'(last_status[n][6:0]) >= SeuDelayMinimum)
+      candidates.push_back(n);
+  if (candidates.size() == 0) begin
+    check(0, "a link with a delay of at least four crossings for delay-line upsets");
+    return;
+  end
+  link = candidates[xorshift(seu_rng)%candidates.size()];
+  seu_snapshot(seu_delay[link], earlier);
+  wait_x(1);
+  seu_snapshot(seu_delay[link], later);
+  address = seu_changed(earlier, later);
+  if (address < 0) begin
+    seu_skipped[errors==1?SeuDelaySingle : SeuDelayDouble]++;
+    return;
+  end
+  word = later[address];
+  check(sm_ecc_syndrome(word[EccWordW-1:0], AlignedW) == 0, $sformatf(
+        "delay line of link %0d, address %0d: %011x decodes as 34 data bits and 7 check bits",
+        link,
+        address,
+        word[EccWordW-1:0]
+        ));
+  if (errors == 1) begin
+    index = int'(xorshift(seu_rng) % EccWordW);
+    seu_delay[link].flip(address, index);
+  end else begin
+    seu_two_check_bits(AlignedW, first, second);
+    seu_delay[link].flip(address, first);
+    seu_delay[link].flip(address, second);
+  end
+  void'(sm_seu_delay_word(link, word[StubW-1:0], errors, w_now, w_now + SeuDelayReach));
+  seu_done[errors==1?SeuDelaySingle : SeuDelayDouble]++;
+endtask
+
+// latency buffer: the row written in the last crossing, read D crossings after it was written
+
+task automatic seu_latency_upset(input int errors);
+  int address, link, first, second, index, known, best;
+  longint row;
+  logic [63:0] earlier[], later[];
+  logic [63:0] word;
+  int kind;
+  kind = errors == 1 ? SeuLatencySingle : SeuLatencyDouble;
+  seu_snapshot(seu_latency[0], earlier);
+  wait_x(1);
+  seu_snapshot(seu_latency[0], later);
+  address = seu_changed(earlier, later);
+  if (address < 0) begin
+    seu_skipped[kind]++;
+    return;
+  end
+  row  = -1;
+  best = 0;
+  for (longint w = w_now - 4; w <= w_now; w++) begin
+    known = seu_row_match(1'b0, address, w);
+    if (known > best) begin
+      best = known;
+      row  = w;
+    end
+  end
+  check(
+      row >= 0 && best >= NumLinks / 2, $sformatf(
+      "latency-buffer address %0d written in crossing %0d holds a row of the model", address, w_now
+      ));
+  if (row < 0) return;
+  link = seu_known_link(row);
+  word = seu_row_word(1'b0, address, link);
+  check(sm_ecc_syndrome(word[EccWordW-1:0], AlignedW) == 0, $sformatf(
+        "latency-buffer address %0d link %0d: %011x decodes", address, link, word[EccWordW-1:0]));
+  if (errors == 1) begin
+    index = int'(xorshift(seu_rng) % EccWordW);
+    seu_row_flip(1'b0, address, link, index);
+  end else begin
+    seu_two_check_bits(AlignedW, first, second);
+    seu_row_flip(1'b0, address, link, first);
+    seu_row_flip(1'b0, address, link, second);
+  end
+  check(sm_seu_latency_word(row, link, errors, w_now) == 1, $sformatf(
+        "model takes the latency-buffer upset of row %0d link %0d", row, link));
+  seu_done[kind]++;
+endtask
+
+// pattern memory: words written at the start, each upset once and then read back
+
+task automatic seu_pattern_upset(input int errors);
+  int word, index, first, second, position;
+  if (seu_pattern_next >= SeuPatternWords) begin
+    seu_skipped[errors==1?SeuPatternSingle : SeuPatternDouble]++;
+    return;
+  end
+  word = seu_pattern_next++;
+  if (errors == 1) begin
+    index = int'(xorshift(seu_rng) % PatternWordW);
+    position = SeuPatternLink * PatternWordW + index;
+    seu_pattern[position/SeuMacroW].flip(word, position % SeuMacroW);
+    smp_upset(SeuPatternLink, word, index < StubW ? 32'(1) << index : 32'(0), 1);
+    sm_seu_expect_ecc(MemPattern, 1, 0);
+  end else begin
+    seu_two_check_bits(StubW, first, second);
+    position = SeuPatternLink * PatternWordW + first;
+    seu_pattern[position/SeuMacroW].flip(word, position % SeuMacroW);
+    position = SeuPatternLink * PatternWordW + second;
+    seu_pattern[position/SeuMacroW].flip(word, position % SeuMacroW);
+    smp_upset(SeuPatternLink, word, 0, 2);
+    sm_seu_expect_ecc(MemPattern, 0, 1);
+  end
+  pattern_readback(SeuPatternLink, word);
+  seu_done[errors==1?SeuPatternSingle : SeuPatternDouble]++;
+endtask
+
+// row ring and descriptors: three accepts behind a stalled output, and an upset of the last one,
+// whose descriptor and rows the builder has not reached
+
+task automatic seu_episode(input int kind);
+  longint first_accept, last_accept, row;
+  logic [63:0] earlier[], later[];
+  int address, link, first, second, index, hits, copy, known;
+  int saved_ppm;
+  saved_ppm  = accept_ppm;
+  accept_ppm = 0;
+  wait_x(sm_active(ActWindow) + 8);
+  drain();
+  tready_stall = 1;
+  first_accept = w_now + 4;
+  last_accept  = first_accept + 2 * SeuEpisodeGap;
+  for (int i = 0; i < 3; i++) at(first_accept + i * SeuEpisodeGap, 1, CmdIdleCode);
+  // the last window closes in T + K + N - 1
+  wait_until(last_accept + MatchOffsetK + sm_active(ActWindow) - 4);
+  seu_snapshot(seu_descriptor[0][0], earlier);
+  wait_until(last_accept + MatchOffsetK + sm_active(ActWindow) + 6);
+  seu_snapshot(seu_descriptor[0][0], later);
+
+  if (kind == SeuRingSingle || kind == SeuRingDouble) begin
+    row = last_accept + MatchOffsetK - sm_active(ActDepth) + sm_active(ActWindow) - 1;
+    address = -1;
+    hits = 0;
+    for (int a = 0; a < RingDepth; a++) begin
+      known = seu_row_match(1'b1, a, row);
+      if (known >= NumLinks / 2) begin
+        address = a;
+        hits++;
+      end
+    end
+    check(hits == 1, $sformatf("row %0d found at %0d ring addresses", row, hits));
+    link = seu_known_link(row);
+    if (hits == 1 && link >= 0) begin
+      check(sm_ecc_syndrome(seu_row_word(1'b1, address, link), AlignedW) == 0, $sformatf(
+            "ring address %0d link %0d decodes", address, link));
+      if (kind == SeuRingSingle) begin
+        index = int'(xorshift(seu_rng) % EccWordW);
+        seu_row_flip(1'b1, address, link, index);
+        hits = sm_seu_ring_word(row, link, 1);
+      end else begin
+        seu_two_check_bits(AlignedW, first, second);
+        seu_row_flip(1'b1, address, link, first);
+        seu_row_flip(1'b1, address, link, second);
+        hits = sm_seu_ring_word(row, link, 2);
+      end
+      check(hits == 1, $sformatf("%0d windows of the model read row %0d", hits, row));
+      seu_done[kind]++;
+    end else begin
+      seu_skipped[kind]++;
+    end
+  end else begin
+    address = seu_changed(earlier, later);
+    check(address >= 0, $sformatf(
+          "one descriptor written around the close of the window of crossing %0d", last_accept));
+    if (address >= 0) begin
+      for (int c = 0; c < SeuDescriptorCopies; c++)
+      $display(
+          "[tb] descriptor copy %0d address %0d: %016x %016x",
+          c,
+          address,
+          seu_descriptor[c][1].peek(
+              address
+          ),
+          seu_descriptor[c][0].peek(
+              address
+          )
+      );
+      copy = int'(xorshift(seu_rng) % SeuDescriptorCopies);
+      case (kind)
+        SeuDescriptorSingle: begin
+          index = int'(xorshift(seu_rng) % SeuMacroW);
+          seu_descriptor[copy][0].flip(address, index);
+          void'(sm_seu_descriptor(last_accept, copy == 0 ? 1 : 0, copy == 1 ? 1 : 0));
+        end
+        SeuDescriptorDouble: begin
+          seu_descriptor[copy][0].flip(address, 0);
+          seu_descriptor[copy][0].flip(address, 1);
+          void'(sm_seu_descriptor(last_accept, copy == 0 ? 2 : 0, copy == 1 ? 2 : 0));
+        end
+        default: begin
+          for (int c = 0; c < SeuDescriptorCopies; c++) begin
+            seu_descriptor[c][0].flip(address, 0);
+            seu_descriptor[c][0].flip(address, 1);
+          end
+          check(sm_seu_descriptor(last_accept, 2, 2) == 1, $sformatf(
+                "model holds the accept of crossing %0d", last_accept));
+        end
+      endcase
+      $display("[tb] %s: descriptor address %0d of the accept in crossing %0d",
+               seu_kind_names[kind], address, last_accept);
+      seu_done[kind]++;
+    end else begin
+      seu_skipped[kind]++;
+    end
+  end
+  wait_x(2);
+  tready_stall = 0;
+  drain();
+  accept_ppm = saved_ppm;
+endtask
+
+// triplicated registers
+
+function automatic bit seu_core_edge(input longint edge_ps);
+  return edge_ps % CorePeriodPs == SeuCoreEdgePs;
+endfunction
+
+// every register once in random order, then random registers until stopped
+task automatic seu_tmr_campaign(input int spacing);
+  int order[$];
+  int pick, index;
+  seu_tmr_t r;
+  foreach (tb_seu_pkg::registers[i]) order.push_back(i);
+  for (int i = order.size() - 1; i > 0; i--) begin
+    pick = int'(xorshift(seu_rng) % (i + 1));
+    index = order[i];
+    order[i] = order[pick];
+    order[pick] = index;
+  end
+  for (int i = 0; !seu_tmr_stop; i++) begin
+    repeat (2 + int'(xorshift(seu_rng) % spacing)) @(negedge clk_core);
+    if (seu_tmr_stop) break;
+    if (i < order.size()) r = tb_seu_pkg::registers[order[i]];
+    else r = tb_seu_pkg::registers[xorshift(seu_rng)%tb_seu_pkg::registers.size()];
+    seu_tmr_busy = 1;
+    r.upset(1 << (xorshift(seu_rng) % 3), int'(xorshift(seu_rng) % r.width));
+    seu_tmr_busy = 0;
+    if (seu_core_edge(r.last_edge_ps)) begin
+      seu_tmr_core++;
+      sm_seu_expect_cycles(1);
+    end else begin
+      seu_tmr_rx++;
+    end
+  end
+endtask
+
+task automatic seu_check_counters();
+  logic [31:0] v;
+  longint expected, low, high;
+  for (int memory = 0; memory < NumMems; memory++) begin
+    for (int kind = 0; kind < 2; kind++) begin
+      expected = sm_seu_expected(2 * memory + kind);
+      rd_counter(CounterBaseMonitor + MonEccBase + 2 * memory + kind, v);
+      $display("[tb] memory %0d %s: counter %0d, model %0d", memory,
+               kind == 0 ? "corrected" : "uncorrectable", v[15:0], expected);
+      check(longint'(v[15:0]) == expected, $sformatf(
+            "memory %0d %s count %0d, model %0d",
+            memory,
+            kind == 0 ? "corrected" : "uncorrectable",
+            v[15:0],
+            expected
+            ));
+    end
+  end
+  expected = sm_seu_expected(ExpDescriptor);
+  rd_counter(SeuCounterDescError, v);
+  check(longint'(v[15:0]) == expected, $sformatf(
+        "descriptor errors %0d, model %0d", v[15:0], expected));
+
+  // rx-side voters reach the core counter through a synchronizer, one or two core cycles each
+  low  = sm_seu_expected(ExpCycles) + seu_tmr_rx;
+  high = sm_seu_expected(ExpCycles) + 2 * seu_tmr_rx;
+  if (high > 16'hFFFF) high = 16'hFFFF;
+  if (low > 16'hFFFF) low = 16'hFFFF;
+  rd_counter(SeuCounterSeu, v);
+  $display("[tb] SEU counter %0d: %0d core-side upsets, %0d rx-side upsets", v[15:0], seu_tmr_core,
+           seu_tmr_rx);
+  check(longint'(v[15:0]) >= low && longint'(v[15:0]) <= high, $sformatf(
+        "SEU counter %0d, model %0d to %0d", v[15:0], low, high));
+  rd(RegSeuCount, v);
+  check(longint'(v[15:0]) >= low && longint'(v[15:0]) <= high, $sformatf(
+        "SEU_COUNT %0d, model %0d to %0d", v[15:0], low, high));
+  rd(RegAlarm, v);
+  check(v[AlarmSeu] == (seu_tmr_core + seu_tmr_rx > 0), $sformatf("ALARM %05x, SEU bit", v));
+  check(v[AlarmEccCorrected] == 1'b1 && v[AlarmEccUncorrectable] == 1'b1, $sformatf(
+        "ALARM %05x, both ECC bits", v));
+  check(v[AlarmDescError] == (sm_seu_expected(ExpDescriptor) > 0), $sformatf(
+        "ALARM %05x, descriptor-error bit", v));
+endtask
+
+// single-bit upsets in every macro kind, double-bit upsets at a lower rate, and a single-copy upset
+// of every triplicated register, under the throughput traffic
+task automatic test_seu();
+  int kinds[$];
+  int pick, kind, spacing;
+  longint start;
+  if (!$value$plusargs("seed=%d", seu_rng)) seu_rng = 1;
+  seu_rng = seu_rng * 32'h3C6E_F372 + 32'h1B87_3593;
+  bring_up();
+  seu_sort_macros();
+  $display("[tb] %0d triplicated registers registered", tb_seu_pkg::registers.size());
+  check(tb_seu_pkg::registers.size() > 0, "triplicated registers registered");
+
+  // pattern words to upset and read back; playback stays off
+  wr(RegPatternAddr, 32'h8000_0000 | 32'(SeuPatternLink << 8));
+  for (int i = 0; i < SeuPatternWords; i++) wr(RegPatternData, xorshift(seu_rng));
+  wait_x(sm_active(ActDepth) + 16);
+
+  // counts from here on; the writes above read words never written
+  wr(RegCommand, 32'(1 << CmdBitClearCounters), 1'b0);
+  wr(RegAlarm, 32'h3FFFF, 1'b0);
+  sm_seu_clear();
+
+  tready_low_pct = 10;
+  accept_ppm = 25000;
+  start = w_now;
+  spacing = 2 * SeuCrossings / (tb_seu_pkg::registers.size() + 1);
+  fork
+    seu_tmr_campaign(spacing);
+  join_none
+
+  // singles twice as often as doubles, every kind in each round
+  while (w_now - start < SeuCrossings) begin
+    kinds = '{
+        SeuDelaySingle,
+        SeuDelaySingle,
+        SeuDelayDouble,
+        SeuLatencySingle,
+        SeuLatencySingle,
+        SeuLatencyDouble,
+        SeuPatternSingle,
+        SeuPatternSingle,
+        SeuPatternDouble,
+        SeuRingSingle,
+        SeuRingSingle,
+        SeuRingDouble,
+        SeuDescriptorSingle,
+        SeuDescriptorSingle,
+        SeuDescriptorDouble,
+        SeuDescriptorBoth
+    };
+    while (kinds.size() > 0 && w_now - start < SeuCrossings) begin
+      pick = int'(xorshift(seu_rng) % kinds.size());
+      kind = kinds[pick];
+      kinds.delete(pick);
+      case (kind)
+        SeuDelaySingle, SeuDelayDouble: seu_delay_upset(kind == SeuDelaySingle ? 1 : 2);
+        SeuLatencySingle, SeuLatencyDouble: seu_latency_upset(kind == SeuLatencySingle ? 1 : 2);
+        SeuPatternSingle, SeuPatternDouble: seu_pattern_upset(kind == SeuPatternSingle ? 1 : 2);
+        default: seu_episode(kind);
+      endcase
+      wait_x(SeuDelayReach + int'(xorshift(seu_rng) % 80));
+      void'(sm_seu_delay_open(w_now));
+    end
+  end
+  seu_tmr_stop = 1;
+  wait (!seu_tmr_busy);
+  accept_ppm = 0;
+  drain();
+  wait_x(sm_active(ActDepth) + 16);
+  check(sm_seu_delay_open(w_now + SeuDelayReach + 1) == 0,
+        "every delay-line upset reached its row");
+
+  for (int k = 0; k < SeuKinds; k++) begin
+    $display("[tb] %s: %0d upsets, %0d skipped", seu_kind_names[k], seu_done[k], seu_skipped[k]);
+    check(seu_done[k] > 0, $sformatf("%s upsets injected", seu_kind_names[k]));
+  end
+  foreach (tb_seu_pkg::registers[i])
+    check(tb_seu_pkg::registers[i].upsets > 0, $sformatf(
+          "register %s upset", tb_seu_pkg::registers[i].path));
+  $display("[tb] %0d triplicated registers, %0d single-copy upsets (%0d core side, %0d rx side)",
+           tb_seu_pkg::registers.size(), seu_tmr_core + seu_tmr_rx, seu_tmr_core, seu_tmr_rx);
+  if (seu_spy_macros == 0) $display("[tb] no spy memory in this design, memory 5 is not upset");
+  seu_check_counters();
+endtask
+
+// two copies of one bit of one register, which the vote cannot correct; the specification does
+// not state the outcome, so only the fragment count, the fragment form and progress are checked
+task automatic test_seu_double_copy();
+  int picks, copies, spacing;
+  seu_tmr_t r;
+  if (!$value$plusargs("seed=%d", seu_rng)) seu_rng = 1;
+  seu_rng = seu_rng * 32'h7A3D_2E91 + 32'h5BD1_E995;
+  bring_up();
+  $display("[tb] %0d triplicated registers registered", tb_seu_pkg::registers.size());
+  check(tb_seu_pkg::registers.size() > 0, "triplicated registers registered");
+  wait_x(sm_active(ActDepth) + 16);
+  tready_low_pct = 10;
+  accept_ppm = 25000;
+  wait_x(500);
+  sm_seu_set_relaxed(1);
+  picks   = 40;
+  spacing = 400;
+  for (int i = 0; i < picks; i++) begin
+    r = tb_seu_pkg::registers[xorshift(seu_rng)%tb_seu_pkg::registers.size()];
+    copies = 3 << (xorshift(seu_rng) % 2);
+    if (copies == 6 && xorshift(seu_rng) % 2 == 0) copies = 5;
+    r.upset(copies, int'(xorshift(seu_rng) % r.width));
+    $display("[tb] crossing %0d: copies %03b of %s upset", w_now, copies[2:0], r.path);
+    wait_x(spacing + int'(xorshift(seu_rng) % spacing));
+  end
+  accept_ppm = 0;
+  drain(20000);
+  $display(
+      "[tb] %0d fragments after the first upset, %0d event-counter jumps, %0d descriptor errors, %0d lost",
+      sm_seu_relaxed_stat(RelaxedFragments), sm_seu_relaxed_stat(RelaxedEvtJumps),
+      sm_seu_relaxed_stat(RelaxedDescriptor), sm_seu_relaxed_stat(RelaxedLost));
+  check(sm_seu_relaxed_stat(RelaxedFragments) > 0, "fragments after the first upset");
+endtask
