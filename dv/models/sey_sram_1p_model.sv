@@ -35,32 +35,26 @@ module sey_sram_1p_model #(
     memory[addr][bit_index] = ~memory[addr][bit_index];
   endtask
 
-  // testbench access by instance, so that tests need no hierarchical path
-  /* verilator lint_off DECLFILENAME */
-  class access extends sey_sram_model_pkg::sram_handle;
-    function new(string instance_path);
-      super.new(instance_path, Words, Bits);
-    endfunction
+  int instance_id;
 
-    virtual task flip(int address, int index);
-      flip_bit(address, index);
-    endtask
-
-    virtual function logic [63:0] peek(int address);
-      if (address < 0 || address >= Words) begin
-        $fatal(1, "%s: peek(%0d) outside %0d words", path, address, Words);
+  // testbench requests to this instance
+  always @(sey_sram_model_pkg::request) begin
+    if (sey_sram_model_pkg::target == instance_id) begin
+      if (sey_sram_model_pkg::operation == sey_sram_model_pkg::OpFlip) begin
+        flip_bit(sey_sram_model_pkg::address, sey_sram_model_pkg::index);
+      end else begin
+        sey_sram_model_pkg::image = new[Words];
+        foreach (sey_sram_model_pkg::image[address]) begin
+          sey_sram_model_pkg::image[address] = 64'(memory[address]);
+        end
       end
-      return 64'(memory[address]);
-    endfunction
-  endclass
-  /* verilator lint_on DECLFILENAME */
-
-  access handle;
+      sey_sram_model_pkg::served++;
+    end
+  end
 
   // power-up content is random
   initial begin
-    handle = new($sformatf("%m"));
-    sey_sram_model_pkg::register(handle);
+    instance_id = sey_sram_model_pkg::register($sformatf("%m"), Words, Bits);
     for (int addr = 0; addr < Words; addr++) begin
       memory[addr] = random_word();
     end

@@ -1,27 +1,41 @@
 package tb_seu_pkg;
 
-  // one voted register of the design, reached through the checker bound into it
-  virtual class tmr_handle;
-    string path;
-    int width;
-    int upsets;
-    longint last_edge_ps;
+  // voted registers of the design, by the number register returned, reached through the checker
+  // bound into each; requests are served one at a time by the addressed checker
+  string paths[$];
+  int widths[$];
+  int upsets[$];
+  int target = -1;
+  int copy_mask = 0;
+  int index = 0;
+  int requested = 0;
+  int served = 0;
+  bit busy = 0;
+  longint edge_ps = 0;
+  event request;
 
-    function new(string instance_path, int instance_width);
-      path   = instance_path;
-      width  = instance_width;
-      upsets = 0;
-    endfunction
-
-    // inverts the copies in copy_mask of one bit for one cycle of the register's own clock
-    pure virtual task upset(int copy_mask, int index);
-  endclass
-
-  tmr_handle registers[$];
-
-  function automatic void register(tmr_handle handle);
-    registers.push_back(handle);
+  function automatic int register(string path, int width);
+    paths.push_back(path);
+    widths.push_back(width);
+    upsets.push_back(0);
+    return paths.size() - 1;
   endfunction
+
+  // inverts the copies in mask of one bit for one cycle of the register's own clock; returns the
+  // rising edge after which the upset was deposited
+  task automatic upset(input int id, input int mask, input int bit_index, output longint at_ps);
+    wait (!busy);
+    busy = 1;
+    target = id;
+    copy_mask = mask;
+    index = bit_index;
+    requested++;
+    ->request;
+    wait (served == requested);
+    at_ps = edge_ps;
+    upsets[id]++;
+    busy = 0;
+  endtask
 
   // expectations of the reference model, after the two ECC counts of each of the six memories
   localparam int ExpCycles = 12;

@@ -15,7 +15,7 @@ localparam int SeuDescriptorWords = 64;
 localparam int SeuDelayMinimum = 4;
 localparam int SeuDelayReach = 80;
 localparam int SeuPatternLink = 3;
-localparam int SeuPatternWords = 32;
+localparam int SeuPatternWords = 3;
 localparam int SeuEpisodeGap = 12;
 localparam int SeuCounterSeu = CounterBaseMonitor + MonSeu;
 localparam int SeuCounterDescError = CounterBaseMonitor + MonDescError;
@@ -35,14 +35,13 @@ localparam int SeuDescriptorDouble = 9;
 localparam int SeuDescriptorBoth = 10;
 localparam int SeuKinds = 11;
 
-typedef sey_sram_model_pkg::sram_handle seu_sram_t;
-typedef tb_seu_pkg::tmr_handle seu_tmr_t;
-
-seu_sram_t seu_delay[NumLinks];
-seu_sram_t seu_pattern[SeuPatternTiles];
-seu_sram_t seu_latency[SeuRowTiles];
-seu_sram_t seu_ring[SeuRowTiles];
-seu_sram_t seu_descriptor[SeuDescriptorCopies][SeuDescriptorTiles];
+// macro model instances by the number they registered with, -1 until found
+int seu_delay[NumLinks] = '{default: -1};
+int seu_pattern[SeuPatternTiles] = '{default: -1};
+int seu_latency[SeuRowTiles] = '{default: -1};
+int seu_ring[SeuRowTiles] = '{default: -1};
+int seu_descriptor[SeuDescriptorCopies][SeuDescriptorTiles] = '{default: -1};
+logic [63:0] seu_rows[SeuRowTiles][];
 int seu_spy_macros = 0;
 int seu_unknown_macros = 0;
 int seu_done[SeuKinds];
@@ -53,6 +52,7 @@ int seu_tmr_core = 0;
 int seu_tmr_rx = 0;
 bit seu_tmr_stop = 0;
 bit seu_tmr_busy = 0;
+bit seu_pattern_busy = 1;
 
 string seu_kind_names[SeuKinds] = '{
     "delay-line single",
@@ -89,78 +89,82 @@ endfunction
 
 // sorts the registered macro models by what they hold, from their paths and sizes alone
 task automatic seu_sort_macros();
-  int tile, copy, link;
-  foreach (sey_sram_model_pkg::instances[i]) begin
-    seu_sram_t h;
-    h = sey_sram_model_pkg::instances[i];
-    tile = seu_path_index(h.path, "gen_tile");
+  int tile, copy, link, words;
+  string path;
+  foreach (sey_sram_model_pkg::paths[i]) begin
+    path  = sey_sram_model_pkg::paths[i];
+    words = sey_sram_model_pkg::words[i];
+    tile  = seu_path_index(path, "gen_tile");
     if (tile < 0) tile = 0;
-    if (seu_path_has(h.path, "u_aligner") && h.words == SeuDelayWords) begin
-      link = seu_path_index(h.path, "g_link");
-      if (link >= 0 && link < NumLinks && tile < SeuDelayTiles) seu_delay[link] = h;
+    if (seu_path_has(path, "u_aligner") && words == SeuDelayWords) begin
+      link = seu_path_index(path, "g_link");
+      if (link >= 0 && link < NumLinks && tile < SeuDelayTiles) seu_delay[link] = i;
       else seu_unknown_macros++;
-    end else if (seu_path_has(h.path, "u_pattern") && tile < SeuPatternTiles) begin
-      seu_pattern[tile] = h;
-    end else if (seu_path_has(h.path, "u_latency_buffer") && tile < SeuRowTiles) begin
-      seu_latency[tile] = h;
-    end else if (seu_path_has(h.path, "u_ring") && tile < SeuRowTiles) begin
-      seu_ring[tile] = h;
-    end else if (seu_path_has(h.path, "u_desc") && tile < SeuDescriptorTiles) begin
-      copy = seu_path_index(h.path, "gen_copy");
-      if (copy >= 0 && copy < SeuDescriptorCopies) seu_descriptor[copy][tile] = h;
+    end else if (seu_path_has(path, "u_pattern") && tile < SeuPatternTiles) begin
+      seu_pattern[tile] = i;
+    end else if (seu_path_has(path, "u_latency_buffer") && tile < SeuRowTiles) begin
+      seu_latency[tile] = i;
+    end else if (seu_path_has(path, "u_ring") && tile < SeuRowTiles) begin
+      seu_ring[tile] = i;
+    end else if (seu_path_has(path, "u_desc") && tile < SeuDescriptorTiles) begin
+      copy = seu_path_index(path, "gen_copy");
+      if (copy >= 0 && copy < SeuDescriptorCopies) seu_descriptor[copy][tile] = i;
       else seu_unknown_macros++;
-    end else if (seu_path_has(h.path, "spy")) begin
+    end else if (seu_path_has(path, "spy")) begin
       seu_spy_macros++;
     end else begin
       seu_unknown_macros++;
-      $display("[tb] macro model %s (%0d x %0d) not placed by the campaign", h.path, h.words,
-               h.bits);
+      $display("[tb] macro model %s (%0d words) not placed by the campaign", path, words);
     end
   end
   $display("[tb] %0d macro model instances registered, %0d spy, %0d not placed",
-           sey_sram_model_pkg::instances.size(), seu_spy_macros, seu_unknown_macros);
+           sey_sram_model_pkg::paths.size(), seu_spy_macros, seu_unknown_macros);
   for (int n = 0; n < NumLinks; n++)
-    check(seu_delay[n] != null, $sformatf("delay line of link %0d", n));
+    check(seu_delay[n] >= 0, $sformatf("delay line of link %0d", n));
   for (int t = 0; t < SeuPatternTiles; t++)
-    check(seu_pattern[t] != null, $sformatf("pattern macro %0d", t));
+    check(seu_pattern[t] >= 0, $sformatf("pattern macro %0d", t));
   for (int t = 0; t < SeuRowTiles; t++) begin
-    check(seu_latency[t] != null, $sformatf("latency-buffer macro %0d", t));
-    check(seu_ring[t] != null, $sformatf("row-ring macro %0d", t));
+    check(seu_latency[t] >= 0, $sformatf("latency-buffer macro %0d", t));
+    check(seu_ring[t] >= 0, $sformatf("row-ring macro %0d", t));
   end
   for (int c = 0; c < SeuDescriptorCopies; c++)
     for (int t = 0; t < SeuDescriptorTiles; t++)
-      check(seu_descriptor[c][t] != null, $sformatf("descriptor copy %0d macro %0d", c, t));
+      check(seu_descriptor[c][t] >= 0, $sformatf("descriptor copy %0d macro %0d", c, t));
   check(seu_unknown_macros == 0, "every macro model placed");
 endtask
 
-// one row of the latency buffer or the ring across its macros, link n's code word at bit 41n
-function automatic logic [SeuRowTiles*SeuMacroW-1:0] seu_row_image(input bit ring,
-                                                                   input int address);
-  logic [SeuRowTiles*SeuMacroW-1:0] image;
+// the contents of every macro of the latency buffer or the ring
+task automatic seu_load_rows(input bit ring);
   for (int t = 0; t < SeuRowTiles; t++)
-  image[t*SeuMacroW+:SeuMacroW] = ring ? seu_ring[t].peek(address) : seu_latency[t].peek(address);
+    sey_sram_model_pkg::dump(ring ? seu_ring[t] : seu_latency[t], seu_rows[t]);
+endtask
+
+// one row of the loaded latency buffer or ring across its macros, link n's code word at bit 41n
+function automatic logic [SeuRowTiles*SeuMacroW-1:0] seu_row_image(input int address);
+  logic [SeuRowTiles*SeuMacroW-1:0] image;
+  for (int t = 0; t < SeuRowTiles; t++) image[t*SeuMacroW+:SeuMacroW] = seu_rows[t][address];
   return image;
 endfunction
 
-function automatic logic [63:0] seu_row_word(input bit ring, input int address, input int link);
+function automatic logic [63:0] seu_row_word(input int address, input int link);
   logic [SeuRowTiles*SeuMacroW-1:0] image;
-  image = seu_row_image(ring, address);
+  image = seu_row_image(address);
   return 64'(image[EccWordW*link+:EccWordW]);
 endfunction
 
 task automatic seu_row_flip(input bit ring, input int address, input int link, input int index);
   int position;
   position = EccWordW * link + index;
-  if (ring) seu_ring[position/SeuMacroW].flip(address, position % SeuMacroW);
-  else seu_latency[position/SeuMacroW].flip(address, position % SeuMacroW);
+  sey_sram_model_pkg::flip(ring ? seu_ring[position/SeuMacroW] : seu_latency[position/SeuMacroW],
+                           address, position % SeuMacroW);
 endtask
 
 // how many known link words of the model's row w the stored row matches, -1 on any difference
-function automatic int seu_row_match(input bit ring, input int address, input longint w);
+function automatic int seu_row_match(input int address, input longint w);
   int known, status;
   int unsigned stub;
   logic [SeuRowTiles*SeuMacroW-1:0] image;
-  image = seu_row_image(ring, address);
+  image = seu_row_image(address);
   known = 0;
   for (int n = 0; n < NumLinks; n++) begin
     status = sm_row_status(w, n, stub);
@@ -170,6 +174,22 @@ function automatic int seu_row_match(input bit ring, input int address, input lo
     known++;
   end
   return known;
+endfunction
+
+// investigation aid: the stored row against the model's rows around w
+function automatic void seu_debug_row(input int address, input longint w);
+  logic [SeuRowTiles*SeuMacroW-1:0] image;
+  int status;
+  int unsigned stub;
+  if (!$test$plusargs("seu_debug")) return;
+  image = seu_row_image(address);
+  for (int n = 0; n < 3; n++) begin
+    $display("[tb] debug address %0d link %0d: %011x", address, n, image[EccWordW*n+:EccWordW]);
+    for (longint r = w - 6; r <= w + 2; r++) begin
+      status = sm_row_status(r, n, stub);
+      $display("[tb] debug   model row %0d link %0d: status %0d stub %08x", r, n, status, stub);
+    end
+  end
 endfunction
 
 // a link whose word of row w the model knows exactly, -1 if none
@@ -202,10 +222,9 @@ function automatic int seu_changed(input logic [63:0] earlier[], input logic [63
   return hits == 1 ? found : -1;
 endfunction
 
-function automatic void seu_snapshot(input seu_sram_t h, output logic [63:0] image[]);
-  image = new[h.words];
-  foreach (image[a]) image[a] = h.peek(a);
-endfunction
+task automatic seu_snapshot(input int id, output logic [63:0] image[]);
+  sey_sram_model_pkg::dump(id, image);
+endtask
 
 // delay lines: the word written in the last crossing, read a delay later
 
@@ -239,13 +258,37 @@ task automatic seu_delay_upset(input int errors);
         ));
   if (errors == 1) begin
     index = int'(xorshift(seu_rng) % EccWordW);
-    seu_delay[link].flip(address, index);
+    sey_sram_model_pkg::flip(seu_delay[link], address, index);
   end else begin
     seu_two_check_bits(AlignedW, first, second);
-    seu_delay[link].flip(address, first);
-    seu_delay[link].flip(address, second);
+    sey_sram_model_pkg::flip(seu_delay[link], address, first);
+    sey_sram_model_pkg::flip(seu_delay[link], address, second);
   end
   void'(sm_seu_delay_word(link, word[StubW-1:0], errors, w_now, w_now + SeuDelayReach));
+  if ($test$plusargs("seu_debug")) begin
+    int status;
+    int unsigned stub;
+    $display("[tb] debug delay link %0d delay %0d address %0d word %011x at crossing %0d", link,
+             last_status[link][6:0], address, word[EccWordW-1:0], w_now);
+    fork
+      begin
+        longint w0;
+        w0 = w_now;
+        wait_x(SeuDelayReach);
+        for (longint r = w0 - 300; r <= w_now; r++)
+        for (int n = 0; n < NumLinks; n++) begin
+          status = sm_row_status(r, n, stub);
+          if (stub == word[StubW-1:0])
+            $display("[tb] debug   stub found in model row %0d link %0d status %0d", r, n, status);
+        end
+        for (longint r = w0; r <= w0 + 30; r++) begin
+          status = sm_row_status(r, link, stub);
+          $display("[tb] debug   model row %0d link %0d: status %0d stub %08x", r, link, status,
+                   stub);
+        end
+      end
+    join_none
+  end
   seu_done[errors==1?SeuDelaySingle : SeuDelayDouble]++;
 endtask
 
@@ -268,8 +311,9 @@ task automatic seu_latency_upset(input int errors);
   end
   row  = -1;
   best = 0;
+  seu_load_rows(1'b0);
   for (longint w = w_now - 4; w <= w_now; w++) begin
-    known = seu_row_match(1'b0, address, w);
+    known = seu_row_match(address, w);
     if (known > best) begin
       best = known;
       row  = w;
@@ -281,7 +325,7 @@ task automatic seu_latency_upset(input int errors);
       ));
   if (row < 0) return;
   link = seu_known_link(row);
-  word = seu_row_word(1'b0, address, link);
+  word = seu_row_word(address, link);
   check(sm_ecc_syndrome(word[EccWordW-1:0], AlignedW) == 0, $sformatf(
         "latency-buffer address %0d link %0d: %011x decodes", address, link, word[EccWordW-1:0]));
   if (errors == 1) begin
@@ -309,15 +353,15 @@ task automatic seu_pattern_upset(input int errors);
   if (errors == 1) begin
     index = int'(xorshift(seu_rng) % PatternWordW);
     position = SeuPatternLink * PatternWordW + index;
-    seu_pattern[position/SeuMacroW].flip(word, position % SeuMacroW);
+    sey_sram_model_pkg::flip(seu_pattern[position/SeuMacroW], word, position % SeuMacroW);
     smp_upset(SeuPatternLink, word, index < StubW ? 32'(1) << index : 32'(0), 1);
     sm_seu_expect_ecc(MemPattern, 1, 0);
   end else begin
     seu_two_check_bits(StubW, first, second);
     position = SeuPatternLink * PatternWordW + first;
-    seu_pattern[position/SeuMacroW].flip(word, position % SeuMacroW);
+    sey_sram_model_pkg::flip(seu_pattern[position/SeuMacroW], word, position % SeuMacroW);
     position = SeuPatternLink * PatternWordW + second;
-    seu_pattern[position/SeuMacroW].flip(word, position % SeuMacroW);
+    sey_sram_model_pkg::flip(seu_pattern[position/SeuMacroW], word, position % SeuMacroW);
     smp_upset(SeuPatternLink, word, 0, 2);
     sm_seu_expect_ecc(MemPattern, 0, 1);
   end
@@ -351,17 +395,30 @@ task automatic seu_episode(input int kind);
     row = last_accept + MatchOffsetK - sm_active(ActDepth) + sm_active(ActWindow) - 1;
     address = -1;
     hits = 0;
+    seu_load_rows(1'b1);
     for (int a = 0; a < RingDepth; a++) begin
-      known = seu_row_match(1'b1, a, row);
+      known = seu_row_match(a, row);
       if (known >= NumLinks / 2) begin
         address = a;
         hits++;
       end
     end
+    if (hits != 1 && $test$plusargs("seu_debug")) begin
+      int status;
+      int unsigned stub;
+      for (int n = 0; n < 2; n++) begin
+        status = sm_row_status(row, n, stub);
+        $display("[tb] debug ring row %0d link %0d: model status %0d stub %08x", row, n, status,
+                 stub);
+        for (int a = 0; a < RingDepth; a++)
+        if (seu_row_word(a, n) [StubW-1:0] == stub)
+          $display("[tb] debug   stub at ring address %0d: %011x", a, seu_row_word(a, n));
+      end
+    end
     check(hits == 1, $sformatf("row %0d found at %0d ring addresses", row, hits));
     link = seu_known_link(row);
     if (hits == 1 && link >= 0) begin
-      check(sm_ecc_syndrome(seu_row_word(1'b1, address, link), AlignedW) == 0, $sformatf(
+      check(sm_ecc_syndrome(seu_row_word(address, link), AlignedW) == 0, $sformatf(
             "ring address %0d link %0d decodes", address, link));
       if (kind == SeuRingSingle) begin
         index = int'(xorshift(seu_rng) % EccWordW);
@@ -383,34 +440,31 @@ task automatic seu_episode(input int kind);
     check(address >= 0, $sformatf(
           "one descriptor written around the close of the window of crossing %0d", last_accept));
     if (address >= 0) begin
-      for (int c = 0; c < SeuDescriptorCopies; c++)
-      $display(
-          "[tb] descriptor copy %0d address %0d: %016x %016x",
-          c,
-          address,
-          seu_descriptor[c][1].peek(
-              address
-          ),
-          seu_descriptor[c][0].peek(
-              address
-          )
-      );
+      if ($test$plusargs("seu_debug")) begin
+        logic [63:0] low[], high[];
+        for (int c = 0; c < SeuDescriptorCopies; c++) begin
+          seu_snapshot(seu_descriptor[c][0], low);
+          seu_snapshot(seu_descriptor[c][1], high);
+          $display("[tb] debug descriptor copy %0d address %0d: %016x %016x", c, address,
+                   high[address], low[address]);
+        end
+      end
       copy = int'(xorshift(seu_rng) % SeuDescriptorCopies);
       case (kind)
         SeuDescriptorSingle: begin
           index = int'(xorshift(seu_rng) % SeuMacroW);
-          seu_descriptor[copy][0].flip(address, index);
+          sey_sram_model_pkg::flip(seu_descriptor[copy][0], address, index);
           void'(sm_seu_descriptor(last_accept, copy == 0 ? 1 : 0, copy == 1 ? 1 : 0));
         end
         SeuDescriptorDouble: begin
-          seu_descriptor[copy][0].flip(address, 0);
-          seu_descriptor[copy][0].flip(address, 1);
+          sey_sram_model_pkg::flip(seu_descriptor[copy][0], address, 0);
+          sey_sram_model_pkg::flip(seu_descriptor[copy][0], address, 1);
           void'(sm_seu_descriptor(last_accept, copy == 0 ? 2 : 0, copy == 1 ? 2 : 0));
         end
         default: begin
           for (int c = 0; c < SeuDescriptorCopies; c++) begin
-            seu_descriptor[c][0].flip(address, 0);
-            seu_descriptor[c][0].flip(address, 1);
+            sey_sram_model_pkg::flip(seu_descriptor[c][0], address, 0);
+            sey_sram_model_pkg::flip(seu_descriptor[c][0], address, 1);
           end
           check(sm_seu_descriptor(last_accept, 2, 2) == 1, $sformatf(
                 "model holds the accept of crossing %0d", last_accept));
@@ -438,9 +492,9 @@ endfunction
 // every register once in random order, then random registers until stopped
 task automatic seu_tmr_campaign(input int spacing);
   int order[$];
-  int pick, index;
-  seu_tmr_t r;
-  foreach (tb_seu_pkg::registers[i]) order.push_back(i);
+  int pick, index, id;
+  longint edge_ps;
+  foreach (tb_seu_pkg::paths[i]) order.push_back(i);
   for (int i = order.size() - 1; i > 0; i--) begin
     pick = int'(xorshift(seu_rng) % (i + 1));
     index = order[i];
@@ -450,12 +504,13 @@ task automatic seu_tmr_campaign(input int spacing);
   for (int i = 0; !seu_tmr_stop; i++) begin
     repeat (2 + int'(xorshift(seu_rng) % spacing)) @(negedge clk_core);
     if (seu_tmr_stop) break;
-    if (i < order.size()) r = tb_seu_pkg::registers[order[i]];
-    else r = tb_seu_pkg::registers[xorshift(seu_rng)%tb_seu_pkg::registers.size()];
+    if (i < order.size()) id = order[i];
+    else id = int'(xorshift(seu_rng) % tb_seu_pkg::paths.size());
     seu_tmr_busy = 1;
-    r.upset(1 << (xorshift(seu_rng) % 3), int'(xorshift(seu_rng) % r.width));
+    tb_seu_pkg::upset(id, 1 << (xorshift(seu_rng) % 3), int'(xorshift(seu_rng
+                      ) % tb_seu_pkg::widths[id]), edge_ps);
     seu_tmr_busy = 0;
-    if (seu_core_edge(r.last_edge_ps)) begin
+    if (seu_core_edge(edge_ps)) begin
       seu_tmr_core++;
       sm_seu_expect_cycles(1);
     end else begin
@@ -512,14 +567,14 @@ endtask
 // of every triplicated register, under the throughput traffic
 task automatic test_seu();
   int kinds[$];
-  int pick, kind, spacing;
+  int pick, kind, spacing, crossings;
   longint start;
   if (!$value$plusargs("seed=%d", seu_rng)) seu_rng = 1;
   seu_rng = seu_rng * 32'h3C6E_F372 + 32'h1B87_3593;
   bring_up();
   seu_sort_macros();
-  $display("[tb] %0d triplicated registers registered", tb_seu_pkg::registers.size());
-  check(tb_seu_pkg::registers.size() > 0, "triplicated registers registered");
+  $display("[tb] %0d triplicated registers registered", tb_seu_pkg::paths.size());
+  check(tb_seu_pkg::paths.size() > 0, "triplicated registers registered");
 
   // pattern words to upset and read back; playback stays off
   wr(RegPatternAddr, 32'h8000_0000 | 32'(SeuPatternLink << 8));
@@ -534,13 +589,27 @@ task automatic test_seu();
   tready_low_pct = 10;
   accept_ppm = 25000;
   start = w_now;
-  spacing = 2 * SeuCrossings / (tb_seu_pkg::registers.size() + 1);
+  // a shorter campaign for investigation; the make targets never pass it
+  if (!$value$plusargs("seu_crossings=%d", crossings)) crossings = SeuCrossings;
+  spacing = 2 * crossings / (tb_seu_pkg::paths.size() + 1);
   fork
     seu_tmr_campaign(spacing);
   join_none
 
-  // singles twice as often as doubles, every kind in each round
-  while (w_now - start < SeuCrossings) begin
+  // pattern words are read back over I2C, which takes thousands of crossings, so they run beside
+  // the other upsets
+  fork
+    begin
+      for (int i = 0; i < SeuPatternWords; i++) begin
+        wait_x(int'(xorshift(seu_rng) % (crossings / (2 * SeuPatternWords) + 1)));
+        seu_pattern_upset(i == SeuPatternWords - 1 ? 2 : 1);
+      end
+      seu_pattern_busy = 0;
+    end
+  join_none
+
+  // singles twice as often as doubles, every kind but the pattern in each round
+  while (w_now - start < crossings) begin
     kinds = '{
         SeuDelaySingle,
         SeuDelaySingle,
@@ -548,9 +617,6 @@ task automatic test_seu();
         SeuLatencySingle,
         SeuLatencySingle,
         SeuLatencyDouble,
-        SeuPatternSingle,
-        SeuPatternSingle,
-        SeuPatternDouble,
         SeuRingSingle,
         SeuRingSingle,
         SeuRingDouble,
@@ -559,14 +625,13 @@ task automatic test_seu();
         SeuDescriptorDouble,
         SeuDescriptorBoth
     };
-    while (kinds.size() > 0 && w_now - start < SeuCrossings) begin
+    while (kinds.size() > 0 && w_now - start < crossings) begin
       pick = int'(xorshift(seu_rng) % kinds.size());
       kind = kinds[pick];
       kinds.delete(pick);
       case (kind)
         SeuDelaySingle, SeuDelayDouble: seu_delay_upset(kind == SeuDelaySingle ? 1 : 2);
         SeuLatencySingle, SeuLatencyDouble: seu_latency_upset(kind == SeuLatencySingle ? 1 : 2);
-        SeuPatternSingle, SeuPatternDouble: seu_pattern_upset(kind == SeuPatternSingle ? 1 : 2);
         default: seu_episode(kind);
       endcase
       wait_x(SeuDelayReach + int'(xorshift(seu_rng) % 80));
@@ -574,7 +639,7 @@ task automatic test_seu();
     end
   end
   seu_tmr_stop = 1;
-  wait (!seu_tmr_busy);
+  wait (!seu_tmr_busy && !seu_pattern_busy);
   accept_ppm = 0;
   drain();
   wait_x(sm_active(ActDepth) + 16);
@@ -585,11 +650,10 @@ task automatic test_seu();
     $display("[tb] %s: %0d upsets, %0d skipped", seu_kind_names[k], seu_done[k], seu_skipped[k]);
     check(seu_done[k] > 0, $sformatf("%s upsets injected", seu_kind_names[k]));
   end
-  foreach (tb_seu_pkg::registers[i])
-    check(tb_seu_pkg::registers[i].upsets > 0, $sformatf(
-          "register %s upset", tb_seu_pkg::registers[i].path));
+  foreach (tb_seu_pkg::paths[i])
+    check(tb_seu_pkg::upsets[i] > 0, $sformatf("register %s upset", tb_seu_pkg::paths[i]));
   $display("[tb] %0d triplicated registers, %0d single-copy upsets (%0d core side, %0d rx side)",
-           tb_seu_pkg::registers.size(), seu_tmr_core + seu_tmr_rx, seu_tmr_core, seu_tmr_rx);
+           tb_seu_pkg::paths.size(), seu_tmr_core + seu_tmr_rx, seu_tmr_core, seu_tmr_rx);
   if (seu_spy_macros == 0) $display("[tb] no spy memory in this design, memory 5 is not upset");
   seu_check_counters();
 endtask
@@ -598,12 +662,13 @@ endtask
 // not state the outcome, so only the fragment count, the fragment form and progress are checked
 task automatic test_seu_double_copy();
   int picks, copies, spacing;
-  seu_tmr_t r;
+  int id;
+  longint edge_ps;
   if (!$value$plusargs("seed=%d", seu_rng)) seu_rng = 1;
   seu_rng = seu_rng * 32'h7A3D_2E91 + 32'h5BD1_E995;
   bring_up();
-  $display("[tb] %0d triplicated registers registered", tb_seu_pkg::registers.size());
-  check(tb_seu_pkg::registers.size() > 0, "triplicated registers registered");
+  $display("[tb] %0d triplicated registers registered", tb_seu_pkg::paths.size());
+  check(tb_seu_pkg::paths.size() > 0, "triplicated registers registered");
   wait_x(sm_active(ActDepth) + 16);
   tready_low_pct = 10;
   accept_ppm = 25000;
@@ -612,11 +677,12 @@ task automatic test_seu_double_copy();
   picks   = 40;
   spacing = 400;
   for (int i = 0; i < picks; i++) begin
-    r = tb_seu_pkg::registers[xorshift(seu_rng)%tb_seu_pkg::registers.size()];
+    id = int'(xorshift(seu_rng) % tb_seu_pkg::paths.size());
     copies = 3 << (xorshift(seu_rng) % 2);
     if (copies == 6 && xorshift(seu_rng) % 2 == 0) copies = 5;
-    r.upset(copies, int'(xorshift(seu_rng) % r.width));
-    $display("[tb] crossing %0d: copies %03b of %s upset", w_now, copies[2:0], r.path);
+    tb_seu_pkg::upset(id, copies, int'(xorshift(seu_rng) % tb_seu_pkg::widths[id]), edge_ps);
+    $display("[tb] crossing %0d: copies %03b of %s upset", w_now, copies[2:0],
+             tb_seu_pkg::paths[id]);
     wait_x(spacing + int'(xorshift(seu_rng) % spacing));
   end
   accept_ppm = 0;
