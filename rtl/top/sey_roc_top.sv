@@ -41,6 +41,8 @@ module sey_roc_top
   sey_aligned_if injected ();
   sey_align_stat_if align_stat ();
   sey_pattern_access_if pattern_access ();
+  sey_prbs_if prbs ();
+  sey_spy_if spy ();
   sey_row_if latency_row ();
   sey_ring_if ring ();
   sey_ebuf_if ebuf ();
@@ -167,6 +169,8 @@ module sey_roc_top
   logic builder_desc_error;
   logic builder_evt_mismatch;
   logic builder_seu;
+  logic [StreamW-1:0] stream_data;
+  logic stream_last;
 
   sey_latency_buffer u_latency_buffer (
       .clk_i       (clk_core_i),
@@ -210,16 +214,22 @@ module sey_roc_top
       .rst_ni         (rst_n),
       .cfg            (cfg),
       .ebuf           (ebuf),
-      .m_axis_tdata_o (m_axis_tdata_o),
+      .m_axis_tdata_o (stream_data),
       .m_axis_tvalid_o(m_axis_tvalid_o),
       .m_axis_tready_i(m_axis_tready_i),
-      .m_axis_tlast_o (m_axis_tlast_o),
+      .m_axis_tlast_o (stream_last),
       .fragment_o     (builder_fragment),
       .truncated_o    (builder_truncated),
       .desc_error_o   (builder_desc_error),
       .evt_mismatch_o (builder_evt_mismatch),
       .seu_o          (builder_seu)
   );
+
+  // The builder's output word is a pipeline register without reset. It is
+  // gated with valid so that the stream pins are 0 from the first core edge
+  // of a reset.
+  assign m_axis_tdata_o = stream_data & {StreamW{m_axis_tvalid_o}};
+  assign m_axis_tlast_o = stream_last & m_axis_tvalid_o;
 
   // control
   logic control_seu;
@@ -236,6 +246,8 @@ module sey_roc_top
       .rx_mon        (rx_mon),
       .align_stat    (align_stat),
       .pattern_access(pattern_access),
+      .prbs          (prbs),
+      .spy           (spy),
       .mon           (mon),
       .status        (status),
       .seu_o         (control_seu)
@@ -247,6 +259,21 @@ module sey_roc_top
       .mon   (mon),
       .irq_o (irq_o)
   );
+
+  // PRBS checkers and spy not yet in the pattern unit: never locked, never done
+  always_comb begin
+    prbs.locked = '0;
+    prbs.error_count = '0;
+    prbs.lock_loss_count = '0;
+    spy.armed = 1'b0;
+    spy.triggered = 1'b0;
+    spy.done = 1'b0;
+    spy.trigger_bx = '0;
+    spy.ack = spy.req;
+    spy.rdata = '0;
+    spy.rdata_error = 1'b0;
+    spy.not_ready = 1'b1;
+  end
 
   // status gathered for the register file
   assign status.bx = timing.bx;
