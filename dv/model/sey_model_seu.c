@@ -145,12 +145,11 @@ int sm_seu_ring_word(int64_t w, int link, int errors) {
   return reads;
 }
 
+/* one event of each kind per descriptor read, however many halves of either copy have errors */
 int sm_seu_descriptor(int64_t T, int errors_first, int errors_second) {
-  int copies[2] = {errors_first, errors_second};
-  for (int c = 0; c < 2; c++) {
-    if (copies[c] == 1) sm_seu_expect_ecc(SM_MEM_DESCRIPTOR, 1, 0);
-    if (copies[c] >= 2) sm_seu_expect_ecc(SM_MEM_DESCRIPTOR, 0, 1);
-  }
+  int single = errors_first == 1 || errors_second == 1;
+  int fails = errors_first >= 2 || errors_second >= 2;
+  sm_seu_expect_ecc(SM_MEM_DESCRIPTOR, single, fails);
   if (errors_first >= 2 && errors_second >= 2) {
     sm_seu_expect_descriptor_errors(1);
     return sm_descriptor_error(T);

@@ -43,7 +43,7 @@ int sm_seu_delay_open(int64_t w_now);
 int sm_seu_latency_word(int64_t w, int link, int errors, int64_t w_now);
 /* a ring word upset; returns the number of outstanding windows that read it */
 int sm_seu_ring_word(int64_t w, int link, int errors);
-/* a descriptor upset in one or both copies; copy_errors gives the errors in each copy */
+/* a descriptor upset in one or both copies, with the errors in each copy */
 int sm_seu_descriptor(int64_t T, int errors_first, int errors_second);
 
 /* two-copy upsets: fragments are checked for form and count only */

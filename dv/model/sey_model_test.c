@@ -751,8 +751,8 @@ static void test_seu(void) {
   int before = sm_failed();
   feed(f, 5);
   expect(sm_failed() == before, "a descriptor lost in both copies gives the five-word form");
-  expect(sm_seu_expected(2 * SM_MEM_DESCRIPTOR + 1) == 2 && sm_seu_expected(SM_SEU_EXP_DESCRIPTOR) == 1,
-         "two descriptor uncorrectables and one descriptor error");
+  expect(sm_seu_expected(2 * SM_MEM_DESCRIPTOR + 1) == 1 && sm_seu_expected(SM_SEU_EXP_DESCRIPTOR) == 1,
+         "one descriptor uncorrectable for the read of both failing copies, and one descriptor error");
   first = ring_accept(128, &evt, &bx);
   T = first - SM_K + 128;
   sm_seu_descriptor(T, 2, 2);

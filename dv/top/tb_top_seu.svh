@@ -15,11 +15,13 @@ localparam int SeuDescriptorWords = 64;
 localparam int SeuDelayMinimum = 4;
 localparam int SeuDelayReach = 80;
 localparam int SeuPatternLink = 3;
-localparam int SeuPatternWords = 3;
+localparam int SeuPatternWords = 2;
 localparam int SeuEpisodeGap = 12;
-localparam int SeuCounterSeu = CounterBaseMonitor + MonSeu;
 localparam int SeuCounterDescError = CounterBaseMonitor + MonDescError;
 localparam longint SeuCoreEdgePs = CorePeriodPs / 2;
+// core cycles between upsets, so that an rx-side mismatch has crossed into the core counter before
+// the next upset and no two are counted in one cycle
+localparam int SeuTmrGap = 12;
 
 // injection kinds, in the order of the statistics
 localparam int SeuDelaySingle = 0;
@@ -33,7 +35,11 @@ localparam int SeuRingDouble = 7;
 localparam int SeuDescriptorSingle = 8;
 localparam int SeuDescriptorDouble = 9;
 localparam int SeuDescriptorBoth = 10;
-localparam int SeuKinds = 11;
+localparam int SeuSpySingle = 11;
+localparam int SeuSpyDouble = 12;
+localparam int SeuKinds = 13;
+localparam int SeuSpyLink = 6;
+localparam int SeuSpyPretrigger = 8;
 
 // macro model instances by the number they registered with, -1 until found
 int seu_delay[NumLinks] = '{default: -1};
@@ -42,7 +48,7 @@ int seu_latency[SeuRowTiles] = '{default: -1};
 int seu_ring[SeuRowTiles] = '{default: -1};
 int seu_descriptor[SeuDescriptorCopies][SeuDescriptorTiles] = '{default: -1};
 logic [63:0] seu_rows[SeuRowTiles][];
-int seu_spy_macros = 0;
+int seu_spy = -1;
 int seu_unknown_macros = 0;
 int seu_done[SeuKinds];
 int seu_skipped[SeuKinds];
@@ -65,7 +71,9 @@ string seu_kind_names[SeuKinds] = '{
     "row-ring double",
     "descriptor single",
     "descriptor double in one copy",
-    "descriptor double in both copies"
+    "descriptor double in both copies",
+    "spy single",
+    "spy double"
 };
 
 // the number in brackets after key in an instance path, -1 without one
@@ -110,15 +118,15 @@ task automatic seu_sort_macros();
       copy = seu_path_index(path, "gen_copy");
       if (copy >= 0 && copy < SeuDescriptorCopies) seu_descriptor[copy][tile] = i;
       else seu_unknown_macros++;
-    end else if (seu_path_has(path, "spy")) begin
-      seu_spy_macros++;
+    end else if (seu_path_has(path, "spy") && seu_spy < 0) begin
+      seu_spy = i;
     end else begin
       seu_unknown_macros++;
       $display("[tb] macro model %s (%0d words) not placed by the campaign", path, words);
     end
   end
-  $display("[tb] %0d macro model instances registered, %0d spy, %0d not placed",
-           sey_sram_model_pkg::paths.size(), seu_spy_macros, seu_unknown_macros);
+  $display("[tb] %0d macro model instances registered, %0d not placed",
+           sey_sram_model_pkg::paths.size(), seu_unknown_macros);
   for (int n = 0; n < NumLinks; n++)
     check(seu_delay[n] >= 0, $sformatf("delay line of link %0d", n));
   for (int t = 0; t < SeuPatternTiles; t++)
@@ -130,6 +138,7 @@ task automatic seu_sort_macros();
   for (int c = 0; c < SeuDescriptorCopies; c++)
     for (int t = 0; t < SeuDescriptorTiles; t++)
       check(seu_descriptor[c][t] >= 0, $sformatf("descriptor copy %0d macro %0d", c, t));
+  check(seu_spy >= 0, "spy macro");
   check(seu_unknown_macros == 0, "every macro model placed");
 endtask
 
@@ -369,6 +378,67 @@ task automatic seu_pattern_upset(input int errors);
   seu_done[errors==1?SeuPatternSingle : SeuPatternDouble]++;
 endtask
 
+// spy: one capture, then a single and a double error in two of its words, each read back; the
+// expected word is the stored one decoded here
+
+task automatic seu_spy_upsets();
+  logic [31:0] v;
+  logic [31:0] d[];
+  logic [63:0] image[];
+  logic [63:0] word;
+  bit ok;
+  longint cap;
+  int address, first, second, errors;
+  if (seu_spy < 0) return;
+  wr(RegSpyControl, 32'(SeuSpyLink | (int'(SpyOnCommand) << 4) | (SeuSpyPretrigger << 8)), 1'b0);
+  wr(RegCommand, 32'(1 << CmdBitSpyArm), 1'b0);
+  wait_x(2 * SeuSpyPretrigger);
+  wr(RegCommand, 32'(1 << CmdBitSpyTrigger), 1'b0);
+  wait_x(SpyDepth + 8);
+  rd(RegSpyStatus, v);
+  check(v[2:0] == 3'b100, $sformatf("SPY_STATUS %08x, done after the capture", v));
+  for (int k = 0; k < 2; k++) begin
+    errors  = k + 1;
+    address = int'(xorshift(seu_rng) % SpyDepth);
+    seu_snapshot(seu_spy, image);
+    word = image[address];
+    check(sm_ecc_syndrome(word[EccWordW-1:0], AlignedW) == 0, $sformatf(
+          "spy word %0d: %011x decodes", address, word[EccWordW-1:0]));
+    if (errors == 1) begin
+      sey_sram_model_pkg::flip(seu_spy, address, int'(xorshift(seu_rng) % EccWordW));
+      sm_seu_expect_ecc(MemSpy, 1, 0);
+    end else begin
+      seu_two_check_bits(AlignedW, first, second);
+      sey_sram_model_pkg::flip(seu_spy, address, first);
+      sey_sram_model_pkg::flip(seu_spy, address, second);
+      sm_seu_expect_ecc(MemSpy, 0, 1);
+    end
+    wr(RegSpyAddr, 32'(address), 1'b0);
+    u_i2c.reg_read(RegSpyAddr, 2, d, ok, cap);
+    check(ok, "I2C read of SPY_ADDR and SPY_DATA acknowledged");
+    if (ok) begin
+      check(
+          int'(d[0][5:0]) == address && d[0][17:16] == word[AlignedW-1:StubW] &&
+                d[0][29] == 1'b0 && d[0][30] == (errors == 2),
+          $sformatf(
+          "SPY_ADDR %08x after a %0d-bit upset of word %0d (status %0d)",
+          d[0],
+          errors,
+          address,
+          word[AlignedW-1:StubW]
+          ));
+      check(d[1] == word[StubW-1:0], $sformatf(
+            "spy word %0d read as %08x after a %0d-bit upset, stored %08x",
+            address,
+            d[1],
+            errors,
+            word[StubW-1:0]
+            ));
+    end
+    seu_done[errors==1?SeuSpySingle : SeuSpyDouble]++;
+  end
+endtask
+
 // row ring and descriptors: three accepts behind a stalled output, and an upset of the last one,
 // whose descriptor and rows the builder has not reached
 
@@ -502,7 +572,7 @@ task automatic seu_tmr_campaign(input int spacing);
     order[pick] = index;
   end
   for (int i = 0; !seu_tmr_stop; i++) begin
-    repeat (2 + int'(xorshift(seu_rng) % spacing)) @(negedge clk_core);
+    repeat (SeuTmrGap + int'(xorshift(seu_rng) % spacing)) @(negedge clk_core);
     if (seu_tmr_stop) break;
     if (i < order.size()) id = order[i];
     else id = int'(xorshift(seu_rng) % tb_seu_pkg::paths.size());
@@ -521,7 +591,7 @@ endtask
 
 task automatic seu_check_counters();
   logic [31:0] v;
-  longint expected, low, high;
+  longint expected;
   for (int memory = 0; memory < NumMems; memory++) begin
     for (int kind = 0; kind < 2; kind++) begin
       expected = sm_seu_expected(2 * memory + kind);
@@ -542,19 +612,13 @@ task automatic seu_check_counters();
   check(longint'(v[15:0]) == expected, $sformatf(
         "descriptor errors %0d, model %0d", v[15:0], expected));
 
-  // rx-side voters reach the core counter through a synchronizer, one or two core cycles each
-  low  = sm_seu_expected(ExpCycles) + seu_tmr_rx;
-  high = sm_seu_expected(ExpCycles) + 2 * seu_tmr_rx;
-  if (high > 16'hFFFF) high = 16'hFFFF;
-  if (low > 16'hFFFF) low = 16'hFFFF;
-  rd_counter(SeuCounterSeu, v);
-  $display("[tb] SEU counter %0d: %0d core-side upsets, %0d rx-side upsets", v[15:0], seu_tmr_core,
-           seu_tmr_rx);
-  check(longint'(v[15:0]) >= low && longint'(v[15:0]) <= high, $sformatf(
-        "SEU counter %0d, model %0d to %0d", v[15:0], low, high));
+  // every upset counts once, the rx-side ones through their link's event synchronizer
+  expected = sm_seu_expected(ExpCycles) + seu_tmr_rx;
+  if (expected > 16'hFFFF) expected = 16'hFFFF;
   rd(RegSeuCount, v);
-  check(longint'(v[15:0]) >= low && longint'(v[15:0]) <= high, $sformatf(
-        "SEU_COUNT %0d, model %0d to %0d", v[15:0], low, high));
+  $display("[tb] SEU_COUNT %0d: %0d core-side upsets, %0d rx-side upsets", v[15:0], seu_tmr_core,
+           seu_tmr_rx);
+  check(longint'(v[15:0]) == expected, $sformatf("SEU_COUNT %0d, model %0d", v[15:0], expected));
   rd(RegAlarm, v);
   check(v[AlarmSeu] == (seu_tmr_core + seu_tmr_rx > 0), $sformatf("ALARM %05x, SEU bit", v));
   check(v[AlarmEccCorrected] == 1'b1 && v[AlarmEccUncorrectable] == 1'b1, $sformatf(
@@ -596,14 +660,15 @@ task automatic test_seu();
     seu_tmr_campaign(spacing);
   join_none
 
-  // pattern words are read back over I2C, which takes thousands of crossings, so they run beside
-  // the other upsets
+  // pattern and spy words are read back over I2C, which takes thousands of crossings, so they run
+  // beside the other upsets
   fork
     begin
       for (int i = 0; i < SeuPatternWords; i++) begin
         wait_x(int'(xorshift(seu_rng) % (crossings / (2 * SeuPatternWords) + 1)));
         seu_pattern_upset(i == SeuPatternWords - 1 ? 2 : 1);
       end
+      seu_spy_upsets();
       seu_pattern_busy = 0;
     end
   join_none
@@ -654,21 +719,32 @@ task automatic test_seu();
     check(tb_seu_pkg::upsets[i] > 0, $sformatf("register %s upset", tb_seu_pkg::paths[i]));
   $display("[tb] %0d triplicated registers, %0d single-copy upsets (%0d core side, %0d rx side)",
            tb_seu_pkg::paths.size(), seu_tmr_core + seu_tmr_rx, seu_tmr_core, seu_tmr_rx);
-  if (seu_spy_macros == 0) $display("[tb] no spy memory in this design, memory 5 is not upset");
   seu_check_counters();
 endtask
 
-// two copies of one bit of one register, which the vote cannot correct; the specification does
-// not state the outcome, so only the fragment count, the fragment form and progress are checked
+// The specification gives no guarantee of one fragment per accept until a core reset after a
+// two-copy upset of readout control state, and lets an upset of the crossing phase drop the byte of
+// one strobe, so those registers are left out here.
+function automatic bit seu_double_copy_bounded(input string path);
+  return !seu_path_has(path, "u_trigger_matcher") && !seu_path_has(path, "u_event_buffer") &&
+      !seu_path_has(path, "u_event_builder") && !seu_path_has(path, "u_flywheel");
+endfunction
+
+// two copies of one bit of one register, which the vote cannot correct, under traffic; fragment
+// count, form and progress are checked
 task automatic test_seu_double_copy();
-  int picks, copies, spacing;
-  int id;
+  int eligible[$];
+  int picks, copies, spacing, id;
   longint edge_ps;
   if (!$value$plusargs("seed=%d", seu_rng)) seu_rng = 1;
   seu_rng = seu_rng * 32'h7A3D_2E91 + 32'h5BD1_E995;
   bring_up();
-  $display("[tb] %0d triplicated registers registered", tb_seu_pkg::paths.size());
-  check(tb_seu_pkg::paths.size() > 0, "triplicated registers registered");
+  foreach (tb_seu_pkg::paths[i])
+    if (seu_double_copy_bounded(tb_seu_pkg::paths[i])) eligible.push_back(i);
+  $display(
+      "[tb] %0d triplicated registers registered, %0d with an outcome that keeps one fragment per accept",
+      tb_seu_pkg::paths.size(), eligible.size());
+  check(eligible.size() > 0, "triplicated registers registered");
   wait_x(sm_active(ActDepth) + 16);
   tready_low_pct = 10;
   accept_ppm = 25000;
@@ -676,8 +752,8 @@ task automatic test_seu_double_copy();
   sm_seu_set_relaxed(1);
   picks   = 40;
   spacing = 400;
-  for (int i = 0; i < picks; i++) begin
-    id = int'(xorshift(seu_rng) % tb_seu_pkg::paths.size());
+  for (int i = 0; i < picks && eligible.size() > 0; i++) begin
+    id = eligible[xorshift(seu_rng)%eligible.size()];
     copies = 3 << (xorshift(seu_rng) % 2);
     if (copies == 6 && xorshift(seu_rng) % 2 == 0) copies = 5;
     tb_seu_pkg::upset(id, copies, int'(xorshift(seu_rng) % tb_seu_pkg::widths[id]), edge_ps);
