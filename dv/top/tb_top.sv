@@ -1205,6 +1205,7 @@ module tb_top;
   `include "tb_top_pattern.svh"
   `include "tb_top_stretch.svh"
   `include "tb_top_latency.svh"
+  `include "tb_top_seu.svh"
 
   // The reset synchronizers have no reset of their own, so the design is reset only from the third
   // core edge at power-up and its state before that edge is undefined.
@@ -1270,6 +1271,8 @@ module tb_top;
       "relock_latest": test_relock_latest();
       "late_slip": test_late_slip();
       "guard": test_guard();
+      "seu": test_seu();
+      "seu_double_copy": test_seu_double_copy();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     finish_test();
