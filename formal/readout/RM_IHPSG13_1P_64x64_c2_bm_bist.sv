@@ -28,6 +28,13 @@ module RM_IHPSG13_1P_64x64_c2_bm_bist (
   (* anyseq *)logic            flip;
   (* anyseq *)logic [     5:0] flip_index;
 
+`ifdef SEY_FREE_RAM
+  // Proofs that do not follow the data leave the read port free in every cycle. That covers every
+  // content and every upset, and keeps the array out of the induction.
+  (* anyseq *)logic [Bits-1:0] free_data;
+
+  assign A_DOUT = free_data;
+`else
   always_ff @(posedge A_CLK) begin
     if (A_MEN && A_WEN) begin
       memory[A_ADDR] <= A_DIN;
@@ -37,6 +44,7 @@ module RM_IHPSG13_1P_64x64_c2_bm_bist (
   end
 
   assign A_DOUT = rdata_q;
+`endif
 
   // Whole words are written, which keeps one write port on the model. The wrapper masks only the
   // padding of its last macro, which it fills with zeros and never reads back.

@@ -3,7 +3,8 @@ module sey_ebuf_formal
 #(
     parameter int Credits = 2,
     parameter int Runs = 1,
-    parameter int MaxWindow = 2
+    parameter int MaxWindow = 2,
+    parameter bit Progress = 1'b1
 ) (
     input logic                    clk_i,
     input logic                    row_write_in,
@@ -160,6 +161,7 @@ module sey_ebuf_formal
   count_t                    drain_wait_q;
   count_t                    drain_bound;
   count_t                    offer_wait_q;
+  count_t                    windows_queued_q;
 
   assign desc_take = rst_n && ebuf.desc_valid && ebuf.desc_ready;
   assign item_take = rst_n && ebuf.item_valid && ebuf.item_ready;
@@ -186,7 +188,10 @@ module sey_ebuf_formal
       runs_held_q <= '0;
       drain_wait_q <= '0;
       offer_wait_q <= '0;
+      windows_queued_q <= '0;
     end else begin
+      windows_queued_q <= windows_queued_q + count_t'(window_write) -
+          count_t'(desc_take && !ebuf.desc.is_run);
       if (desc_write) write_index_q <= write_index_q + 1'b1;
       if (desc_take) read_index_q <= read_index_q + 1'b1;
       queued_q <= queued_q + count_t'(desc_write) - count_t'(desc_take);
@@ -195,7 +200,7 @@ module sey_ebuf_formal
 
       if (window_begin) begin
         open_q <= 1'b1;
-        rows_q <= count_t'(taken_window.rows);
+        rows_q <= (taken_window.rows == '0) ? count_t'(1) : count_t'(taken_window.rows);
         drain_wait_q <= '0;
       end else if (window_end) begin
         open_q <= 1'b0;
@@ -238,10 +243,108 @@ module sey_ebuf_formal
       end
 
       // progress within a bound
-      if (open_q) begin
-        assert (drain_wait_q <= drain_bound);
+      if (Progress) begin
+        if (open_q) begin
+          assert (drain_wait_q <= drain_bound);
+        end
+        assert (offer_wait_q <= count_t'(OfferBound));
       end
-      assert (offer_wait_q <= count_t'(OfferBound));
+    end
+  end
+
+  // Auxiliary invariants for the unbounded proof. They tie the harness counters to the queue
+  // pointers and the ring state, which induction cannot relate on its own.
+  typedef logic [DescAddrW:0] pointer_t;
+
+  pointer_t              queue_fill;
+  logic                  queue_in_flight;
+  logic                  queue_out_valid;
+  logic     [TrackW-1:0] kind_index;
+  logic     [Track-1:0]  kind_match;
+
+  assign queue_fill = u_buffer.u_desc_queue.queue_q.write_pointer -
+      u_buffer.u_desc_queue.queue_q.read_pointer;
+  assign queue_in_flight = u_buffer.u_desc_queue.queue_q.in_flight;
+  assign queue_out_valid = u_buffer.u_desc_queue.queue_q.out_valid;
+  assign kind_index = read_index_q + TrackW'(queue_out_valid) + TrackW'(queue_in_flight);
+
+  // the ring pipeline holds exactly one last mark while busy, behind every other row
+  logic ring_read_busy;
+  logic rows_done;
+  logic held;
+  logic row;
+  logic head;
+  logic spare;
+  logic held_last;
+  logic row_last;
+  logic head_last;
+  logic spare_last;
+  logic row_items;
+
+  assign ring_read_busy = u_buffer.u_ring.read_q.busy;
+  assign rows_done = u_buffer.u_ring.read_q.rows_left == '0;
+  assign held = u_buffer.u_ring.read_q.held_valid;
+  assign row = u_buffer.u_ring.read_q.row_valid;
+  assign head = u_buffer.u_ring.skid_q.head_valid;
+  assign spare = u_buffer.u_ring.skid_q.spare_valid;
+  assign held_last = held && u_buffer.u_ring.read_q.held_last;
+  assign row_last = row && u_buffer.u_ring.read_q.row_last;
+  assign head_last = head && u_buffer.u_ring.head_q.last;
+  assign spare_last = spare && u_buffer.u_ring.spare_q.last;
+  assign row_items = u_buffer.u_ring.read_q.xing_pending || u_buffer.u_ring.read_q.pending != '0;
+
+  // windows among the queued descriptors, from the harness record
+  count_t windows_recorded;
+
+  always_comb begin
+    windows_recorded = '0;
+    for (int entry = 0; entry < Track; entry++) begin
+      if (count_t'(entry) < queued_q && !written_run[read_index_q+TrackW'(entry)]) begin
+        windows_recorded = windows_recorded + 1'b1;
+      end
+    end
+  end
+
+  // every stored kind matches the harness record of its write
+  always_comb begin
+    for (int entry = 0; entry < Track; entry++) begin
+      kind_match[entry] = pointer_t'(entry) >= queue_fill ||
+          u_buffer.u_desc_queue.kind_q[u_buffer.u_desc_queue.queue_q.read_pointer[DescAddrW-1:0] +
+          DescAddrW'(entry)] == written_run[kind_index + TrackW'(entry)];
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_n) begin
+      assert (open_q == u_buffer.ring_busy);
+      assert (held_q == owed_q + windows_queued_q + count_t'(open_q));
+      assert (count_t'(runs_held_q) == queued_q - windows_queued_q);
+      assert (held_q <= count_t'(Credits));
+      assert (owed_q <= count_t'(Credits) && windows_queued_q <= count_t'(Credits));
+      assert (windows_queued_q == windows_recorded);
+      assert (runs_held_q <= 3'(Runs));
+      assert (!(queue_in_flight && queue_out_valid));
+      assert (queued_q == count_t'(queue_fill) + count_t'(queue_in_flight) +
+          count_t'(queue_out_valid));
+      assert (queued_q <= count_t'(Credits + Runs));
+      assert (queue_fill <= pointer_t'(Credits + Runs));
+      assert (TrackW'(queued_q) == write_index_q - read_index_q);
+      assert (!queue_out_valid ||
+          u_buffer.u_desc_queue.queue_q.out_run == written_run[read_index_q]);
+      assert (!queue_in_flight ||
+          u_buffer.u_desc_queue.queue_q.in_flight_run ==
+          written_run[read_index_q + TrackW'(queue_out_valid)]);
+      assert (&kind_match);
+
+      assert (!spare || head);
+      assert (ring_read_busy || (!head && !held && !row && rows_done));
+      assert (!held || u_buffer.u_ring.read_q.held_last == rows_done);
+      assert (!row || row_items);
+      assert (!row || row_last || held || !rows_done);
+      assert (!row_last || (!held && rows_done));
+      assert (!spare_last || (!row && !held && rows_done && !head_last));
+      assert (!head_last || (!spare && !row && !held && rows_done));
+      assert (!ring_read_busy || !rows_done || held || row || head_last || spare_last);
     end
   end
 
@@ -265,10 +368,76 @@ module sey_ebuf_formal
       desc_take |-> ebuf.desc.is_run == written_run[read_index_q]);
   item_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_n) ebuf.item_valid |-> open_q);
-  window_drained :
-  assert property (@(posedge clk_i) disable iff (!rst_n) open_q |-> drain_wait_q <= drain_bound);
-  desc_offered :
-  assert property (@(posedge clk_i) disable iff (!rst_n) offer_wait_q <= count_t'(OfferBound));
+  if (Progress) begin : gen_progress
+    window_drained :
+    assert property (@(posedge clk_i) disable iff (!rst_n) open_q |-> drain_wait_q <= drain_bound);
+    desc_offered :
+    assert property (@(posedge clk_i) disable iff (!rst_n) offer_wait_q <= count_t'(OfferBound));
+  end
+
+  // auxiliary invariants
+  window_open_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_n) open_q == u_buffer.ring_busy);
+  credits_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      held_q == owed_q + windows_queued_q + count_t'(open_q));
+  runs_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      count_t'(runs_held_q) == queued_q - windows_queued_q);
+  credits_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_n) held_q <= count_t'(Credits));
+  window_counts_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      owed_q <= count_t'(Credits) && windows_queued_q <= count_t'(Credits));
+  windows_recorded_count :
+  assert property (@(posedge clk_i) disable iff (!rst_n) windows_queued_q == windows_recorded);
+  runs_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_n) runs_held_q <= 3'(Runs));
+  queue_slot_single :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !(queue_in_flight && queue_out_valid));
+  queue_count :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      queued_q == count_t'(queue_fill) + count_t'(queue_in_flight) + count_t'(queue_out_valid));
+  queue_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_n) queued_q <= count_t'(Credits + Runs));
+  queue_fill_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_n) queue_fill <= pointer_t'(Credits + Runs));
+  track_count :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      TrackW'(queued_q) == write_index_q - read_index_q);
+  out_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      queue_out_valid |-> u_buffer.u_desc_queue.queue_q.out_run == written_run[read_index_q]);
+  in_flight_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      queue_in_flight |-> u_buffer.u_desc_queue.queue_q.in_flight_run ==
+      written_run[read_index_q + TrackW'(queue_out_valid)]);
+  stored_kinds :
+  assert property (@(posedge clk_i) disable iff (!rst_n) &kind_match);
+  skid_order :
+  assert property (@(posedge clk_i) disable iff (!rst_n) spare |-> head);
+  ring_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !ring_read_busy |-> !head && !held && !row && rows_done);
+  held_last_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      held |-> u_buffer.u_ring.read_q.held_last == rows_done);
+  row_has_items :
+  assert property (@(posedge clk_i) disable iff (!rst_n) row |-> row_items);
+  row_followed :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      row && !row_last |-> held || !rows_done);
+  row_last_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_n) row_last |-> !held && rows_done);
+  spare_last_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      spare_last |-> !row && !held && rows_done && !head_last);
+  head_last_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      head_last |-> !spare && !row && !held && rows_done);
+  last_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      ring_read_busy && rows_done |-> held || row || head_last || spare_last);
 `endif
 
   // the bounds are reached, so they are the worst case within the depth

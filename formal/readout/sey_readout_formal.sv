@@ -3,7 +3,8 @@ module sey_readout_formal
 #(
     parameter int Credits = 4,
     parameter int Runs = 2,
-    parameter int MaxWindow = 2
+    parameter int MaxWindow = 2,
+    parameter int CoverMask = -1
 ) (
     input logic                        clk_i,
     input logic                        l1a_in,
@@ -305,9 +306,21 @@ module sey_readout_formal
   end
 
   // reachability of the cases the assertions are about
-  localparam int Reaches = 6;
+  localparam int Reaches = 11;
 
   logic [Reaches-1:0] reach;
+  logic               full_seen_q;
+  logic               queued;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      full_seen_q <= 1'b0;
+    end else if (ring.credits_free == '0) begin
+      full_seen_q <= 1'b1;
+    end
+  end
+
+  assign queued = covered_q != accepts_q;
 
   assign reach[0] = desc_take && ebuf.desc.is_run;
   assign reach[1] = desc_take && !ebuf.desc.is_run && window.rows == WindowW'(MaxWindow);
@@ -316,15 +329,28 @@ module sey_readout_formal
       watched_row_q[0].status == StatusValid;
   assign reach[4] = ring.credit_take && ring.credits_free == 7'd1;
   assign reach[5] = desc_take && ebuf.desc.evt_restart && covered_q != '0;
+  // every credit held by a window whose descriptor is still to come
+  assign reach[6] = ring.credits_free == '0 && accepts_q - covered_q >= count_t'(Credits);
+  assign reach[7] = desc_take && ebuf.desc.is_run && length > RunCountW'(1);
+  assign reach[8] = timing.ecr && queued;
+  assign reach[9] = timing.resync && queued;
+  // every credit taken at once, then every window drained
+  assign reach[10] = full_seen_q && ring.credits_free == 7'(Credits) && !queued && !open_q &&
+      accepts_q > count_t'(Credits);
 
   always @(posedge clk_i) begin
     if (rst_n) begin
-      cover (reach[0]);
-      cover (reach[1]);
-      cover (reach[2]);
-      cover (reach[3]);
-      cover (reach[4]);
-      cover (reach[5]);
+      if (CoverMask[0]) cover (reach[0]);
+      if (CoverMask[1]) cover (reach[1]);
+      if (CoverMask[2]) cover (reach[2]);
+      if (CoverMask[3]) cover (reach[3]);
+      if (CoverMask[4]) cover (reach[4]);
+      if (CoverMask[5]) cover (reach[5]);
+      if (CoverMask[6]) cover (reach[6]);
+      if (CoverMask[7]) cover (reach[7]);
+      if (CoverMask[8]) cover (reach[8]);
+      if (CoverMask[9]) cover (reach[9]);
+      if (CoverMask[10]) cover (reach[10]);
     end
   end
 
@@ -419,7 +445,9 @@ module sey_readout_formal
       ebuf.item_data == watched_row_q[0].stub);
 
   for (genvar index = 0; index < Reaches; index++) begin : gen_reach
-    cover property (@(posedge clk_i) disable iff (!rst_n) reach[index]);
+    if (CoverMask[index]) begin : gen_cover
+      cover property (@(posedge clk_i) disable iff (!rst_n) reach[index]);
+    end
   end
 `endif
 

@@ -7,7 +7,7 @@ module tb_formal_readout;
   localparam int Cycles = 480;
   localparam int Track = 32;
   localparam int MaxWindow = 2;
-  localparam int ReadoutReaches = 6;
+  localparam int ReadoutReaches = 11;
   localparam int EbufReaches = 5;
   localparam int QuietCrossings = 16;
 
