@@ -1,13 +1,20 @@
 # formal harnesses of the readout: every SymbiYosys task, and the same properties in simulation
 
-FORMAL_FILES := $(sort $(wildcard formal/*/*.sby))
+# the deep bounded proofs take longer than CI allows and run only on request
+FORMAL_DEEP_FILES := $(sort $(wildcard formal/*/*_deep.sby))
+FORMAL_FILES := $(filter-out $(FORMAL_DEEP_FILES),$(sort $(wildcard formal/*/*.sby)))
 FORMAL_JOBS ?= 2
 # the limit allows for a machine shared with coverage and mutants
 FORMAL_TIMEOUT ?= 1500
+FORMAL_DEEP_TIMEOUT ?= 2700
 
-.PHONY: formal
+.PHONY: formal formal_deep
 formal:
 	@bash formal/run_sby.sh $(BUILD)/formal $(FORMAL_JOBS) $(FORMAL_TIMEOUT) $(FORMAL_FILES)
+
+formal_deep:
+	@bash formal/run_sby.sh $(BUILD)/formal_deep $(FORMAL_JOBS) $(FORMAL_DEEP_TIMEOUT) \
+	  $(FORMAL_DEEP_FILES)
 
 # The harnesses run in Verilator at random on fixed seeds, once with four credits and once with
 # one, so that the immediate and the concurrent form of every property are checked.

@@ -79,13 +79,14 @@ on this 8-core machine.
 | `make test` | every unit and top-level test, each self-checking on a fixed seed from random initial state with assertions on |
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, undriven or multiply driven nets and lost triplicated copies |
 | `make formal` | every SymbiYosys task in `formal/`, failing on anything but a pass |
+| `make formal_deep` | the deep bounded readout proofs of `formal/readout/readout_deep.sby`, failing on anything but a pass |
 | `make coverage` | every registered test again with line, branch and user coverage, 90% per unit |
 | `make mutants` | the 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
 | `make synth` | full-design synthesis with the stock OpenROAD flow and a timing estimate before placement |
 | `make pnr UNIT=<unit>` | layout of one unit through a wrapper in `syn/wrap/`, from one config and SDC |
 | `make gls` | the synthesized netlist in Icarus from X through reset |
 
-`make synth`, `make pnr` and `make gls` run outside CI. A test is listed in `dv/known_issues.txt` when it
+`make formal_deep`, `make synth`, `make pnr` and `make gls` run outside CI. A test is listed in `dv/known_issues.txt` when it
 is allowed to fail, with the reason.
 
 ## Measured results
