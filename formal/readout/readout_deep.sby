@@ -1,9 +1,9 @@
 # run from the repository root: make formal_deep
 [tasks]
-bmc
-bmc_runs
-cover
 cover_windows
+bmc
+cover
+bmc_runs
 
 [options]
 bmc: mode bmc

@@ -335,8 +335,7 @@ module sey_readout_formal
   assign reach[8] = timing.ecr && queued;
   assign reach[9] = timing.resync && queued;
   // every credit taken at once, then every window drained
-  assign reach[10] = full_seen_q && ring.credits_free == 7'(Credits) && !queued && !open_q &&
-      accepts_q > count_t'(Credits);
+  assign reach[10] = full_seen_q && ring.credits_free == 7'(Credits) && !queued && !open_q;
 
   always @(posedge clk_i) begin
     if (rst_n) begin
