@@ -5,9 +5,9 @@ cover
 
 [options]
 progress: mode bmc
-progress: depth 20
+progress: depth 30
 cover: mode cover
-cover: depth 20
+cover: depth 24
 # traces are written from the witness by yosys sim, because smtbmc takes minutes to dump the rams
 vcd_sim on
 

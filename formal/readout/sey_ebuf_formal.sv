@@ -441,9 +441,18 @@ module sey_ebuf_formal
 `endif
 
   // the bounds are reached, so they are the worst case within the depth
-  localparam int Reaches = 5;
+  localparam int Reaches = 6;
 
   logic [Reaches-1:0] reach;
+  logic               drained_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      drained_q <= 1'b0;
+    end else if (open_q && window_end) begin
+      drained_q <= 1'b1;
+    end
+  end
 
   assign reach[0] = open_q && window_end && drain_wait_q == drain_bound &&
       rows_q == count_t'(MaxWindow);
@@ -451,6 +460,8 @@ module sey_ebuf_formal
   assign reach[2] = credit_take && ring.credits_free == count_t'(1);
   assign reach[3] = desc_take && ebuf.desc.is_run && queued_q > count_t'(1);
   assign reach[4] = credit_take && credit_back;
+  // a window after the first drained at the bound
+  assign reach[5] = reach[0] && drained_q;
 
   always @(posedge clk_i) begin
     if (rst_n) begin
@@ -459,6 +470,7 @@ module sey_ebuf_formal
       cover (reach[2]);
       cover (reach[3]);
       cover (reach[4]);
+      cover (reach[5]);
     end
   end
 

@@ -8,7 +8,7 @@ module tb_formal_readout;
   localparam int Track = 32;
   localparam int MaxWindow = 2;
   localparam int ReadoutReaches = 11;
-  localparam int EbufReaches = 5;
+  localparam int EbufReaches = 6;
   localparam int QuietCrossings = 16;
 
   logic clk = 1'b0;
