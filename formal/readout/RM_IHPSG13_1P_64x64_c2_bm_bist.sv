@@ -31,7 +31,7 @@ module RM_IHPSG13_1P_64x64_c2_bm_bist (
 `ifdef SEY_FREE_RAM
   // Proofs that do not follow the data leave the read port free in every cycle. That covers every
   // content and every upset, and keeps the array out of the induction.
-  (* anyseq *)logic [Bits-1:0] free_data;
+  (* anyseq *) logic [Bits-1:0] free_data;
 
   assign A_DOUT = free_data;
 `else

@@ -142,7 +142,7 @@ module sey_ebuf_formal
   );
 
   // descriptors in write order
-  logic                      written_run   [Track];
+  logic                      written_run      [Track];
   logic         [TrackW-1:0] write_index_q;
   logic         [TrackW-1:0] read_index_q;
   count_t                    queued_q;
@@ -260,7 +260,7 @@ module sey_ebuf_formal
   logic                  queue_in_flight;
   logic                  queue_out_valid;
   logic     [TrackW-1:0] kind_index;
-  logic     [Track-1:0]  kind_match;
+  logic     [ Track-1:0] kind_match;
 
   assign queue_fill = u_buffer.u_desc_queue.queue_q.write_pointer -
       u_buffer.u_desc_queue.queue_q.read_pointer;
@@ -425,8 +425,7 @@ module sey_ebuf_formal
   row_has_items :
   assert property (@(posedge clk_i) disable iff (!rst_n) row |-> row_items);
   row_followed :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-      row && !row_last |-> held || !rows_done);
+  assert property (@(posedge clk_i) disable iff (!rst_n) row && !row_last |-> held || !rows_done);
   row_last_mark :
   assert property (@(posedge clk_i) disable iff (!rst_n) row_last |-> !held && rows_done);
   spare_last_mark :

@@ -4,8 +4,7 @@ module sey_readout_formal
     parameter int Credits = 4,
     parameter int Runs = 2,
     parameter int MaxWindow = 2,
-    parameter int CoverMask = -1,
-    parameter bit Steered = 1'b0
+    parameter int CoverMask = -1
 ) (
     input logic                        clk_i,
     input logic                        l1a_in,
@@ -246,14 +245,6 @@ module sey_readout_formal
         end
         if (ebuf.item_last) open_q <= 1'b0;
       end
-    end
-  end
-
-  // A steered cover keeps the builder ready and the counters running, so that a deep case is found
-  // in reasonable time. Its trace is still a real one.
-  always_comb begin
-    if (Steered) begin
-      assume (desc_ready_in && item_ready_in && !ecr_in && !resync_in);
     end
   end
 
