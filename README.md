@@ -102,8 +102,9 @@ customer's.
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
 | top-level tests at seeds 2 and 3 | pass | all 22 pass at both seeds | `make top_<test> TOP_SEED=2` and `TOP_SEED=3` |
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met, slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
-| readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | bounded proofs: readout to depth 18 with 4 and 1 credits, covers to 22; event buffer to depth 20 with a window drained within 3 + 3 x rows ready cycles and a descriptor offered within 3 cycles; 5 of 5 tasks pass | `make formal` |
-| the same properties as concurrent SVA in Verilator, 32 random runs | pass, every cover hit | pass | `make formal_readout_sim` |
+| readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | event buffer credit and run ownership, descriptor order and items only inside a window proved unbounded by k-induction at 4 credits and 2 run entries, with free macro reads and 24 auxiliary invariants; readout bounded to depth 18 with 4 and 1 credits, covers to 22 with 1 credit and to 14 with 4; event buffer progress bounded to depth 30 with a window drained within 3 + 3 x rows ready cycles and a descriptor offered within 3 cycles; 7 of 7 tasks pass in 415 s with 2 jobs | `make formal` |
+| the readout proofs to depth 40 with 4 and 1 credits, with the drain of four windows shown by cover | proved | not completed, stopped by hand after 25 minutes: with 4 credits the bounded proof passed steps 0 to 19 and the cover reached every credit taken (step 11) and every credit held by a waiting window (step 12), but not the drain of four windows by step 31; the 1-credit tasks did not start | `make formal_deep` |
+| the same properties as concurrent SVA in Verilator, 32 random runs | pass, every cover hit | pass, 17 of 17 reach conditions hit | `make formal_readout_sim` |
 | line / branch coverage, each source point once | 90% per unit | every unit at or above 94% lines and branches, 36 of 36 cover points hit | `make coverage` |
 | mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 29 killed, 1 waived (m27) | `make mutants` |
 | synthesis of the full design | none set | 307,191 cells (159,753 after the resizer's buffering), 10.65 mm2 with 6.82 mm2 of SRAM macros, all 284 triplicated registers keep three copies | `make synth` |
@@ -151,8 +152,14 @@ laid out unit by unit.
 - `make gls_reset` now checks every output from the first core edge with `rst_core_ni` low, and has not
   been run on a netlist since. Its figures above are from the earlier check, which started at the third
   edge. The same testbench on the RTL, the reference run of `syn/gls.sh`, passes 6 of 6 checks.
-- The formal proofs are bounded (depths above). The drain bound is reached only at step 19 of 20, so only
-  the first window is checked to its worst case.
+- The three readout invariants are proved only to depth 18. Induction on the readout harness fails within
+  six steps on the item framing assertions, because nothing ties the harness's row count of the open window
+  to the ring's read state, or the ring contents to the watched row. `make formal_deep` has not finished on
+  this machine (see above), so the drain of four windows is neither shown by cover nor checked.
+- The unbounded event buffer proof leaves every macro read free. It holds whatever the memories return, but
+  says nothing about the data, which only the readout harness checks. The drain and offer bounds are not
+  inductive without a measure of the ring's remaining work, so they stay bounded. At depth 30 the second
+  window's worst case is reached at step 23.
 - Mutant m27 (the matcher's stale flag in a crossing without a row strobe) is waived, because the latency
   buffer delivers one row in every crossing. Mutant m02 left the table when its line changed, and m31
   was drawn in its place.
