@@ -461,16 +461,6 @@ module tb_top;
     check(smd_stat(StatFragments) - frag0 > 2000, "fragments of the run received");
   endtask
 
-  task automatic test_latency();
-    quality_mode = 1;
-    bring_up();
-    sm_latency_reset();
-    wait_x(2000);
-    report_latency(1'b1);
-    accept_ppm = 25000;
-    wait_x(2000);
-  endtask
-
   task automatic test_word_errors();
     int err_links[4] = '{1, 6, 11, 14};
     logic [31:0] v;
@@ -1165,7 +1155,7 @@ module tb_top;
   // two strobe re-phasings: latency and window position restored
   task automatic test_rephase();
     logic [31:0] v;
-    real mn0[NumLinks], mx0[NumLinks], mn, mx;
+    real mn0[NumLinks], mx0[NumLinks];
     longint cnt, probe;
     int a0, shift;
     quality_mode = 1;
@@ -1208,17 +1198,13 @@ module tb_top;
       sm_latency_reset();
       accept_ppm = 25000;
       wait_x(2000);
-      report_latency(1'b1);
-      for (int n = 0; n < NumLinks; n++) begin
-        smd_latency(n, mn, mx, cnt);
-        check(cnt > 0 && mx - mx0[n] < 0.75 && mx0[n] - mx < 0.75, $sformatf(
-              "link %0d latency %.3f after re-phase %0d, %.3f before", n, mx, k, mx0[n]));
-      end
+      rephase_latency(k, mx0);
     end
   endtask
 
   `include "tb_top_pattern.svh"
   `include "tb_top_stretch.svh"
+  `include "tb_top_latency.svh"
 
   // The reset synchronizers have no reset of their own, so the design is reset only from the third
   // core edge at power-up and its state before that edge is undefined.
@@ -1280,6 +1266,10 @@ module tb_top;
       "rephase": test_rephase();
       "rephase_write": test_rephase_write();
       "pattern": test_pattern();
+      "near_edge": test_near_edge();
+      "relock_latest": test_relock_latest();
+      "late_slip": test_late_slip();
+      "guard": test_guard();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -41,6 +41,7 @@ package tb_top_pkg;
   localparam int StatTruncBelow = 15;
   localparam int StatTruncAt = 16;
   localparam int StatTruncAbove = 17;
+  localparam int StatOutOfRange = 18;
 
   localparam int ActDepth = 0;
   localparam int ActWindow = 1;
@@ -48,6 +49,8 @@ package tb_top_pkg;
   localparam int ActOffset = 3;
   localparam int ActTrunc = 4;
   localparam int ActEnable = 5;
+  localparam int ActGuard = 6;
+  localparam int ActRefGuard = 7;
 
   // reference model
   import "DPI-C" function void sm_init();
@@ -218,6 +221,9 @@ package tb_top_pkg;
   bit link_freeze[Links];
   bit link_clk_stop[Links];
   bit link_force_best[Links];
+  // rx rising edge after the core rising edge, taken at the next low half period (-1 none pending)
+  longint link_phase_ps[Links] = '{default: -1};
+  int link_jitter_ps[Links];
   int quality_mode = 0;
   longint link_seq[Links];
   int link_k[Links];
