@@ -13,8 +13,9 @@ TOP_SEED ?= 1
 # runs at other seeds get their own folder, so that seeds of one test can run side by side
 top_run = $(TOP_BUILD)/$(1)$(if $(filter-out 1,$(TOP_SEED)),_seed$(TOP_SEED))
 TOP_JOBS ?= 8
-# the longest passing run takes about four minutes on a loaded machine
-TOP_TIMEOUT ?= 600
+# the longest runs (top_seu, top_spy, top_near_edge) take up to four minutes of CPU, and about three
+# times that in wall time on a machine running eight of them at once
+TOP_TIMEOUT ?= 1500
 TOP_TB := dv/seu/tb_seu_pkg.sv dv/seu/tb_seu_tmr_tap.sv dv/seu/tb_seu_bind.sv dv/top/tb_top_pkg.sv \
   dv/top/tb_link_driver.sv dv/top/tb_fcmd_driver.sv dv/top/tb_i2c_master.sv dv/top/tb_axis_sink.sv \
   dv/top/tb_trig_monitor.sv dv/top/tb_top.sv

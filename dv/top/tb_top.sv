@@ -1207,11 +1207,10 @@ module tb_top;
   `include "tb_top_latency.svh"
   `include "tb_top_seu.svh"
 
-  // The reset synchronizers have no reset of their own, so the design is reset only from the third
-  // core edge at power-up and its state before that edge is undefined.
+  // the design is reset from the first core edge with the reset pin low, and undefined before it
   initial begin
     $assertoff;
-    repeat (3) @(posedge clk_core);
+    @(posedge clk_core);
     #1;
     if (!$test$plusargs("no_assert")) $asserton;
   end
