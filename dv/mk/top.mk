@@ -3,20 +3,23 @@
 TOP_TESTS := top_smoke top_throughput top_latency top_word_errors top_consecutive top_lock_loss \
   top_backpressure top_overload top_truncation top_shadow top_mask_readmit top_orbit_wrap top_bc0_off \
   top_frozen top_reset_core top_reset_rx top_rephase top_rephase_write top_pattern top_trunc_change \
-  top_lost_window top_ring_error top_near_edge top_relock_latest top_late_slip top_guard top_seu \
-  top_seu_double_copy top_reg_midrun top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs \
-  top_spy
+  top_lost_window top_ring_error top_near_edge top_relock_latest top_late_slip top_guard top_reg_midrun \
+  top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy
+# the SEU tests run on a build of their own with an upset tap bound into every voted register, because
+# the taps slow every other test several times over
+TOP_SEU_TESTS := top_seu top_seu_double_copy
 # run again at seeds 2 and 3 by make test, each as top_<test>_seed2 and top_<test>_seed3
-TOP_SEEDED_TESTS := top_reg_midrun top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy
+TOP_SEEDED_TESTS := top_reg_midrun top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy \
+  top_seu
 TOP_EXTRA_SEEDS := 2 3
-TESTS += top_model $(TOP_TESTS) \
+TESTS += top_model $(TOP_TESTS) $(TOP_SEU_TESTS) \
   $(foreach test,$(TOP_SEEDED_TESTS),$(foreach seed,$(TOP_EXTRA_SEEDS),$(test)_seed$(seed)))
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/sim
 TOP_SEED ?= 1
 # runs at other seeds get their own folder, so that seeds of one test can run side by side
-top_run = $(TOP_BUILD)/$(1)$(if $(filter-out 1,$(TOP_SEED)),_seed$(TOP_SEED))
+top_run = $(2)/$(1)$(if $(filter-out 1,$(TOP_SEED)),_seed$(TOP_SEED))
 TOP_JOBS ?= 8
 # the longest runs (top_seu, top_spy, top_near_edge) take up to four minutes of CPU, and about three
 # times that in wall time on a machine running eight of them at once
@@ -38,31 +41,41 @@ TOP_DEPS := $(wildcard $(shell cat $(FILELIST) $(CHKLIST) 2>/dev/null)) $(MODEL_
   sw/sey_roc_regs.h \
   dv/top/tb_top.vlt $(FILELIST) $(CHKLIST)
 
-$(TOP_SIM): $(TOP_DEPS)
-	@mkdir -p $(TOP_BUILD)
-	@echo "top: building the testbench in $(TOP_BUILD)"
-	@$(VERILATOR) $(TOP_VFLAGS) -f $(FILELIST) -f $(CHKLIST) $(MODEL_FILES) $(TOP_TB) $(addprefix $(ROOT)/,$(TOP_CSOURCES)) \
-	  -CFLAGS "-I$(ROOT)/sw -I$(ROOT)/dv/model" -LDFLAGS -lz --top-module tb_top \
+# one testbench build in <dir>/obj/sim, with extra Verilator flags
+define top_build_rule
+$(1)/obj/sim: $$(TOP_DEPS)
+	@mkdir -p $(1)
+	@echo "top: building the testbench in $(1)"
+	@$$(VERILATOR) $$(TOP_VFLAGS) $(2) -f $$(FILELIST) -f $$(CHKLIST) $$(MODEL_FILES) $$(TOP_TB) \
+	  $$(addprefix $$(ROOT)/,$$(TOP_CSOURCES)) -CFLAGS "-I$$(ROOT)/sw -I$$(ROOT)/dv/model" -LDFLAGS -lz --top-module tb_top \
 	  --output-split 3000 --output-split-cfuncs 3000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
-	  --Mdir $(TOP_BUILD)/obj -o sim --build-jobs $(TOP_JOBS) > $(TOP_BUILD)/build.log 2>&1 \
-	  || { grep -E '^%(Error|Warning)|error:' $(TOP_BUILD)/build.log | head -n 30; \
-	       echo "top: build failed, see $(TOP_BUILD)/build.log"; exit 1; }
+	  --Mdir $(1)/obj -o sim --build-jobs $$(TOP_JOBS) > $(1)/build.log 2>&1 \
+	  || { grep -E '^%(Error|Warning)|error:' $(1)/build.log | head -n 30; \
+	       echo "top: build failed, see $(1)/build.log"; exit 1; }
+endef
 
-.PHONY: top_build
+TOP_SEU_BUILD := $(BUILD)/top_seu
+$(eval $(call top_build_rule,$(TOP_BUILD),))
+$(eval $(call top_build_rule,$(TOP_SEU_BUILD),+define+SEY_SEU_TAPS))
+
+.PHONY: top_build top_seu_build
 top_build: $(TOP_SIM)
+top_seu_build: $(TOP_SEU_BUILD)/obj/sim
 
 # parallel test runs share one build, so the build is taken under a lock
+#   $(1) test name without top_, $(2) build folder, $(3) its build target
 define top_test
 .PHONY: top_$(1)
 top_$(1):
-	@mkdir -p $$(call top_run,$(1))
-	@flock $$(TOP_BUILD)/build.lock $$(MAKE) --no-print-directory top_build
-	@cd $$(call top_run,$(1)) && status=0 && { SEY_ROOT=$$(ROOT) timeout $$(TOP_TIMEOUT) ../obj/sim +test=$(1) \
+	@mkdir -p $$(call top_run,$(1),$(2))
+	@flock $(2)/build.lock $$(MAKE) --no-print-directory $(3)
+	@cd $$(call top_run,$(1),$(2)) && status=0 && { SEY_ROOT=$$(ROOT) timeout $$(TOP_TIMEOUT) ../obj/sim +test=$(1) \
 	  +seed=$$(TOP_SEED) +verilator+seed+$$(TOP_SEED) +verilator+rand+reset+2 > run.log 2>&1 || status=$$$$?; } \
 	  && cat run.log && grep -qE '^[0-9]+ passed, 0 failed' run.log && [ $$$$status -eq 0 ]
 endef
 
-$(foreach test,$(patsubst top_%,%,$(TOP_TESTS)),$(eval $(call top_test,$(test))))
+$(foreach test,$(patsubst top_%,%,$(TOP_TESTS)),$(eval $(call top_test,$(test),$(TOP_BUILD),top_build)))
+$(foreach test,$(patsubst top_%,%,$(TOP_SEU_TESTS)),$(eval $(call top_test,$(test),$(TOP_SEU_BUILD),top_seu_build)))
 
 define top_seeded_test
 .PHONY: $(1)_seed$(2)

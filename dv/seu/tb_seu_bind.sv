@@ -1,5 +1,5 @@
-// the netlist of gls_smoke has no voted register primitive to bind into
-`ifndef SEY_GLS
+// only the SEU build binds the taps, and the netlist of gls_smoke has no voted register primitive
+`ifdef SEY_SEU_TAPS
 bind sey_tmr_reg tb_seu_tmr_tap #(
     .Width(Width)
 ) u_seu_tap (
