@@ -3,6 +3,7 @@
 // the selector reads only the row and strobe of its input interface
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_aligned_if.sv" -match "*'bx'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_aligned_if.sv" -match "*'discontinuity'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_aligned_if.sv" -match "*'out_of_sync'*"
 
 // stimulus passes integer expressions to narrow fields on purpose
 lint_off -rule WIDTHTRUNC -file "*dv/unit/selector/tb_selector.sv"
