@@ -35,8 +35,26 @@ module sey_sram_1p_model #(
     memory[addr][bit_index] = ~memory[addr][bit_index];
   endtask
 
+  int instance_id;
+
+  // testbench requests to this instance
+  always @(sey_sram_model_pkg::request) begin
+    if (sey_sram_model_pkg::target == instance_id) begin
+      if (sey_sram_model_pkg::operation == sey_sram_model_pkg::OpFlip) begin
+        flip_bit(sey_sram_model_pkg::address, sey_sram_model_pkg::index);
+      end else begin
+        sey_sram_model_pkg::image = new[Words];
+        foreach (sey_sram_model_pkg::image[address]) begin
+          sey_sram_model_pkg::image[address] = 64'(memory[address]);
+        end
+      end
+      sey_sram_model_pkg::served++;
+    end
+  end
+
   // power-up content is random
   initial begin
+    instance_id = sey_sram_model_pkg::register($sformatf("%m"), Words, Bits);
     for (int addr = 0; addr < Words; addr++) begin
       memory[addr] = random_word();
     end

@@ -81,13 +81,14 @@ on this 8-core machine.
 | `make test` | every unit and top-level test, each self-checking on a fixed seed from random initial state with assertions on |
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, undriven or multiply driven nets and lost triplicated copies |
 | `make formal` | every SymbiYosys task in `formal/`, failing on anything but a pass |
+| `make formal_deep` | the deep bounded readout proofs of `formal/readout/readout_deep.sby`, failing on anything but a pass |
 | `make coverage` | every registered test again with line, branch and user coverage, 90% per unit |
 | `make mutants` | the 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
 | `make synth` | full-design synthesis with the stock OpenROAD flow and a timing estimate before placement |
 | `make pnr UNIT=<unit>` | layout of one unit through a wrapper in `syn/wrap/`, from one config and SDC |
 | `make gls` | the synthesized netlist in Icarus from X through reset |
 
-`make synth`, `make pnr` and `make gls` run outside CI. A test is listed in `dv/known_issues.txt` when it
+`make formal_deep`, `make synth`, `make pnr` and `make gls` run outside CI. A test is listed in `dv/known_issues.txt` when it
 is allowed to fail, with the reason.
 
 ## Measured results
@@ -103,8 +104,9 @@ customer's.
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
 | top-level tests at seeds 2 and 3 | pass | all 22 pass at both seeds | `make top_<test> TOP_SEED=2` and `TOP_SEED=3` |
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met, slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
-| readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | bounded proofs: readout to depth 18 with 4 and 1 credits, covers to 22; event buffer to depth 20 with a window drained within 3 + 3 x rows ready cycles and a descriptor offered within 3 cycles; 5 of 5 tasks pass | `make formal` |
-| the same properties as concurrent SVA in Verilator, 32 random runs | pass, every cover hit | pass | `make formal_readout_sim` |
+| readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | event buffer credit and run ownership, descriptor order and items only inside a window proved unbounded by k-induction at 4 credits and 2 run entries, with free macro reads and 24 auxiliary invariants; readout bounded to depth 18 with 4 and 1 credits, covers to 22 with 1 credit and to 14 with 4; event buffer progress bounded to depth 30 with a window drained within 3 + 3 x rows ready cycles and a descriptor offered within 3 cycles; 7 of 7 tasks pass in 415 s with 2 jobs | `make formal` |
+| the readout proofs to depth 40 with 4 and 1 credits, with the drain of four windows shown by cover | proved | not completed, stopped by hand after 25 minutes: with 4 credits the bounded proof passed steps 0 to 19 and the cover reached every credit taken (step 11) and every credit held by a waiting window (step 12), but not the drain of four windows by step 31; the 1-credit tasks did not start | `make formal_deep` |
+| the same properties as concurrent SVA in Verilator, 32 random runs | pass, every cover hit | pass, 17 of 17 reach conditions hit | `make formal_readout_sim` |
 | line / branch coverage, each source point once | 90% per unit | 12 of 13 units at or above 94% lines and branches, pattern at 85.7% lines and 92.9% branches (see known issues), 38 of 38 cover points hit | `make coverage` |
 | mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 24 killed, 1 waived (m27), 5 slow_control rows blocked by the time-out (see known issues), of which m05, m14 and m17 were killed in a rerun with `MUTANT_TIMEOUT=2400` | `make mutants` |
 | synthesis of the full design | none set | 307,191 cells (159,753 after the resizer's buffering), 10.65 mm2 with 6.82 mm2 of SRAM macros, all 284 triplicated registers keep three copies | `make synth` |
@@ -152,8 +154,14 @@ laid out unit by unit.
 - `make gls_reset` now checks every output from the first core edge with `rst_core_ni` low, and has not
   been run on a netlist since. Its figures above are from the earlier check, which started at the third
   edge. The same testbench on the RTL, the reference run of `syn/gls.sh`, passes 6 of 6 checks.
-- The formal proofs are bounded (depths above). The drain bound is reached only at step 19 of 20, so only
-  the first window is checked to its worst case.
+- The three readout invariants are proved only to depth 18. Induction on the readout harness fails within
+  six steps on the item framing assertions, because nothing ties the harness's row count of the open window
+  to the ring's read state, or the ring contents to the watched row. `make formal_deep` has not finished on
+  this machine (see above), so the drain of four windows is neither shown by cover nor checked.
+- The unbounded event buffer proof leaves every macro read free. It holds whatever the memories return, but
+  says nothing about the data, which only the readout harness checks. The drain and offer bounds are not
+  inductive without a measure of the ring's remaining work, so they stay bounded. At depth 30 the second
+  window's worst case is reached at step 23.
 - Mutant m27 (the matcher's stale flag in a crossing without a row strobe) is waived, because the latency
   buffer delivers one row in every crossing. Mutant m02 left the table when its line changed, and m31
   was drawn in its place. After the link receiver, aligner, pattern and control changes every other
