@@ -170,8 +170,8 @@ laid out unit by unit.
 - `make coverage` fails on the pattern unit (85.7% of lines). The PRBS test passes in its own build
   (745,243 checks), but in the coverage build its checkers never lock, and no other test reaches the
   locked branches of `sey_prbs_check`. Built with `--coverage-line` alone it fails the same way, and
-  with `--coverage-user` alone it passes. The cause has not been found. In the same run `top_shadow` failed
-  16 checks of one event.
+  with `--coverage-user` alone it passes. The cause has not been found. In the same run `top_shadow`
+  failed 16 checks of one event.
 - The slow_control mutants run `control` and then `top_smoke`. On a loaded machine that baseline took
   longer than the 900 s time-out of `make mutants`, so all five rows were reported as blocked. Run again
   with `MUTANT_TIMEOUT=2400`, m05, m10, m14 and m17 were killed. The rerun of m21 was reporting failed
