@@ -108,7 +108,7 @@ customer's.
 | the readout proofs to depth 40 with 4 and 1 credits, with the drain of four windows shown by cover | proved | not completed, stopped by hand after 25 minutes: with 4 credits the bounded proof passed steps 0 to 19 and the cover reached every credit taken (step 11) and every credit held by a waiting window (step 12), but not the drain of four windows by step 31; the 1-credit tasks did not start | `make formal_deep` |
 | the same properties as concurrent SVA in Verilator, 32 random runs | pass, every cover hit | pass, 17 of 17 reach conditions hit | `make formal_readout_sim` |
 | line / branch coverage, each source point once | 90% per unit | 12 of 13 units at or above 94% lines and branches, pattern at 85.7% lines and 92.9% branches (see known issues), 38 of 38 cover points hit | `make coverage` |
-| mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 24 killed, 1 waived (m27), 5 slow_control rows blocked by the time-out (see known issues), of which m05, m10, m14 and m17 were killed in a rerun with `MUTANT_TIMEOUT=2400` | `make mutants` |
+| mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 29 killed, 1 waived (m27), no survivor, the 5 slow_control rows killed in a rerun with `MUTANT_TIMEOUT=2400` after the first run blocked them at its time-out (see known issues) | `make mutants` |
 | synthesis of the full design | none set | 307,191 cells (159,753 after the resizer's buffering), 10.65 mm2 with 6.82 mm2 of SRAM macros, all 284 triplicated registers keep three copies | `make synth` |
 | timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +1.87 / +7.13 ns, hold -0.61 / -0.22 ns (slow / fast), hold failing only on SRAM macro inputs | `make synth` |
 | netlist started from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every control output known after reset | 6 of 6 checks pass, 1,777 trigger frames and stream words equal to the RTL's | `make gls_reset` |
@@ -174,8 +174,7 @@ laid out unit by unit.
   failed 16 checks of one event.
 - The slow_control mutants run `control` and then `top_smoke`. On a loaded machine that baseline took
   longer than the 900 s time-out of `make mutants`, so all five rows were reported as blocked. Run again
-  with `MUTANT_TIMEOUT=2400`, m05, m10, m14 and m17 were killed. The rerun of m21 was reporting failed
-  checks in `control` but had not finished.
+  with `MUTANT_TIMEOUT=2400` (`dv/mutants/run.sh m05 m10 m14 m17 m21`), all five were killed.
 - The flywheel outputs reach about 3,500 loads across the die. Their slack is large before placement, but
   a placed top may need them registered and replicated.
 - The reference model applies every register write reported by the testbench in the crossing `S` after
