@@ -12,7 +12,7 @@ out=$root/build/mutants
 table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/waivers.txt
 export out table root
-export limit=${MUTANT_TIMEOUT:-900}
+export limit=${MUTANT_TIMEOUT:-2400}
 jobs=${MUTANT_JOBS:-$(nproc)}
 
 build_error='%Error: Exiting due to|%Error: Command Failed|%Error: .* exited with|build failed'

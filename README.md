@@ -9,16 +9,17 @@ Fast commands, I2C slow control and a monitor complete the block. The flow is Op
 an 80 MHz core clock and an 80 MHz receive clock per link.
 
 ```
- rx links x16 --> link receiver x16 --> aligner --> pattern injector --+--> best-stub selector --> trigger frame
- (own clocks)     (status, pairing,     (delay       (256-word RAM)    |
-                   async FIFO)           lines)                        +--> latency buffer --> trigger matcher
-                                                                                                  |
- fast commands --> decoder and timing (flywheel, crossing and event counters) ------------------->|
-                                                                                                  v
- I2C --> slow control (TMR registers, indirect access)        event buffers (ring, 2 x descriptors)
- monitor --> alarms, irq_o                                                         |
-                                                                                   v
-                                                       event builder (CRC-32) --> AXI4-Stream, throttle_o
+ rx links x16 --> link receiver x16 --+--> aligner (delay lines, output mux) --+--> best-stub selector --> trigger frame
+ (own clocks)     (status, pairing,   |        ^ pattern words                 |
+                   async FIFO)        |        |                               +--> latency buffer --> trigger matcher
+                                      +--> pattern unit (PRBS checkers, <-rows-+                              |
+                                           pattern memories, spy)                                             |
+ fast commands --> decoder and timing (flywheel, crossing and event counters) ------------------------------->|
+                                                                                                              v
+ I2C --> slow control (TMR registers, indirect access)                    event buffers (ring, 2 x descriptors)
+ monitor --> alarms, irq_o                                                                     |
+                                                                                               v
+                                                                   event builder (CRC-32) --> AXI4-Stream, throttle_o
 ```
 
 The specification is [doc/interface.rst](doc/interface.rst). The review record is
@@ -94,15 +95,15 @@ is allowed to fail, with the reason.
 ## Measured results
 
 The figures below were measured on seed 1 with the make target named in each row. The targets are the
-customer's.
+specification's.
 
 | quantity | target | measured | make target |
 | --- | --- | --- | --- |
 | fragments against the model, 100,000 crossings, one accept per 40 crossings, N = 3, half the stubs valid, ready low 10% of cycles | none lost, duplicated, reordered or corrupted | 2,559 of 2,559 exact | `make top_throughput` |
 | crossings with `throttle_o` set in that run | under 1% | 0.000% | `make top_throughput` |
-| trigger latency, pins to frame less the alignment delay, every link and crossing | constant, at most 4 crossings | constant per link, 3.04 to 3.48 crossings (76 to 87 ns) | `make top_latency` |
+| trigger latency, guard and offset 0, from the rx edge of a stub's second word to its frame: latest link, and every other link less its skew; every rx phase, 10 ps steps within 100 ps of each core edge, 20 ps jitter | constant, at most 4 crossings | constant per link; latest link 3.0012 to 3.4972 crossings (75.0 to 87.4 ns), other links 2.9996 to 3.9992 crossings (75.0 to 100.0 ns) | `make top_latency` |
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
-| top-level tests at seeds 2 and 3 | pass | all 22 pass at both seeds | `make top_<test> TOP_SEED=2` and `TOP_SEED=3` |
+| top-level tests at seeds 2 and 3 | pass | the register-timing, PRBS, spy and SEU tests run at seeds 2 and 3 in `make test`; the 12 new tests of this release passed at seeds 2 and 3 except `top_orbit_end` (known issues) | `make top_<test>_seed2`, `make top_<test>_seed3` |
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met, slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
 | readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | event buffer credit and run ownership, descriptor order and items only inside a window proved unbounded by k-induction at 4 credits and 2 run entries, with free macro reads and 24 auxiliary invariants; readout bounded to depth 18 with 4 and 1 credits, covers to 22 with 1 credit and to 14 with 4; event buffer progress bounded to depth 30 with a window drained within 3 + 3 x rows ready cycles and a descriptor offered within 3 cycles; 7 of 7 tasks pass in 415 s with 2 jobs | `make formal` |
 | the readout proofs to depth 40 with 4 and 1 credits, with the drain of four windows shown by cover | proved | not completed, stopped by hand after 25 minutes: with 4 credits the bounded proof passed steps 0 to 19 and the cover reached every credit taken (step 11) and every credit held by a waiting window (step 12), but not the drain of four windows by step 31; the 1-credit tasks did not start | `make formal_deep` |
@@ -121,6 +122,7 @@ routed and no DRC violation.
 
 | unit | standard cells | setup slow / fast | hold slow / fast | unrouted nets | router DRC |
 | --- | --- | --- | --- | --- | --- |
+| trigger_matcher | 17,188 | +2.88 / +3.89 ns | +0.47 / +0.19 ns | 0 | 0 |
 | selector | 7,186 | +1.19 / +5.67 ns | +0.50 / +0.21 ns | 0 | 0 |
 | fast_cmd | 1,229 | +2.97 / +3.91 ns | +0.72 / +0.29 ns | 0 | 0 |
 | event_builder | 4,065 | +0.95 / +3.94 ns | +0.49 / +0.20 ns | 0 | 0 |
@@ -131,29 +133,44 @@ laid out unit by unit.
 
 ## Known issues
 
-- Layout covers four units (table above), and the other units miss the target.
-  - The control unit (17,263 cells) routed to no router DRC violation, with setup +3.01 ns and hold
-    +0.22 ns after global routing, but its last antenna repair and the final timing had not finished.
-  - The pattern injector reached detailed routing with setup -0.20 ns after global routing, on a path
-    from a macro output through the read-back decoder, and 48 router DRC violations at the corner of one
-    mirrored macro. The read-back decode now has its own cycle, and the unit has not been laid out again.
+Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
+
+- After an orbit-length change applied in crossing `A`, the row of `A + 1` is delivered with every link
+  errored instead of masked, and masking starts one row later than the specification gives. Windows that
+  hold that row report those links errored rather than masked in their header. `top_orbit_end` (seeds 1
+  to 3) and `top_shadow` fail on it.
+- `top_seu_double_copy` stops at a design checker after two-copy upsets of a link FIFO pointer or of the
+  fast-command register. The checkers assert invariants of the state that such an upset breaks, and the
+  specification states no outcome for the fast-command register, so the test does not yet show that every
+  accept still yields one fragment in order. Two-copy upsets of readout control state (matcher slots,
+  credits, runs, queue pointers, ring read state, builder state) can lose, duplicate or merge fragments or
+  stop the readout until a core reset, as the specification states, and are left out of the test.
+- Each unit still reads the voted crossing strobe and phase of the timing unit directly, one net of about
+  3,500 loads across the die. Taking a copy per unit through the voted register primitive is not built,
+  so one upset of that net reaches every unit in the same cycle.
+- `make coverage` failed on the pattern unit (85.7% of lines) in a run that did not yet include
+  `top_prbs`, because the PRBS unit test fails in its line-coverage build (its checkers never lock) and no
+  other test then reached the locked branches of `sey_prbs_check`. Built with `--coverage-line` alone the
+  test fails the same way, and with `--coverage-user` alone it passes. The cause has not been found.
+- Layout covers five units (table above), and the other units miss the target or have not been laid out
+  again since this release's changes.
+  - The control unit (17,263 cells before the spy port and PRBS counters) routed to no router DRC
+    violation, with setup +3.01 ns and hold +0.22 ns after global routing, but its last antenna repair
+    and the final timing had not finished.
+  - The pattern unit (now with the PRBS checkers and the spy) has not been laid out since it gained them.
+    Its earlier layout reached detailed routing with 48 router DRC violations at one mirrored macro corner.
   - The latency buffer failed global routing (overflow 1,153) with setup -1.59 ns after clock-tree
     synthesis. The event buffer reached detailed routing with setup -1.46 ns. In both the path runs from
     a macro output through the 16 SECDED decoders into the OR of the ECC flags, and in the event buffer
     the held row's valid and error bits are 0.5 to 0.64 ns short as well. Registering the per-link flags
     before the OR, and the raw row before its decode, would remove these paths.
-  - The aligner and the trigger matcher have wrappers but no layout. The matcher's estimate before
-    placement, +4.13 ns, was made before its wrapper carried the truncation limit, so the limit capture
-    was not timed.
-  - The synthesis timing estimate has no wires, and its hold failures on SRAM macro inputs are repaired
-    only after clock-tree synthesis.
-- Only `top_smoke` has run on the netlist. The gate-level runs used the stock IHP cell models in Icarus
-  and the cells' Liberty functions in Verilator, with no timing annotation.
-- The top-level testbench still turns its assertions on only from the third core edge with `rst_core_ni`
-  low, although every output is at its reset value from the first such edge (`make reset_edge`).
-- `make gls_reset` now checks every output from the first core edge with `rst_core_ni` low, and has not
-  been run on a netlist since. Its figures above are from the earlier check, which started at the third
-  edge. The same testbench on the RTL, the reference run of `syn/gls.sh`, passes 6 of 6 checks.
+  - The aligner has a wrapper but no layout. Its event pulses now go from the SECDED decode through a
+    16-way OR into the monitor in one cycle, which has not been timed.
+  - Paths between units are timed only in the synthesis estimate, which has no wires, and its hold
+    failures on SRAM macro inputs are repaired only after clock-tree synthesis.
+- Only `top_smoke` has run on a netlist, and that was before this release's changes. The gate-level runs
+  used the stock IHP cell models in Icarus and the cells' Liberty functions in Verilator, with no timing
+  annotation.
 - The three readout invariants are proved only to depth 18. Induction on the readout harness fails within
   six steps on the item framing assertions, because nothing ties the harness's row count of the open window
   to the ring's read state, or the ring contents to the watched row. `make formal_deep` has not finished on
@@ -166,39 +183,30 @@ laid out unit by unit.
   buffer delivers one row in every crossing. Mutant m02 left the table when its line changed, and m31
   was drawn in its place. After the link receiver, aligner, pattern and control changes every other
   row's line is still in its file, many at a new line number that the runner finds by the line's text,
-  so no row left the table and no new draw was made.
-- `make coverage` fails on the pattern unit (85.7% of lines). The PRBS test passes in its own build
-  (745,243 checks), but in the coverage build its checkers never lock, and no other test reaches the
-  locked branches of `sey_prbs_check`. Built with `--coverage-line` alone it fails the same way, and
-  with `--coverage-user` alone it passes. The cause has not been found. In the same run `top_shadow`
-  failed 16 checks of one event.
-- The slow_control mutants run `control` and then `top_smoke`. On a loaded machine that baseline took
-  longer than the 900 s time-out of `make mutants`, so all five rows were reported as blocked. Run again
-  with `MUTANT_TIMEOUT=2400` (`dv/mutants/run.sh m05 m10 m14 m17 m21`), all five were killed.
-- The flywheel outputs reach about 3,500 loads across the die. Their slack is large before placement, but
-  a placed top may need them registered and replicated.
-- The reference model applies every register write reported by the testbench in the crossing `S` after
-  the one that samples its last data bit. The specification does not say which row a change of
-  `LINK_ENABLE`, `PATTERN_ENABLE` or `PATTERN_CONTROL` first affects, so the model accepts either
-  setting in the rows of `S` to `S + 2`, and the pattern test writes the last two only while playback is
-  stopped. For the same reason alignment is left unchecked from the crossing in which a realign-all
-  command takes effect until the next hand-over.
-- After an orbit-length change applied in crossing `A`, the reference model leaves the row of `A`
-  unpredicted when its aligned crossing is 0 or within two crossings of the end of the shorter orbit or
-  past it, because the specification does not say which orbit that row counts in. `top_shadow`
-  applies its change away from the orbit end, so that case is not run.
+  so no row left the table and no new draw was made. `draw.sh` still takes the stored line numbers as the
+  lines in use, so a later draw could pick a line that already carries a mutant.
 - A receiver FIFO start keeps the read point of the link unless the new pointer samples contradict it.
   After a change of the receive clock phase without a re-phase or core reset, the kept read point can
   lie one cycle later than a fresh choice would put it, and in the worst case the latency is then one
   core cycle over the specification's eight. When all eight samples at a start after a core reset or
   re-phase are late (a receive clock edge a few picoseconds before a core edge, with jitter), the read
   point lies one cycle late in the same way, and later restarts keep it there so that the rows do not
-  move; the latency is then up to the jitter over eight cycles. `make link_rx` checks the receiver
-  latency from the nominal receive clock edge, within the 20 ps of jitter it applies.
-- No top-level test writes `THROTTLE`, `SYNC_CONTROL`, `RX_CONTROL` or `ALIGN_TIMEOUT` in mid-run, and
-  the reference model does not model the last two. No top-level test writes a shadowed register in a
-  stretched crossing. A ring double error that pushes a word past the truncation limit is checked in the
-  model's own test only, and a run whose count fills is tested by forcing the count near its limit.
+  move; the latency is then up to the jitter over eight cycles. `make link_rx` and `make top_latency`
+  measure latency from the nominal receive clock edge, within the 20 ps of jitter they apply.
+- The reference model follows a realign-all only for links whose delay-line entry it knows from an
+  earlier alignment. After a core reset, a re-phase or a receiver restart it waits for the hand-over,
+  and the rows between the earliest end of that realign-all and the hand-over are not predicted.
+  Readmission after an out-of-sync declaration is still judged within a window of rows. `throttle_o` is
+  checked within 11 crossings of the model's prediction, not to the cycle.
+- The SEU campaign finds where each word sits in a memory by searching the contents, because the
+  specification does not give the word layout of each memory. A descriptor upset is skipped when the
+  descriptor cannot be picked out, which happened 3 times over seeds 1 to 3. The spy test reads only two
+  or three words of each capture over I2C.
+- A ring double error that pushes a word past the truncation limit is checked in the model's own test
+  only, and a run whose count fills is tested by forcing the count near its limit. No test reaches the
+  overflow path of the receiver FIFO.
 - The latency-buffer checker compares sampled rows by an 8-bit tag per link and skips words that a double
   error made errored. The fast-command checker stops checking the crossing counter after a lost crossing
   until the next crossing-counter reset.
+- The trigger matcher keeps one window slot more than it can use (at most K + N - 1 are in use), so one
+  triplicated slot is unused area.
