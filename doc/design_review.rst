@@ -2,7 +2,8 @@ Design review record
 ====================
 
 The architecture plan was reviewed before design work by reviewers who had only the requirements and the
-plan, and a second time later by reading the plan against the requirements. Each finding below was worked
+plan, a second time later by reading the plan against the requirements, and a third time when the
+trigger latency, the receiver FIFO start, PRBS mode, the spy and the timing copies changed. Each finding below was worked
 through the plan as a concrete case. The table gives the case, its severity, the fix that the design
 carries, and the test or run that covers it. A test named here is a make target of ``make test`` unless
 the row says otherwise.
@@ -37,7 +38,8 @@ First review
      - The latest link had delay 0 and could not be realigned after relocking one crossing later.
      - high
      - The reference sits two crossings after the latest arrival, automatic delays run from 0 to 65, and
-       the first alignment waits for every enabled link to lock or for a timeout.
+       the first alignment waits for every enabled link to lock or for a timeout. Replaced by DR-13: the
+       guard is now a register field with reset value 0.
      - ``aligner_spec`` (relock of the latest link one and two crossings later); ``aligner``
    * - DR-4
      - The latest BC0 was taken as a plain maximum over a circular orbit, so a spread across the orbit
@@ -94,7 +96,8 @@ First review
        unbounded, about 7 crossings from the pins.
      - high
      - Latency is measured from the pins less the alignment delay and must be at most four crossings.
-       The FIFO starts one entry deep and short delays are served from registers.
+       The FIFO starts one entry deep and short delays are served from registers. The third review
+       reversed the part that left the guard out of the four crossings (DR-12, DR-13).
      - ``top_latency``; ``link_rx`` (receiver latency at five rx clock phases)
 
 Second review
@@ -152,3 +155,57 @@ Second review
      - high
      - After a re-phase every link FIFO restarts through the flush handshake and a realign-all runs.
      - ``top_rephase``; ``aligner_spec`` (realign command and re-phase)
+
+Third review
+------------
+
+The third review reversed the second review's decision that the guard is part of the alignment delay:
+the guard is latency that the chip adds, so the budget counts it (R2-3 stands).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - DR-12
+     - Worked as a timeline in core cycles, an input stage and a selector stage of two cycles each plus the
+       wait for the row edge gave 8.98 cycles from the pins, and one late pointer sample at the FIFO start
+       moved the read point by a whole crossing.
+     - high
+     - The budget is a timeline from the sampling rx edge. Each link chooses its FIFO read cycle at the
+       start from eight pointer samples, one cycle after an on-time sample, so one late sample is
+       tolerated. The pattern multiplexer moved into the aligner's output register.
+     - ``top_latency`` (every link over the core period, 10 ps steps within 100 ps of each core edge,
+       20 ps jitter); ``top_near_edge``; ``link_rx`` (late samples on both sides of a core edge)
+   * - DR-13
+     - With the guard at 0, the latest link that relocks one crossing later, slips one crossing late or
+       leaves PRBS mode later than the reference cannot be readmitted without moving every other link.
+     - high
+     - A restart keeps the link's read point, so unchanged transmitter timing returns to the same row. A
+       later return stays masked, is reported out of range and counted, and needs a realign-all. The
+       guard (``ALIGN_CONTROL``, 0 to 3) buys that margin with latency.
+     - ``top_relock_latest`` (near-edge and mid-period phases, guard 0); ``top_late_slip`` (guard 0 and
+       2); ``aligner``
+   * - DR-14
+     - A guard of 3 pushed a link 63 crossings ahead of the latest to delay 66, outside the old range.
+     - medium
+     - The automatic delay covers a skew of 0 to 63 plus the guard.
+     - ``top_guard`` (skew 63 at guard 3); ``aligner``; ``aligner_spec``
+   * - DR-15
+     - A re-phase stretches a crossing, so every read point slips one cycle and latency grows with each
+       re-phase.
+     - medium
+     - As R2-6: every FIFO restarts and a realign-all runs after a re-phase, which sets the read points
+       afresh.
+     - ``top_rephase`` (latency after each re-phase within one core cycle of before)
+   * - DR-16
+     - A per-unit single-flop copy of the crossing strobe lets one upset step all three copies of the state
+       behind it, skipping a latency-buffer row with clean SECDED.
+     - high
+     - Not yet built. Every unit still reads the voted strobe and phase of the timing unit directly, one
+       net across the die. Each unit is to take its own copy through the triplicated register primitive.
+     - Open, listed in the README's known issues. ``top_seu`` upsets the registers that exist.
