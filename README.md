@@ -110,11 +110,11 @@ specification's.
 | the same properties as concurrent SVA in Verilator, 32 random runs | pass, every cover hit | pass, 17 of 17 reach conditions hit | `make formal_readout_sim` |
 | line / branch coverage, each source point once | 90% per unit | 12 of 13 units at or above 94% lines and branches, pattern at 85.7% lines and 92.9% branches (see known issues), 38 of 38 cover points hit | `make coverage` |
 | mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 29 killed, 1 waived (m27), no survivor, the 5 slow_control rows killed in a rerun with `MUTANT_TIMEOUT=2400` after the first run blocked them at its time-out (see known issues) | `make mutants` |
-| synthesis of the full design | none set | 307,191 cells (159,753 after the resizer's buffering), 10.65 mm2 with 6.82 mm2 of SRAM macros, all 284 triplicated registers keep three copies | `make synth` |
-| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +1.87 / +7.13 ns, hold -0.61 / -0.22 ns (slow / fast), hold failing only on SRAM macro inputs | `make synth` |
-| netlist started from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every control output known after reset | 6 of 6 checks pass, 1,777 trigger frames and stream words equal to the RTL's | `make gls_reset` |
+| synthesis of the full design | none set | 343,567 cells (181,028 after the resizer's buffering), 11.13 mm2 with the SRAM macros, 53 macros, all 325 triplicated registers keep three copies | `make synth` |
+| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +1.89 / +6.71 ns, hold -0.62 / -0.22 ns (slow / fast), hold failing only on SRAM macro inputs | `make synth` |
+| netlist started from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass, 1,777 trigger frames and stream words equal to the RTL's | `make gls_reset` |
 | RTL from random state in Verilator, reset pins low from power-up, 40 edges held, then a reset asserted between two edges | every output 0 from the first core edge with `rst_core_ni` low | 384 passed, 0 failed at seeds 1, 2 and 3 | `make reset_edge` |
-| `top_smoke` on the netlist (flattened to its cell functions, Verilator, random initial state) | pass | 55,147 passed, 0 failed | `make gls_smoke` |
+| `top_smoke` on the netlist (flattened to its cell functions, Verilator, random initial state) | pass | not run on this release's netlist; the netlist before this release passed with 55,147 checks, 0 failed | `make gls_smoke` |
 
 Unit layouts, stock OpenROAD flow to a routed layout with extracted parasitics, 80 MHz, 4 ns maximum and
 1 ns minimum delay on every port (`make pnr UNIT=<unit>`). The target is no negative slack, every net
