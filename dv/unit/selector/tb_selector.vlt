@@ -8,3 +8,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/sey_aligned_if.sv" -match "*'out_of_s
 // stimulus passes integer expressions to narrow fields on purpose
 lint_off -rule WIDTHTRUNC -file "*dv/unit/selector/tb_selector.sv"
 lint_off -rule WIDTHEXPAND -file "*dv/unit/selector/tb_selector.sv"
+
+// the macro models come with their upset registry, which the selector build, having no macro, never calls
+lint_off -rule UNUSEDSIGNAL -file "*dv/models/sey_sram_model_pkg.sv"
