@@ -33,7 +33,10 @@ cp -r rtl dv syn sw formal Makefile "$tree"/
 
 tests=("$@")
 if [[ ${#tests[@]} -eq 0 ]]; then
-  read -ra tests <<< "$(make -s --no-print-directory help | sed -n 's/^tests: //p')"
+  # the reruns of a top test at seeds 2 and 3 reach the lines of its seed-1 run, so coverage takes only
+  # that run and saves their time
+  read -ra tests <<< "$(make -s --no-print-directory help | sed -n 's/^tests: //p' | tr ' ' '\n' |
+    grep -vE '_seed[0-9]+$' | tr '\n' ' ')"
 fi
 echo "coverage: ${#tests[@]} tests, $jobs at a time, logs in $out/logs"
 printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash -c \
