@@ -73,8 +73,10 @@ make -j$(nproc) lint test elab
 make formal coverage mutants
 ```
 
-`.ci/run` runs the second line's three targets side by side. A run from a clean clone took 25 minutes
-on this 8-core machine.
+`.ci/run` runs the second line's three targets side by side. From a clean clone on this 8-core machine
+the first line took 29 minutes and the three sign-off targets about 55 more, `make coverage` the longest;
+coverage has since left out the reruns of top tests at seeds 2 and 3, and the whole run has not been
+timed again.
 
 | target | what it runs |
 | --- | --- |
@@ -108,8 +110,8 @@ specification's.
 | readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | event buffer credit and run ownership, descriptor order and items only inside a window proved unbounded by k-induction at 4 credits and 2 run entries, with free macro reads and 24 auxiliary invariants; readout bounded to depth 18 with 4 and 1 credits, covers to 22 with 1 credit and to 14 with 4; event buffer progress bounded to depth 30 with a window drained within 3 + 3 x rows ready cycles and a descriptor offered within 3 cycles; 7 of 7 tasks pass in 415 s with 2 jobs | `make formal` |
 | the readout proofs to depth 40 with 4 and 1 credits, with the drain of four windows shown by cover | proved | not completed, stopped by hand after 25 minutes: with 4 credits the bounded proof passed steps 0 to 19 and the cover reached every credit taken (step 11) and every credit held by a waiting window (step 12), but not the drain of four windows by step 31; the 1-credit tasks did not start | `make formal_deep` |
 | the same properties as concurrent SVA in Verilator, 32 random runs | pass, every cover hit | pass, 17 of 17 reach conditions hit | `make formal_readout_sim` |
-| line / branch coverage, each source point once | 90% per unit | 12 of 13 units at or above 94% lines and branches, pattern at 85.7% lines and 92.9% branches (see known issues), 38 of 38 cover points hit | `make coverage` |
-| mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 29 killed, 1 waived (m27), no survivor, the 5 slow_control rows killed in a rerun with `MUTANT_TIMEOUT=2400` after the first run blocked them at its time-out (see known issues) | `make mutants` |
+| line / branch coverage, each source point once | 90% per unit | every unit at or above 94.6% of lines and branches, pattern 100% of both, 40 of 40 cover points hit (coverage data of every seed-1 test of a clean-clone `.ci/run`) | `make coverage` |
+| mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 29 killed, 1 waived (m27), no survivor, in a clean-clone `.ci/run` | `make mutants` |
 | synthesis of the full design | none set | 343,567 cells (181,028 after the resizer's buffering), 11.13 mm2 with the SRAM macros, 53 macros, all 325 triplicated registers keep three copies | `make synth` |
 | timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +1.89 / +6.71 ns, hold -0.62 / -0.22 ns (slow / fast), hold failing only on SRAM macro inputs | `make synth` |
 | netlist started from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass, 1,777 trigger frames and stream words equal to the RTL's | `make gls_reset` |
@@ -148,10 +150,9 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - Each unit still reads the voted crossing strobe and phase of the timing unit directly, one net of about
   3,500 loads across the die. Taking a copy per unit through the voted register primitive is not built,
   so one upset of that net reaches every unit in the same cycle.
-- `make coverage` failed on the pattern unit (85.7% of lines) in a run that did not yet include
-  `top_prbs`, because the PRBS unit test fails in its line-coverage build (its checkers never lock) and no
-  other test then reached the locked branches of `sey_prbs_check`. Built with `--coverage-line` alone the
-  test fails the same way, and with `--coverage-user` alone it passes. The cause has not been found.
+- The PRBS unit test fails in its line-coverage build (its checkers never lock), while it passes in its
+  own build and with `--coverage-user` alone. The cause has not been found. The pattern unit's coverage
+  comes from `top_prbs` and the other tests.
 - Layout covers five units (table above), and the other units miss the target or have not been laid out
   again since this release's changes.
   - The control unit (17,263 cells before the spy port and PRBS counters) routed to no router DRC
