@@ -154,7 +154,8 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
   own build and with `--coverage-user` alone. The cause has not been found. The pattern unit's coverage
   comes from `top_prbs` and the other tests.
 - Layout covers five units (table above), and the other units miss the target or have not been laid out
-  again since this release's changes.
+  again since this release's changes. The link receiver's row in the table is from before its new FIFO
+  read point and has not been run again.
   - The control unit (17,263 cells before the spy port and PRBS counters) routed to no router DRC
     violation, with setup +3.01 ns and hold +0.22 ns after global routing, but its last antenna repair
     and the final timing had not finished.
