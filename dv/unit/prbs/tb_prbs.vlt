@@ -19,3 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/unit/prbs/tb_prbs.sv" -match "Bits of fun
 
 // the saturation case preloads the counters with force and release
 lint_off -rule MULTIDRIVEN -file "*rtl/pattern/sey_prbs_check.sv" -match "*_count_q*"
+
+// outputs of the rest of the unit in the shared harness, idle in this test
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/common/tb_pattern_unit.svh" -match "Signal is not used: '*"

@@ -14,3 +14,6 @@ lint_off -rule WIDTHEXPAND -file "*dv/unit/spy/tb_spy.sv"
 // outputs of the rest of the unit, idle in this test
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/spy/tb_spy.sv" -match "Signal is not used: '*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/spy/tb_spy.sv" -match "Bits of function variable are not used*"
+
+// outputs of the rest of the unit in the shared harness, idle in this test
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/common/tb_pattern_unit.svh" -match "Signal is not used: '*"
