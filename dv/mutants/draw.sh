@@ -62,7 +62,8 @@ find rtl -mindepth 2 -name '*.sv' | grep -Ev '^rtl/(pkg|if|prim|chk|top)/' | LC_
         print FILENAME "\t" FNR "\t" class "\t" text
       }' > "$work/pool"
 
-awk -F'\t' 'NR > 2 { print $2 "\t" $3 }' "$table" > "$work/taken"
+# a line is taken by its text, because its stored number moves when the file changes
+awk -F'\t' 'NR > 2 { print $2 "\t" $6 }' "$table" > "$work/taken"
 # new rows are numbered after the highest id, so a row that left the table never lends its id
 count=$(awk -F'\t' 'NR > 2 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
 
@@ -141,7 +142,7 @@ for class in control data; do
   want=${!want}
   while IFS=$'\t' read -r file line _ text; do
     [[ $want -gt 0 ]] || break
-    grep -qxF "$file"$'\t'"$line" "$work/taken" && continue
+    grep -qxF "$file"$'\t'"$text" "$work/taken" && continue
     new=$(mutate "$text" "$count")
     [[ -n $new ]] || continue
     unit=${file#rtl/}
