@@ -8,7 +8,7 @@ root=$(pwd)
 unit=${1:-}
 design=sey_${unit}_wrap
 if [[ -z $unit || ! -f syn/wrap/$design.sv ]]; then
-  echo "pnr: give UNIT=<unit> with a wrapper in syn/wrap/, one of: $(ls syn/wrap | sed 's/^sey_//; s/_wrap.sv$//' | xargs)"
+  echo "pnr: give UNIT=<unit> with a wrapper in syn/wrap/, one of: $(cd syn/wrap && ls *_wrap.sv | sed 's/^sey_//; s/_wrap.sv$//' | xargs)"
   exit 1
 fi
 work=$root/${SEY_PNR_DIR:-build/pnr/$unit}

@@ -1,22 +1,13 @@
 module sey_aligner_wrap
-  import sey_pkg::*;
+  import sey_pkg::*, sey_wrap_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
+    input cfg_t cfg_i,
     input logic xing_i,
     input logic [BxW-1:0] bx_i,
     input logic resync_i,
     input logic rephase_i,
-    input logic [NumLinks-1:0] link_enable_i,
-    input logic [NumLinks-1:0] prbs_enable_i,
-    input logic [AlignGuardW-1:0] guard_i,
-    input logic [BxW-1:0] orbit_i,
-    input logic [GlobalOffsetW-1:0] global_offset_i,
-    input logic [7:0] err_consecutive_i,
-    input logic [7:0] err_in_span_i,
-    input logic [15:0] align_timeout_i,
-    input logic realign_i,
-    input logic clear_counters_i,
     input rx_stub_t [NumLinks-1:0] word_i,
     input logic [NumLinks-1:0] locked_i,
     input aligned_row_t inject_row_i,
@@ -55,6 +46,11 @@ module sey_aligner_wrap
   sey_inject_if inject ();
   sey_align_stat_if stat ();
 
+  sey_cfg_unpack u_cfg_unpack (
+      .cfg_i(cfg_i),
+      .cfg  (cfg)
+  );
+
   // the unit reads the crossing strobe and number, Resync and the rephase request
   always_comb begin
     timing.phase        = 1'b0;
@@ -70,38 +66,6 @@ module sey_aligner_wrap
     timing.rephase      = rephase_i;
     timing.apply_shadow = 1'b0;
     timing.quiet        = 1'b0;
-  end
-
-  // and the alignment fields of the configuration
-  always_comb begin
-    cfg.link_enable           = link_enable_i;
-    cfg.pattern_enable        = '0;
-    cfg.depth                 = '0;
-    cfg.window                = '0;
-    cfg.orbit                 = orbit_i;
-    cfg.global_offset         = global_offset_i;
-    cfg.err_consecutive       = err_consecutive_i;
-    cfg.err_in_span           = err_in_span_i;
-    cfg.order_slip            = '0;
-    cfg.trunc_limit           = '0;
-    cfg.throttle_high         = '0;
-    cfg.throttle_low          = '0;
-    cfg.pattern_last          = '0;
-    cfg.pattern_loop          = 1'b0;
-    cfg.pattern_on_test_pulse = 1'b0;
-    cfg.align_timeout         = align_timeout_i;
-    cfg.realign               = realign_i;
-    cfg.pattern_start         = 1'b0;
-    cfg.pattern_stop          = 1'b0;
-    cfg.clear_counters        = clear_counters_i;
-    cfg.clear_latched         = 1'b0;
-    cfg.guard                 = guard_i;
-    cfg.prbs_enable           = prbs_enable_i;
-    cfg.spy_link              = '0;
-    cfg.spy_source            = spy_source_e'(0);
-    cfg.spy_pretrigger        = '0;
-    cfg.spy_arm               = 1'b0;
-    cfg.spy_trigger           = 1'b0;
   end
 
   assign rx.word             = word_i;

@@ -1,5 +1,5 @@
 module sey_control_wrap
-  import sey_pkg::*;
+  import sey_pkg::*, sey_wrap_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -13,34 +13,7 @@ module sey_control_wrap
     input logic phase_i,
     input logic apply_shadow_i,
     // configuration
-    output logic [NumLinks-1:0] link_enable_o,
-    output logic [NumLinks-1:0] pattern_enable_o,
-    output logic [LatencyAddrW-1:0] depth_o,
-    output logic [WindowW-1:0] window_o,
-    output logic [BxW-1:0] orbit_o,
-    output logic [GlobalOffsetW-1:0] global_offset_o,
-    output logic [7:0] err_consecutive_o,
-    output logic [7:0] err_in_span_o,
-    output logic [3:0] order_slip_o,
-    output logic [StubCountW-1:0] trunc_limit_o,
-    output logic [6:0] throttle_high_o,
-    output logic [6:0] throttle_low_o,
-    output logic [7:0] pattern_last_o,
-    output logic pattern_loop_o,
-    output logic pattern_on_test_pulse_o,
-    output logic [15:0] align_timeout_o,
-    output logic [AlignGuardW-1:0] guard_o,
-    output logic [NumLinks-1:0] prbs_enable_o,
-    output logic [LinkIdxW-1:0] spy_link_o,
-    output spy_source_e spy_source_o,
-    output logic [SpyAddrW-1:0] spy_pretrigger_o,
-    output logic realign_o,
-    output logic pattern_start_o,
-    output logic pattern_stop_o,
-    output logic clear_counters_o,
-    output logic clear_latched_o,
-    output logic spy_arm_o,
-    output logic spy_trigger_o,
+    output cfg_t cfg_o,
     // link receiver counters
     input logic [NumLinks-1:0][RxCountersPerLink-1:0][CounterW-1:0] rx_counter_i,
     input logic [NumLinks-1:0][RxCountersPerLink-1:0] rx_latched_i,
@@ -105,6 +78,11 @@ module sey_control_wrap
   sey_mon_if mon ();
   sey_status_if status ();
 
+  sey_cfg_pack u_cfg_pack (
+      .cfg  (cfg),
+      .cfg_o(cfg_o)
+  );
+
   // the unit reads the crossing phase and the shadow strobe only
   always_comb begin
     timing.phase        = phase_i;
@@ -121,35 +99,6 @@ module sey_control_wrap
     timing.apply_shadow = apply_shadow_i;
     timing.quiet        = 1'b0;
   end
-
-  assign link_enable_o                = cfg.link_enable;
-  assign pattern_enable_o             = cfg.pattern_enable;
-  assign depth_o                      = cfg.depth;
-  assign window_o                     = cfg.window;
-  assign orbit_o                      = cfg.orbit;
-  assign global_offset_o              = cfg.global_offset;
-  assign err_consecutive_o            = cfg.err_consecutive;
-  assign err_in_span_o                = cfg.err_in_span;
-  assign order_slip_o                 = cfg.order_slip;
-  assign trunc_limit_o                = cfg.trunc_limit;
-  assign throttle_high_o              = cfg.throttle_high;
-  assign throttle_low_o               = cfg.throttle_low;
-  assign pattern_last_o               = cfg.pattern_last;
-  assign pattern_loop_o               = cfg.pattern_loop;
-  assign pattern_on_test_pulse_o      = cfg.pattern_on_test_pulse;
-  assign align_timeout_o              = cfg.align_timeout;
-  assign guard_o                      = cfg.guard;
-  assign prbs_enable_o                = cfg.prbs_enable;
-  assign spy_link_o                   = cfg.spy_link;
-  assign spy_source_o                 = cfg.spy_source;
-  assign spy_pretrigger_o             = cfg.spy_pretrigger;
-  assign spy_arm_o                    = cfg.spy_arm;
-  assign spy_trigger_o                = cfg.spy_trigger;
-  assign realign_o                    = cfg.realign;
-  assign pattern_start_o              = cfg.pattern_start;
-  assign pattern_stop_o               = cfg.pattern_stop;
-  assign clear_counters_o             = cfg.clear_counters;
-  assign clear_latched_o              = cfg.clear_latched;
 
   assign rx_mon.counter               = rx_counter_i;
   assign rx_mon.latched               = rx_latched_i;

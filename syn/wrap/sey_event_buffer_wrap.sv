@@ -1,10 +1,9 @@
 module sey_event_buffer_wrap
-  import sey_pkg::*;
+  import sey_pkg::*, sey_wrap_pkg::*;
 (
     input  logic                         clk_i,
     input  logic                         rst_ni,
-    input  logic         [          6:0] throttle_high_i,
-    input  logic         [          6:0] throttle_low_i,
+    input  cfg_t                         cfg_i,
     input  logic                         row_we_i,
     input  logic         [RingAddrW-1:0] row_addr_i,
     input  aligned_row_t                 row_i,
@@ -37,30 +36,10 @@ module sey_event_buffer_wrap
   sey_ring_if ring ();
   sey_ebuf_if ebuf ();
 
-  // the unit reads the throttle thresholds only
-  always_comb begin
-    cfg.link_enable           = '0;
-    cfg.pattern_enable        = '0;
-    cfg.depth                 = '0;
-    cfg.window                = '0;
-    cfg.orbit                 = '0;
-    cfg.global_offset         = '0;
-    cfg.err_consecutive       = '0;
-    cfg.err_in_span           = '0;
-    cfg.order_slip            = '0;
-    cfg.trunc_limit           = '0;
-    cfg.throttle_high         = throttle_high_i;
-    cfg.throttle_low          = throttle_low_i;
-    cfg.pattern_last          = '0;
-    cfg.pattern_loop          = 1'b0;
-    cfg.pattern_on_test_pulse = 1'b0;
-    cfg.align_timeout         = '0;
-    cfg.realign               = 1'b0;
-    cfg.pattern_start         = 1'b0;
-    cfg.pattern_stop          = 1'b0;
-    cfg.clear_counters        = 1'b0;
-    cfg.clear_latched         = 1'b0;
-  end
+  sey_cfg_unpack u_cfg_unpack (
+      .cfg_i(cfg_i),
+      .cfg  (cfg)
+  );
 
   assign ring.row_we       = row_we_i;
   assign ring.row_addr     = row_addr_i;

@@ -1,60 +1,39 @@
 module sey_event_builder_wrap
-  import sey_pkg::*;
+  import sey_pkg::*, sey_wrap_pkg::*;
 (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic  [   WindowW-1:0] window_i,
-    input  logic  [StubCountW-1:0] trunc_limit_i,
-    input  logic                   desc_valid_i,
-    output logic                   desc_ready_o,
-    input  desc_t                  desc_i,
-    input  logic                   desc_error_i,
-    input  logic                   item_valid_i,
-    output logic                   item_ready_o,
-    input  logic                   item_is_xing_i,
-    input  logic                   item_last_i,
-    input  logic  [   StreamW-1:0] item_data_i,
-    input  logic                   item_errored_i,
-    input  logic  [  LinkIdxW-1:0] item_link_i,
-    input  logic                   item_ring_error_i,
-    output logic  [   StreamW-1:0] m_axis_tdata_o,
-    output logic                   m_axis_tvalid_o,
-    input  logic                   m_axis_tready_i,
-    output logic                   m_axis_tlast_o,
-    output logic                   fragment_o,
-    output logic                   truncated_o,
-    output logic                   desc_error_o,
-    output logic                   evt_mismatch_o,
-    output logic                   seu_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  cfg_t                 cfg_i,
+    input  logic                 desc_valid_i,
+    output logic                 desc_ready_o,
+    input  desc_t                desc_i,
+    input  logic                 desc_error_i,
+    input  logic                 item_valid_i,
+    output logic                 item_ready_o,
+    input  logic                 item_is_xing_i,
+    input  logic                 item_last_i,
+    input  logic  [ StreamW-1:0] item_data_i,
+    input  logic                 item_errored_i,
+    input  logic  [LinkIdxW-1:0] item_link_i,
+    input  logic                 item_ring_error_i,
+    output logic  [ StreamW-1:0] m_axis_tdata_o,
+    output logic                 m_axis_tvalid_o,
+    input  logic                 m_axis_tready_i,
+    output logic                 m_axis_tlast_o,
+    output logic                 fragment_o,
+    output logic                 truncated_o,
+    output logic                 desc_error_o,
+    output logic                 evt_mismatch_o,
+    output logic                 seu_o
 );
 
   sey_cfg_if cfg ();
   sey_ebuf_if ebuf ();
 
-  // the unit reads the window size and the truncation limit only
-  always_comb begin
-    cfg.link_enable           = '0;
-    cfg.pattern_enable        = '0;
-    cfg.depth                 = '0;
-    cfg.window                = window_i;
-    cfg.orbit                 = '0;
-    cfg.global_offset         = '0;
-    cfg.err_consecutive       = '0;
-    cfg.err_in_span           = '0;
-    cfg.order_slip            = '0;
-    cfg.trunc_limit           = trunc_limit_i;
-    cfg.throttle_high         = '0;
-    cfg.throttle_low          = '0;
-    cfg.pattern_last          = '0;
-    cfg.pattern_loop          = 1'b0;
-    cfg.pattern_on_test_pulse = 1'b0;
-    cfg.align_timeout         = '0;
-    cfg.realign               = 1'b0;
-    cfg.pattern_start         = 1'b0;
-    cfg.pattern_stop          = 1'b0;
-    cfg.clear_counters        = 1'b0;
-    cfg.clear_latched         = 1'b0;
-  end
+  sey_cfg_unpack u_cfg_unpack (
+      .cfg_i(cfg_i),
+      .cfg  (cfg)
+  );
 
   assign ebuf.desc_valid      = desc_valid_i;
   assign desc_ready_o         = ebuf.desc_ready;

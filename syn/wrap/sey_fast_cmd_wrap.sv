@@ -1,11 +1,11 @@
 module sey_fast_cmd_wrap
-  import sey_pkg::*;
+  import sey_pkg::*, sey_wrap_pkg::*;
 (
     input  logic             clk_i,
     input  logic             rst_ni,
+    input  cfg_t             cfg_i,
     input  logic [FcmdW-1:0] fcmd_i,
     input  logic             fcmd_strobe_i,
-    input  logic [  BxW-1:0] orbit_i,
     input  logic             quiet_i,
     output logic             phase_o,
     output logic             xing_o,
@@ -31,30 +31,10 @@ module sey_fast_cmd_wrap
   sey_cfg_if cfg ();
   sey_timing_if timing ();
 
-  // the unit reads the orbit length only
-  always_comb begin
-    cfg.link_enable           = '0;
-    cfg.pattern_enable        = '0;
-    cfg.depth                 = '0;
-    cfg.window                = '0;
-    cfg.orbit                 = orbit_i;
-    cfg.global_offset         = '0;
-    cfg.err_consecutive       = '0;
-    cfg.err_in_span           = '0;
-    cfg.order_slip            = '0;
-    cfg.trunc_limit           = '0;
-    cfg.throttle_high         = '0;
-    cfg.throttle_low          = '0;
-    cfg.pattern_last          = '0;
-    cfg.pattern_loop          = 1'b0;
-    cfg.pattern_on_test_pulse = 1'b0;
-    cfg.align_timeout         = '0;
-    cfg.realign               = 1'b0;
-    cfg.pattern_start         = 1'b0;
-    cfg.pattern_stop          = 1'b0;
-    cfg.clear_counters        = 1'b0;
-    cfg.clear_latched         = 1'b0;
-  end
+  sey_cfg_unpack u_cfg_unpack (
+      .cfg_i(cfg_i),
+      .cfg  (cfg)
+  );
 
   assign timing.quiet   = quiet_i;
   assign phase_o        = timing.phase;

@@ -1,25 +1,30 @@
 module sey_latency_buffer_wrap
-  import sey_pkg::*;
+  import sey_pkg::*, sey_wrap_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            xing_i,
-    input  logic         [LatencyAddrW-1:0] depth_i,
-    input  aligned_row_t                    row_i,
-    input  logic                            strobe_i,
-    input  logic                            discontinuity_i,
-    output aligned_row_t                    row_o,
-    output logic                            strobe_o,
-    output logic                            stale_o,
-    output logic                            ecc_single_o,
-    output logic                            ecc_double_o,
-    output logic                            seu_o
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  cfg_t         cfg_i,
+    input  logic         xing_i,
+    input  aligned_row_t row_i,
+    input  logic         strobe_i,
+    input  logic         discontinuity_i,
+    output aligned_row_t row_o,
+    output logic         strobe_o,
+    output logic         stale_o,
+    output logic         ecc_single_o,
+    output logic         ecc_double_o,
+    output logic         seu_o
 );
 
   sey_timing_if timing ();
   sey_cfg_if cfg ();
   sey_aligned_if aligned ();
   sey_row_if row ();
+
+  sey_cfg_unpack u_cfg_unpack (
+      .cfg_i(cfg_i),
+      .cfg  (cfg)
+  );
 
   // the unit reads the crossing strobe only
   always_comb begin
@@ -36,31 +41,6 @@ module sey_latency_buffer_wrap
     timing.rephase      = 1'b0;
     timing.apply_shadow = 1'b0;
     timing.quiet        = 1'b0;
-  end
-
-  // and the depth
-  always_comb begin
-    cfg.link_enable           = '0;
-    cfg.pattern_enable        = '0;
-    cfg.depth                 = depth_i;
-    cfg.window                = '0;
-    cfg.orbit                 = '0;
-    cfg.global_offset         = '0;
-    cfg.err_consecutive       = '0;
-    cfg.err_in_span           = '0;
-    cfg.order_slip            = '0;
-    cfg.trunc_limit           = '0;
-    cfg.throttle_high         = '0;
-    cfg.throttle_low          = '0;
-    cfg.pattern_last          = '0;
-    cfg.pattern_loop          = 1'b0;
-    cfg.pattern_on_test_pulse = 1'b0;
-    cfg.align_timeout         = '0;
-    cfg.realign               = 1'b0;
-    cfg.pattern_start         = 1'b0;
-    cfg.pattern_stop          = 1'b0;
-    cfg.clear_counters        = 1'b0;
-    cfg.clear_latched         = 1'b0;
   end
 
   assign aligned.row           = row_i;

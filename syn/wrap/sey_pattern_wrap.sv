@@ -1,25 +1,13 @@
 module sey_pattern_wrap
-  import sey_pkg::*;
+  import sey_pkg::*, sey_wrap_pkg::*;
 (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
+    input  cfg_t                                           cfg_i,
     input  logic                                           xing_i,
     input  logic                                           phase_i,
     input  logic                                           l1a_i,
     input  logic                                           test_pulse_i,
-    input  logic          [    NumLinks-1:0]               pattern_enable_i,
-    input  logic          [             7:0]               pattern_last_i,
-    input  logic                                           pattern_loop_i,
-    input  logic                                           pattern_on_test_pulse_i,
-    input  logic                                           pattern_start_i,
-    input  logic                                           pattern_stop_i,
-    input  logic          [    NumLinks-1:0]               prbs_enable_i,
-    input  logic                                           clear_counters_i,
-    input  logic          [    LinkIdxW-1:0]               spy_link_i,
-    input  spy_source_e                                    spy_source_i,
-    input  logic          [    SpyAddrW-1:0]               spy_pretrigger_i,
-    input  logic                                           spy_arm_i,
-    input  logic                                           spy_trigger_i,
     input  rx_stub_t      [    NumLinks-1:0]               rx_word_i,
     input  aligned_row_t                                   row_i,
     input  logic                                           strobe_i,
@@ -69,6 +57,11 @@ module sey_pattern_wrap
   sey_prbs_if prbs ();
   sey_spy_if spy ();
 
+  sey_cfg_unpack u_cfg_unpack (
+      .cfg_i(cfg_i),
+      .cfg  (cfg)
+  );
+
   // the unit reads the crossing strobe and phase, the accept and the test pulse only
   always_comb begin
     timing.phase        = phase_i;
@@ -84,38 +77,6 @@ module sey_pattern_wrap
     timing.rephase      = 1'b0;
     timing.apply_shadow = 1'b0;
     timing.quiet        = 1'b0;
-  end
-
-  // and the pattern, PRBS and spy fields of the configuration
-  always_comb begin
-    cfg.link_enable           = '0;
-    cfg.pattern_enable        = pattern_enable_i;
-    cfg.depth                 = '0;
-    cfg.window                = '0;
-    cfg.orbit                 = '0;
-    cfg.global_offset         = '0;
-    cfg.err_consecutive       = '0;
-    cfg.err_in_span           = '0;
-    cfg.order_slip            = '0;
-    cfg.trunc_limit           = '0;
-    cfg.throttle_high         = '0;
-    cfg.throttle_low          = '0;
-    cfg.pattern_last          = pattern_last_i;
-    cfg.pattern_loop          = pattern_loop_i;
-    cfg.pattern_on_test_pulse = pattern_on_test_pulse_i;
-    cfg.align_timeout         = '0;
-    cfg.guard                 = '0;
-    cfg.prbs_enable           = prbs_enable_i;
-    cfg.spy_link              = spy_link_i;
-    cfg.spy_source            = spy_source_i;
-    cfg.spy_pretrigger        = spy_pretrigger_i;
-    cfg.realign               = 1'b0;
-    cfg.pattern_start         = pattern_start_i;
-    cfg.pattern_stop          = pattern_stop_i;
-    cfg.clear_counters        = clear_counters_i;
-    cfg.clear_latched         = 1'b0;
-    cfg.spy_arm               = spy_arm_i;
-    cfg.spy_trigger           = spy_trigger_i;
   end
 
   assign rx.word                  = rx_word_i;

@@ -1,38 +1,42 @@
 module sey_trigger_matcher_wrap
-  import sey_pkg::*;
+  import sey_pkg::*, sey_wrap_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          xing_i,
-    input  logic         [       BxW-1:0] bx_i,
-    input  logic                          l1a_i,
-    input  logic         [      EvtW-1:0] evt_i,
-    input  logic                          ecr_i,
-    input  logic                          resync_i,
-    output logic                          quiet_o,
-    input  logic         [   WindowW-1:0] window_i,
-    input  logic         [StubCountW-1:0] trunc_limit_i,
-    input  aligned_row_t                  row_i,
-    input  logic                          strobe_i,
-    input  logic                          stale_i,
-    output logic                          row_we_o,
-    output logic         [ RingAddrW-1:0] row_addr_o,
-    output aligned_row_t                  ring_row_o,
-    output logic                          desc_we_o,
-    output desc_t                         desc_o,
-    output logic                          credit_take_o,
-    output logic                          run_take_o,
-    input  logic         [           6:0] credits_free_i,
-    input  logic         [           2:0] runs_free_i,
-    output logic                          accept_o,
-    output logic                          lost_o,
-    output logic                          seu_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  cfg_t                         cfg_i,
+    input  logic                         xing_i,
+    input  logic         [      BxW-1:0] bx_i,
+    input  logic                         l1a_i,
+    input  logic         [     EvtW-1:0] evt_i,
+    input  logic                         ecr_i,
+    input  logic                         resync_i,
+    output logic                         quiet_o,
+    input  aligned_row_t                 row_i,
+    input  logic                         strobe_i,
+    input  logic                         stale_i,
+    output logic                         row_we_o,
+    output logic         [RingAddrW-1:0] row_addr_o,
+    output aligned_row_t                 ring_row_o,
+    output logic                         desc_we_o,
+    output desc_t                        desc_o,
+    output logic                         credit_take_o,
+    output logic                         run_take_o,
+    input  logic         [          6:0] credits_free_i,
+    input  logic         [          2:0] runs_free_i,
+    output logic                         accept_o,
+    output logic                         lost_o,
+    output logic                         seu_o
 );
 
   sey_timing_if timing ();
   sey_cfg_if cfg ();
   sey_row_if row ();
   sey_ring_if ring ();
+
+  sey_cfg_unpack u_cfg_unpack (
+      .cfg_i(cfg_i),
+      .cfg  (cfg)
+  );
 
   // the unit reads the trigger, the counters and the resets of the fast commands
   always_comb begin
@@ -48,31 +52,6 @@ module sey_trigger_matcher_wrap
     timing.test_pulse   = 1'b0;
     timing.rephase      = 1'b0;
     timing.apply_shadow = 1'b0;
-  end
-
-  // and the window size and truncation limit
-  always_comb begin
-    cfg.link_enable           = '0;
-    cfg.pattern_enable        = '0;
-    cfg.depth                 = '0;
-    cfg.window                = window_i;
-    cfg.orbit                 = '0;
-    cfg.global_offset         = '0;
-    cfg.err_consecutive       = '0;
-    cfg.err_in_span           = '0;
-    cfg.order_slip            = '0;
-    cfg.trunc_limit           = trunc_limit_i;
-    cfg.throttle_high         = '0;
-    cfg.throttle_low          = '0;
-    cfg.pattern_last          = '0;
-    cfg.pattern_loop          = 1'b0;
-    cfg.pattern_on_test_pulse = 1'b0;
-    cfg.align_timeout         = '0;
-    cfg.realign               = 1'b0;
-    cfg.pattern_start         = 1'b0;
-    cfg.pattern_stop          = 1'b0;
-    cfg.clear_counters        = 1'b0;
-    cfg.clear_latched         = 1'b0;
   end
 
   assign quiet_o           = timing.quiet;
