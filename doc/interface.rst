@@ -973,8 +973,9 @@ The latency buffer counts the rows written since the last core reset or aligned-
 (the end of a realign-all, or the application of a new global offset or orbit length). A row read before ``D`` rows
 have been written since then is stale: every link word of it is delivered errored with a zero stub, and a
 window containing it sets the stale flag. The count includes the row being written in the crossing, the
-first row after a discontinuity counts as row 1, and a core reset sets the count to 0. A stale row raises no
-ECC event.
+first row after a discontinuity counts as row 1, and a core reset sets the count to 0. The row of crossing
+``w`` is written in crossing ``w + 1``, so the rows read stale are exactly those of the crossings before the
+first row counted. A stale row raises no ECC event.
 
 Event counter
 ~~~~~~~~~~~~~
