@@ -48,7 +48,7 @@ export HOLD_SLACK_MARGIN = 0.2
 ifeq ($(UNIT),control)
 export DIE_AREA = 0 0 1000 1000
 export CORE_AREA = 17.76 18.9 982.08 979.02
-else
+else ifneq ($(UNIT),latency_buffer)
 export CORE_UTILIZATION ?= 25
 endif
 export PLACE_DENSITY ?= 0.45
@@ -56,7 +56,18 @@ export PLACE_DENSITY ?= 0.45
 # units that are mostly SRAM macros. The macro pins sit on one long edge, and
 # the placer stacks the macros with those edges facing across the gap, so the
 # vertical halo is widened to leave routing room for two pin rows in each gap.
-ifneq ($(filter latency_buffer event_buffer,$(UNIT)),)
+ifeq ($(UNIT),event_buffer)
 export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 40 80
+endif
+
+# the latency buffer's eleven tiles are placed by hand, two columns by three
+# pairs of rows, each pair facing a channel of about 200 um for the cells, the
+# pin rows and the ports. The ports stay on the sides, next to the channels,
+# because the macros block every vertical layer.
+ifeq ($(UNIT),latency_buffer)
+export DIE_AREA = 0 0 1724.64 2778.3
+export CORE_AREA = 17.76 18.9 1706.88 2759.4
+export MACRO_PLACEMENT_TCL = $(SEY_ROOT)/syn/macro_place.tcl
+export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 endif
