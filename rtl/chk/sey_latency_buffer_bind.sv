@@ -14,5 +14,6 @@ bind sey_latency_buffer sey_latency_buffer_chk #(
     .row_i             (row.row),
     .row_strobe_i      (row.strobe),
     .row_stale_i       (row.stale),
+    .ecc_single_i      (ecc_single_o),
     .ecc_double_i      (ecc_double_o)
 );

@@ -16,6 +16,7 @@ module sey_latency_buffer_chk
     input aligned_row_t                    row_i,
     input logic                            row_strobe_i,
     input logic                            row_stale_i,
+    input logic                            ecc_single_i,
     input logic                            ecc_double_i
 );
 
@@ -172,9 +173,14 @@ module sey_latency_buffer_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_strobe_i |-> xing_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) started_q && xing_i |-> in_strobe_i);
 
-  // one write with the row and one read in the next cycle
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_write == in_strobe_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_read == $past(in_strobe_i && rst_ni));
+  // one read with the row and one write in the next cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_read == in_strobe_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_write == $past(
+      in_strobe_i && rst_ni
+  ));
+
+  // the row is written in the cycle after its strobe, so it must still be there
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_strobe_i |=> $stable(in_row_i));
 
   // a sampled row comes back D rows later as written
   sampled_row_a :
@@ -202,6 +208,10 @@ module sey_latency_buffer_chk
   // stale rows carry no data
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_strobe_i && row_stale_i |->
                    all_errored_zero);
+
+  // memory events only for a row that is not stale, with its strobe
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_single_i || ecc_double_i |->
+                   row_strobe_i && !row_stale_i);
 
   // the written count only grows, until a discontinuity restarts it
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(

@@ -22,8 +22,8 @@ module sey_latency_buffer
   typedef logic [LatencyAddrW-1:0] address_t;
 
   logic                         write;
+  logic                         write_seu;
   logic                         read;
-  logic                         read_seu;
   address_t                     write_address;
   address_t                     write_address_d;
   logic                         write_address_seu;
@@ -38,32 +38,34 @@ module sey_latency_buffer
 
   logic          [    RowW-1:0] code;
   logic          [    RowW-1:0] ram_rdata;
+  logic          [    RowW-1:0] read_code_q;
   logic                         ram_req;
   address_t                     ram_addr;
 
   aligned_word_t [NumLinks-1:0] decoded;
   logic          [NumLinks-1:0] single;
   logic          [NumLinks-1:0] double;
+  logic          [NumLinks-1:0] single_q;
+  logic          [NumLinks-1:0] double_q;
   logic                         stale;
   aligned_row_t                 row_q;
   logic                         stale_q;
   logic                         stale_seu;
-  logic                         ecc_single_q;
-  logic                         ecc_double_q;
 
-  // Every row is written in its strobe cycle and the next row to present is read in the cycle
-  // after, so the two accesses of a crossing fall in different phases.
-  assign write = aligned.strobe;
+  // The macro is read in the strobe cycle and written in the cycle after, so that its output
+  // is registered before the decode and the row still reaches row_q at the next strobe. The
+  // depth changes only between crossings, so the earlier read sees the same depth.
+  assign read = aligned.strobe;
 
   sey_tmr_reg #(
       .Width(1)
-  ) u_read (
+  ) u_write (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
-      .d_i       (write),
-      .q_o       (read),
-      .mismatch_o(read_seu)
+      .d_i       (read),
+      .q_o       (write),
+      .mismatch_o(write_seu)
   );
 
   // active depth
@@ -83,8 +85,9 @@ module sey_latency_buffer
       .mismatch_o(write_address_seu)
   );
 
-  // The read serves the next crossing, whose own row will take write_address + 1.
-  assign read_address = write_address + 1'b1 - depth;
+  // The read serves the next crossing, whose row will take write_address + 1, so it addresses
+  // D - 1 rows before that one.
+  assign read_address = write_address + address_t'(2) - depth;
 
   // rows written since reset or discontinuity, saturating
   always_comb begin
@@ -101,13 +104,13 @@ module sey_latency_buffer
   ) u_written (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .en_i      (write),
+      .en_i      (aligned.strobe),
       .d_i       (written_d),
       .q_o       (written),
       .mismatch_o(written_seu)
   );
 
-  // buffer memory
+  // buffer memory, written from the row that the aligner holds for the crossing
   for (genvar link = 0; link < NumLinks; link++) begin : gen_encode
     sey_secded_enc #(
         .DataW (AlignedW),
@@ -134,13 +137,20 @@ module sey_latency_buffer
       .rdata_o(ram_rdata)
   );
 
+  // raw code word, registered as it leaves the macro
+  always_ff @(posedge clk_i) begin
+    if (write) begin
+      read_code_q <= ram_rdata;
+    end
+  end
+
   // decode at the next strobe, when the count includes the row arriving with it
   for (genvar link = 0; link < NumLinks; link++) begin : gen_decode
     sey_secded_dec #(
         .DataW (AlignedW),
         .CheckW(EccCheckW)
     ) u_dec (
-        .code_i  (ram_rdata[link*EccWordW+:EccWordW]),
+        .code_i  (read_code_q[link*EccWordW+:EccWordW]),
         .data_o  (decoded[link]),
         .single_o(single[link]),
         .double_o(double[link])
@@ -169,24 +179,25 @@ module sey_latency_buffer
   ) u_stale (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .en_i      (write),
+      .en_i      (aligned.strobe),
       .d_i       (stale),
       .q_o       (stale_q),
       .mismatch_o(stale_seu)
   );
 
+  // per-link error flags, combined only after the register
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      ecc_single_q <= 1'b0;
-      ecc_double_q <= 1'b0;
+      single_q <= '0;
+      double_q <= '0;
     end else begin
-      ecc_single_q <= write & ~stale & |single;
-      ecc_double_q <= write & ~stale & |double;
+      single_q <= {NumLinks{aligned.strobe & ~stale}} & single;
+      double_q <= {NumLinks{aligned.strobe & ~stale}} & double;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (write) begin
+    if (aligned.strobe) begin
       for (int link = 0; link < NumLinks; link++) begin
         row_q[link] <= decoded[link];
         if (stale) begin
@@ -200,10 +211,10 @@ module sey_latency_buffer
 
   assign row.row      = row_q;
   assign row.stale    = stale_q;
-  assign row.strobe   = read;
-  assign ecc_single_o = ecc_single_q;
-  assign ecc_double_o = ecc_double_q;
+  assign row.strobe   = write;
+  assign ecc_single_o = |single_q;
+  assign ecc_double_o = |double_q;
 
-  assign seu_o        = read_seu | write_address_seu | written_seu | depth_seu | stale_seu;
+  assign seu_o        = write_seu | write_address_seu | written_seu | depth_seu | stale_seu;
 
 endmodule

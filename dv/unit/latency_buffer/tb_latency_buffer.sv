@@ -135,10 +135,17 @@ module tb_latency_buffer;
     end
   end
 
-  // addresses of written rows, seen on the memory port, place the injected upsets
+  // addresses of written rows, seen on the memory port, place the injected upsets. The write
+  // falls in the cycle after the strobe, at whose edge the next crossing may already have begun,
+  // so the row is noted at the strobe.
+  int strobe_row;
+
   always @(posedge clk) begin
     if (rst_n && dut.ram_req && dut.write) begin
-      address_of[crossing-1] = int'(dut.ram_addr);
+      address_of[strobe_row] = int'(dut.ram_addr);
+    end
+    if (rst_n && injected.strobe) begin
+      strobe_row = crossing - 1;
     end
   end
 
@@ -272,12 +279,12 @@ module tb_latency_buffer;
     upset_value = ~dut.write_address;
     if (which == 1) upset_value = ~dut.written;
     if (which == 3) upset_value = ~dut.depth_q;
-    upset_bit = ~dut.read;
+    upset_bit = ~dut.write;
     if (which == 4) upset_bit = ~dut.stale_q;
     case (which)
       0: force dut.u_write_address.copy_q[0] = upset_value;
       1: force dut.u_written.copy_q[1] = upset_value;
-      2: force dut.u_read.copy_q[2] = upset_bit;
+      2: force dut.u_write.copy_q[2] = upset_bit;
       3: force dut.u_depth.copy_q[1] = upset_value;
       default: force dut.u_stale.copy_q[0] = upset_bit;
     endcase
@@ -287,7 +294,7 @@ module tb_latency_buffer;
     case (which)
       0: release dut.u_write_address.copy_q[0];
       1: release dut.u_written.copy_q[1];
-      2: release dut.u_read.copy_q[2];
+      2: release dut.u_write.copy_q[2];
       3: release dut.u_depth.copy_q[1];
       default: release dut.u_stale.copy_q[0];
     endcase
