@@ -44,6 +44,7 @@ module tb_latency_buffer;
   int stale_checked;
   int singles_seen;
   int doubles_seen;
+  int held_upsets;
 
   // model state, per crossing
   aligned_row_t rows[int];
@@ -66,6 +67,7 @@ module tb_latency_buffer;
     stale_checked = 0;
     singles_seen = 0;
     doubles_seen = 0;
+    held_upsets = 0;
     xing_q = 1'b0;
     reset_q = 1'b1;
   end
@@ -268,6 +270,34 @@ module tb_latency_buffer;
     current_depth = int'(depth);
   endtask
 
+  // flip bits of one link word of the code word held between the read and the decode, in the
+  // strobe cycle that decodes it
+  logic [NumLinks*EccWordW-1:0] held_code;
+
+  task automatic upset_held(int link, int count);
+    int row_crossing;
+    int used[$];
+    @(negedge clk);
+    row_crossing = crossing - effective_depth(depth_of[crossing-1]);
+    if (!start_after.exists(crossing) || row_crossing < start_after[crossing]) return;
+    if (flips.exists(row_crossing) && flips[row_crossing].exists(link)) return;
+    while (used.size() < count) begin
+      int bit_index;
+      bit_index = $urandom_range(EccWordW - 1);
+      if (!(bit_index inside {used})) used.push_back(bit_index);
+    end
+    held_code = dut.read_code_q;
+    foreach (used[index]) begin
+      held_code[link*EccWordW+used[index]] ^= 1'b1;
+      flips[row_crossing][link].push_back(used[index]);
+    end
+    force dut.read_code_q = held_code;
+    @(posedge clk);
+    #1;
+    release dut.read_code_q;
+    held_upsets++;
+  endtask
+
   // upset one copy of a triplicated register for one cycle
   logic [LatencyAddrW-1:0] upset_value;
   logic upset_bit;
@@ -342,6 +372,14 @@ module tb_latency_buffer;
     run_crossing(1'b1);
     run(100, 3);
 
+    // upsets of the held code word are corrected and counted as memory errors
+    for (int index = 0; index < 80; index++) begin
+      fork
+        run_crossing();
+        upset_held($urandom_range(NumLinks - 1), $urandom_range(1, 2));
+      join
+    end
+
     // longest depth
     set_depth(DepthMax);
     run_crossing(1'b1);
@@ -392,8 +430,9 @@ module tb_latency_buffer;
     repeat (4) @(posedge clk);
     check(rows_checked > 10000 && stale_checked > 1000, "too few rows checked");
     check(singles_seen > 100 && doubles_seen > 100, "too few upsets reached the output");
-    $display("rows %0d, stale rows %0d, single upsets %0d, double upsets %0d", rows_checked,
-             stale_checked, singles_seen, doubles_seen);
+    check(held_upsets > 40, "too few upsets of the held code word");
+    $display("rows %0d, stale rows %0d, single upsets %0d, double upsets %0d, held-word upsets %0d",
+             rows_checked, stale_checked, singles_seen, doubles_seen, held_upsets);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_latency_buffer failed");
     $finish;
