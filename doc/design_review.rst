@@ -206,6 +206,9 @@ the guard is latency that the chip adds, so the budget counts it (R2-3 stands).
      - A per-unit single-flop copy of the crossing strobe lets one upset step all three copies of the state
        behind it, skipping a latency-buffer row with clean SECDED.
      - high
-     - Not yet built. Every unit still reads the voted strobe and phase of the timing unit directly, one
-       net across the die. Each unit is to take its own copy through the triplicated register primitive.
-     - Open, listed in the README's known issues. ``top_seu`` upsets the registers that exist.
+     - Each unit and each link receiver takes its own copy of the crossing strobe in a triplicated
+       register loaded from the flywheel's next state, so the copy equals the flywheel's strobe in every
+       cycle. The copy forms phase from that strobe and the flywheel's stretch signal, because the strobe
+       that starts a stretch arrives in the stretch cycle itself. A bound checker compares every copy with
+       the flywheel in every cycle, and every copy's voter reports to the SEU counter.
+     - ``top_seu`` (every copy upset, seeds 1 to 3); the copy checker in every top-level test

@@ -1044,6 +1044,11 @@ pulses, the I2C target, the alarm register and the framing bits (crossing word, 
 words on their way to the builder. The voted value is written back into all three copies every cycle, so
 an upset copy is corrected at the next edge and the vote never shows it.
 
+Each unit, and each link receiver, takes the crossing strobe from a triplicated copy of its own, loaded
+from the flywheel's next state, and forms phase from it and the flywheel's stretch signal. Both match the
+flywheel in every cycle. An upset of two copies of such a copy gives that unit alone a wrong crossing
+strobe and phase for one cycle.
+
 Each unit reports a voter mismatch to the monitor in the cycle of the mismatch, or one cycle later from
 the aligner, the trigger matcher, the event buffer and the slow control. A receive-side voter reports
 through its link's event synchronizer, a few core cycles later. The SEU counter counts the core

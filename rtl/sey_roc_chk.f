@@ -19,6 +19,7 @@ rtl/chk/sey_event_buffer_bind.sv
 rtl/chk/sey_event_builder_chk.sv
 rtl/chk/sey_event_builder_bind.sv
 rtl/chk/sey_fast_cmd_chk.sv
+rtl/chk/sey_fast_cmd_copy_chk.sv
 rtl/chk/sey_fast_cmd_bind.sv
 rtl/chk/sey_i2c_target_chk.sv
 rtl/chk/sey_regfile_chk.sv

@@ -42,6 +42,7 @@ rtl/readout/event_builder/sey_event_builder.sv
 rtl/fast_cmd/sey_fast_cmd_decoder.sv
 rtl/fast_cmd/sey_fast_cmd_flywheel.sv
 rtl/fast_cmd/sey_fast_cmd.sv
+rtl/fast_cmd/sey_fast_cmd_copy.sv
 rtl/slow_control/sey_i2c_filter.sv
 rtl/slow_control/sey_i2c_target.sv
 rtl/slow_control/sey_shadow_regs.sv

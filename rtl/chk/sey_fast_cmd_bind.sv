@@ -22,3 +22,12 @@ bind sey_fast_cmd sey_fast_cmd_chk u_fast_cmd_chk (
     .misplaced_i   (strobe_misplaced_o),
     .bc0_mismatch_i(bc0_mismatch_o)
 );
+
+bind sey_fast_cmd_copy sey_fast_cmd_copy_chk u_fast_cmd_copy_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .source_xing_i (source.xing),
+    .source_phase_i(source.phase),
+    .xing_i        (timing.xing),
+    .phase_i       (timing.phase)
+);

@@ -35,6 +35,7 @@ module sey_fast_cmd
   // flywheel
   logic                 sample;
   logic                 xing;
+  logic                 xing_next;
   logic                 phase;
   logic                 first_phase1;
   logic                 crossing_end;
@@ -50,6 +51,7 @@ module sey_fast_cmd
       .strobe_i      (fcmd_strobe_i),
       .sample_o      (sample),
       .xing_o        (xing),
+      .xing_next_o   (xing_next),
       .phase_o       (phase),
       .first_phase1_o(first_phase1),
       .crossing_end_o(crossing_end),
@@ -191,6 +193,8 @@ module sey_fast_cmd
   assign timing.test_pulse = command_q.test_pulse;
   assign timing.rephase = rephase;
   assign timing.apply_shadow = apply;
+  assign timing.xing_next = xing_next;
+  assign timing.stretch = stretch;
 
   // monitor pulses
   always_ff @(posedge clk_i) begin

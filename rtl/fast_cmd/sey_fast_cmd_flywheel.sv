@@ -4,6 +4,7 @@ module sey_fast_cmd_flywheel (
     input  logic strobe_i,
     output logic sample_o,
     output logic xing_o,
+    output logic xing_next_o,
     output logic phase_o,
     output logic first_phase1_o,
     output logic crossing_end_o,
@@ -100,6 +101,7 @@ module sey_fast_cmd_flywheel (
   // Phase 1 is the last cycle of a crossing, where register writes land, so the middle cycle
   // of a stretched crossing is neither phase 0 nor phase 1.
   assign xing_o = current.state == StPhase0;
+  assign xing_next_o = next.state == StPhase0;
   assign phase_o = !xing_o && !stretch_o;
   assign first_phase1_o = current.state == StPhase1;
   assign crossing_end_o = (current.state == StPhase1 && !stretch_o) || current.state == StStretch;

@@ -15,6 +15,15 @@ interface sey_timing_if;
   logic            apply_shadow;
   logic            quiet;
 
+  // Feed of the per-unit copies. A unit testbench has no copies, so it leaves these two unread
+  // or undriven.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNDRIVEN */
+  logic            xing_next;
+  logic            stretch;
+  /* verilator lint_on UNDRIVEN */
+  /* verilator lint_on UNUSEDSIGNAL */
+
   modport src(
       output phase,
       output xing,
@@ -28,7 +37,26 @@ interface sey_timing_if;
       output test_pulse,
       output rephase,
       output apply_shadow,
+      output xing_next,
+      output stretch,
       input quiet
+  );
+
+  modport copy(
+      input phase,
+      input xing,
+      input bx,
+      input l1a,
+      input evt,
+      input bc0,
+      input bcr,
+      input ecr,
+      input resync,
+      input test_pulse,
+      input rephase,
+      input apply_shadow,
+      input xing_next,
+      input stretch
   );
 
   modport unit(

@@ -34,6 +34,11 @@ module sey_roc_top
   );
 
   sey_timing_if timing ();
+  sey_timing_if aligner_timing ();
+  sey_timing_if pattern_timing ();
+  sey_timing_if latency_timing ();
+  sey_timing_if matcher_timing ();
+  sey_timing_if control_timing ();
   sey_cfg_if cfg ();
   sey_rx_if rx ();
   sey_rx_mon_if rx_mon ();
@@ -51,8 +56,21 @@ module sey_roc_top
 
   // link receivers
   logic [NumLinks-1:0] rx_seu;
+  logic [NumLinks-1:0] rx_timing_seu;
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
+    sey_timing_if link_timing ();
+
+    sey_fast_cmd_copy u_timing_copy (
+        .clk_i (clk_core_i),
+        .rst_ni(rst_n),
+        .source(timing),
+        .timing(link_timing),
+        .seu_o (rx_timing_seu[link])
+    );
+
+    assign link_timing.quiet = timing.quiet;
+
     sey_link_rx #(
         .LinkIndex(link)
     ) u_link_rx (
@@ -64,7 +82,7 @@ module sey_roc_top
         .rx_dv_i        (rx_dv_i[link]),
         .rx_er_i        (rx_er_i[link]),
         .rx_sd_i        (rx_sd_i[link]),
-        .xing_i         (timing.xing),
+        .xing_i         (link_timing.xing),
         .order_slip_i   (cfg.order_slip),
         .prbs_i         (cfg.prbs_enable[link]),
         .restart_req_i  (rx.restart_req[link]),
@@ -104,6 +122,61 @@ module sey_roc_top
       .seu_o             (fcmd_seu)
   );
 
+  // Every unit takes its own copy of the crossing strobe and phase, so that no net carries their
+  // fan-out across the die and one upset cannot step all three copies of a unit's state.
+  logic aligner_timing_seu;
+  logic pattern_timing_seu;
+  logic latency_timing_seu;
+  logic matcher_timing_seu;
+  logic control_timing_seu;
+
+  sey_fast_cmd_copy u_aligner_timing (
+      .clk_i (clk_core_i),
+      .rst_ni(rst_n),
+      .source(timing),
+      .timing(aligner_timing),
+      .seu_o (aligner_timing_seu)
+  );
+
+  sey_fast_cmd_copy u_pattern_timing (
+      .clk_i (clk_core_i),
+      .rst_ni(rst_n),
+      .source(timing),
+      .timing(pattern_timing),
+      .seu_o (pattern_timing_seu)
+  );
+
+  sey_fast_cmd_copy u_latency_timing (
+      .clk_i (clk_core_i),
+      .rst_ni(rst_n),
+      .source(timing),
+      .timing(latency_timing),
+      .seu_o (latency_timing_seu)
+  );
+
+  sey_fast_cmd_copy u_matcher_timing (
+      .clk_i (clk_core_i),
+      .rst_ni(rst_n),
+      .source(timing),
+      .timing(matcher_timing),
+      .seu_o (matcher_timing_seu)
+  );
+
+  sey_fast_cmd_copy u_control_timing (
+      .clk_i (clk_core_i),
+      .rst_ni(rst_n),
+      .source(timing),
+      .timing(control_timing),
+      .seu_o (control_timing_seu)
+  );
+
+  // quiet comes from the trigger matcher, and every other copy shows it too
+  assign timing.quiet = matcher_timing.quiet;
+  assign aligner_timing.quiet = timing.quiet;
+  assign pattern_timing.quiet = timing.quiet;
+  assign latency_timing.quiet = timing.quiet;
+  assign control_timing.quiet = timing.quiet;
+
   // alignment
   logic align_ecc_single;
   logic align_ecc_double;
@@ -116,7 +189,7 @@ module sey_roc_top
   sey_aligner u_aligner (
       .clk_i         (clk_core_i),
       .rst_ni        (rst_n),
-      .timing        (timing),
+      .timing        (aligner_timing),
       .cfg           (cfg),
       .rx            (rx),
       .aligned       (aligned),
@@ -143,7 +216,7 @@ module sey_roc_top
   sey_pattern u_pattern (
       .clk_i           (clk_core_i),
       .rst_ni          (rst_n),
-      .timing          (timing),
+      .timing          (pattern_timing),
       .cfg             (cfg),
       .rx              (rx),
       .aligned_in      (aligned),
@@ -190,7 +263,7 @@ module sey_roc_top
   sey_latency_buffer u_latency_buffer (
       .clk_i       (clk_core_i),
       .rst_ni      (rst_n),
-      .timing      (timing),
+      .timing      (latency_timing),
       .cfg         (cfg),
       .aligned     (aligned),
       .row         (latency_row),
@@ -202,7 +275,7 @@ module sey_roc_top
   sey_trigger_matcher u_trigger_matcher (
       .clk_i   (clk_core_i),
       .rst_ni  (rst_n),
-      .timing  (timing),
+      .timing  (matcher_timing),
       .cfg     (cfg),
       .row     (latency_row),
       .ring    (ring),
@@ -256,7 +329,7 @@ module sey_roc_top
       .i2c_sda_i     (i2c_sda_i),
       .i2c_sda_oe_o  (i2c_sda_oe_o),
       .i2c_addr_i    (i2c_addr_i),
-      .timing        (timing),
+      .timing        (control_timing),
       .cfg           (cfg),
       .rx_mon        (rx_mon),
       .align_stat    (align_stat),
@@ -285,7 +358,9 @@ module sey_roc_top
   always_comb begin
     mon.event_pulse = '0;
     mon.event_pulse[MonSeu] = |{rx_seu, fcmd_seu, align_seu, pattern_seu, latency_seu,
-                                matcher_seu, ebuf_seu, builder_seu, control_seu};
+                                matcher_seu, ebuf_seu, builder_seu, control_seu, rx_timing_seu,
+                                aligner_timing_seu, pattern_timing_seu, latency_timing_seu,
+                                matcher_timing_seu, control_timing_seu};
     mon.event_pulse[MonEccBase+2*MemDelay] = align_ecc_single;
     mon.event_pulse[MonEccBase+2*MemDelay+1] = align_ecc_double;
     mon.event_pulse[MonEccBase+2*MemPattern] = pattern_ecc_single;
@@ -301,7 +376,7 @@ module sey_roc_top
     mon.event_pulse[MonTruncated] = builder_truncated;
     mon.event_pulse[MonDescError] = builder_desc_error;
     mon.event_pulse[MonEvtMismatch] = builder_evt_mismatch;
-    mon.event_pulse[MonThrottle] = throttle_o & timing.xing;
+    mon.event_pulse[MonThrottle] = throttle_o & control_timing.xing;
     mon.event_pulse[MonFragment] = builder_fragment;
     mon.event_pulse[MonLinkError] = align_link_error;
     mon.event_pulse[MonOutOfSync] = align_out_of_sync;
