@@ -1046,8 +1046,7 @@ an upset copy is corrected at the next edge and the vote never shows it.
 
 Each unit, and each link receiver, takes the crossing strobe from a triplicated copy of its own, loaded
 from the flywheel's next state, and forms phase from it and the flywheel's stretch signal. Both match the
-flywheel in every cycle. An upset of two copies of such a copy gives that unit alone a wrong crossing
-strobe and phase for one cycle.
+flywheel in every cycle.
 
 Each unit reports a voter mismatch to the monitor in the cycle of the mismatch, or one cycle later from
 the aligner, the trigger matcher, the event buffer and the slow control. A receive-side voter reports
@@ -1083,6 +1082,10 @@ edge, and nothing but the one SEU count reveals it. The outcome depends on the s
        strobe, whose byte is ignored. A phase left off the strobe is corrected by a re-phase, with its
        FIFO restarts and realign-all.
      - automatic
+   * - per-unit copy of the crossing strobe
+     - that unit alone sees a wrong crossing strobe and phase for one cycle, so its state can take one
+       step too many or too few, with the outcome given here for that state
+     - as for that state, or a core reset where that state does not correct itself
    * - crossing counter, event counter
      - the counter goes on from the upset value. The first fragment after an event counter change has
        the event-mismatch flag.
