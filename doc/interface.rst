@@ -1087,6 +1087,11 @@ edge, and nothing but the one SEU count reveals it. The outcome depends on the s
      - that unit alone sees a wrong crossing strobe and phase for one cycle, so its state can take one
        step too many or too few, with the outcome given here for that state
      - as for that state, or a core reset where that state does not correct itself
+   * - fast-command decoder (the byte sampled with the strobe and the decoded command)
+     - the command of the crossing in progress can be lost or read as another command, so one accept,
+       one crossing-counter or event-counter reset, or one Resync can be lost or added. Later crossings
+       decode normally, and every accept decoded yields exactly one fragment, in order.
+     - nothing needed
    * - crossing counter, event counter
      - the counter goes on from the upset value. The first fragment after an event counter change has
        the event-mismatch flag.
