@@ -7,7 +7,7 @@ cover
 progress: mode bmc
 progress: depth 30
 cover: mode cover
-cover: depth 24
+cover: depth 26
 # traces are written from the witness by yosys sim, because smtbmc takes minutes to dump the rams
 vcd_sim on
 

@@ -271,6 +271,7 @@ module sey_ebuf_formal
   // the ring pipeline holds exactly one last mark while busy, behind every other row
   logic ring_read_busy;
   logic rows_done;
+  logic fetch;
   logic held;
   logic row;
   logic head;
@@ -283,6 +284,7 @@ module sey_ebuf_formal
 
   assign ring_read_busy = u_buffer.u_ring.read_q.busy;
   assign rows_done = u_buffer.u_ring.read_q.rows_left == '0;
+  assign fetch = u_buffer.u_ring.read_q.fetch_valid;
   assign held = u_buffer.u_ring.read_q.held_valid;
   assign row = u_buffer.u_ring.read_q.row_valid;
   assign head = u_buffer.u_ring.skid_q.head_valid;
@@ -338,13 +340,16 @@ module sey_ebuf_formal
 
       assert (!spare || head);
       assert (ring_read_busy || (!head && !held && !row && rows_done));
-      assert (!held || u_buffer.u_ring.read_q.held_last == rows_done);
+      assert (ring_read_busy || !fetch ||
+          (queue_out_valid && !u_buffer.u_desc_queue.queue_q.out_run));
+      assert (!ring_read_busy || !fetch || u_buffer.u_ring.read_q.fetch_last == rows_done);
+      assert (!held || u_buffer.u_ring.read_q.held_last == (rows_done && !fetch));
       assert (!row || row_items);
-      assert (!row || row_last || held || !rows_done);
-      assert (!row_last || (!held && rows_done));
-      assert (!spare_last || (!row && !held && rows_done && !head_last));
-      assert (!head_last || (!spare && !row && !held && rows_done));
-      assert (!ring_read_busy || !rows_done || held || row || head_last || spare_last);
+      assert (!row || row_last || fetch || held || !rows_done);
+      assert (!row_last || (!fetch && !held && rows_done));
+      assert (!spare_last || (!row && !fetch && !held && rows_done && !head_last));
+      assert (!head_last || (!spare && !row && !fetch && !held && rows_done));
+      assert (!ring_read_busy || !rows_done || fetch || held || row || head_last || spare_last);
     end
   end
 
@@ -419,24 +424,31 @@ module sey_ebuf_formal
   ring_idle :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       !ring_read_busy |-> !head && !held && !row && rows_done);
+  read_ahead_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      !ring_read_busy && fetch |-> queue_out_valid && !u_buffer.u_desc_queue.queue_q.out_run);
+  fetch_last_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      ring_read_busy && fetch |-> u_buffer.u_ring.read_q.fetch_last == rows_done);
   held_last_mark :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      held |-> u_buffer.u_ring.read_q.held_last == rows_done);
+      held |-> u_buffer.u_ring.read_q.held_last == (rows_done && !fetch));
   row_has_items :
   assert property (@(posedge clk_i) disable iff (!rst_n) row |-> row_items);
   row_followed :
-  assert property (@(posedge clk_i) disable iff (!rst_n) row && !row_last |-> held || !rows_done);
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      row && !row_last |-> fetch || held || !rows_done);
   row_last_mark :
-  assert property (@(posedge clk_i) disable iff (!rst_n) row_last |-> !held && rows_done);
+  assert property (@(posedge clk_i) disable iff (!rst_n) row_last |-> !fetch && !held && rows_done);
   spare_last_mark :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      spare_last |-> !row && !held && rows_done && !head_last);
+      spare_last |-> !row && !fetch && !held && rows_done && !head_last);
   head_last_mark :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      head_last |-> !spare && !row && !held && rows_done);
+      head_last |-> !spare && !row && !fetch && !held && rows_done);
   last_pending :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      ring_read_busy && rows_done |-> held || row || head_last || spare_last);
+      ring_read_busy && rows_done |-> fetch || held || row || head_last || spare_last);
 `endif
 
   // the bounds are reached, so they are the worst case within the depth

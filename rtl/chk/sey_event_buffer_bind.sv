@@ -30,5 +30,12 @@ bind sey_event_buffer sey_event_buffer_chk #(
     .item_ring_error_i(ebuf.item_ring_error),
     .throttle_i       (throttle_o),
     .throttle_high_i  (cfg.throttle_high),
-    .throttle_low_i   (cfg.throttle_low)
+    .throttle_low_i   (cfg.throttle_low),
+    .read_busy_i      (u_ring.read_q.busy),
+    .fetch_valid_i    (u_ring.read_q.fetch_valid),
+    .held_valid_i     (u_ring.read_q.held_valid),
+    .capture_i        (u_ring.capture),
+    .load_i           (u_ring.load),
+    .ram_req_i        (u_ring.ram_req),
+    .ram_address_i    (u_ring.ram_address)
 );

@@ -32,7 +32,14 @@ module sey_event_buffer_chk
     input logic                         item_ring_error_i,
     input logic                         throttle_i,
     input logic         [          6:0] throttle_high_i,
-    input logic         [          6:0] throttle_low_i
+    input logic         [          6:0] throttle_low_i,
+    input logic                         read_busy_i,
+    input logic                         fetch_valid_i,
+    input logic                         held_valid_i,
+    input logic                         capture_i,
+    input logic                         load_i,
+    input logic                         ram_req_i,
+    input logic         [RingAddrW-1:0] ram_address_i
 );
 
   localparam int RowAddrW = $clog2(RingRows);
@@ -247,5 +254,29 @@ module sey_event_buffer_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) item_take && !item_last_i |->
                    !(item_is_xing_i ? rows_left_q == WindowW'(1) && (valid_bits | error_bits) == '0
                    : rows_left_q == '0 && announced_q == link_bit));
+
+  // Ring read stages. A row waits on the macro output until it is captured, and the raw row waits
+  // in its register until the emit stage loads it. A read while the ring is idle fetches the first
+  // row of the window descriptor on offer.
+  logic                read_ahead;
+  logic [RowAddrW-1:0] ahead_address_q;
+
+  assign read_ahead = !read_busy_i && ram_req_i && !row_we_i;
+
+  always_ff @(posedge clk_i) begin
+    if (read_ahead) begin
+      ahead_address_q <= ram_address_i[RowAddrW-1:0];
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_valid_i && ram_req_i &&
+                   !row_we_i |-> capture_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) capture_i |-> !held_valid_i || load_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_ahead |->
+                   desc_valid_i && !desc_i.is_run &&
+                   ram_address_i[RowAddrW-1:0] == window.start[RowAddrW-1:0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !read_busy_i && fetch_valid_i |->
+                   desc_valid_i && !desc_i.is_run && ahead_address_q == window.start[RowAddrW-1:0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !read_busy_i |-> !held_valid_i);
 
 endmodule

@@ -9,6 +9,8 @@ module sey_ebuf_ring
     input  logic                         write_i,
     input  logic         [RingAddrW-1:0] write_address_i,
     input  aligned_row_t                 write_row_i,
+    input  logic                         offer_i,
+    input  logic                         take_i,
     input  logic                         begin_i,
     input  logic         [RingAddrW-1:0] start_i,
     input  logic         [  WindowW-1:0] rows_i,
@@ -32,11 +34,13 @@ module sey_ebuf_ring
 
   typedef logic [RowAddrW-1:0] address_t;
 
-  // window read: ram output stage (held) and emit stage (row)
+  // window read: ram output (fetch), raw row register (held) and emit stage (row)
   typedef struct packed {
     logic               busy;
     address_t           read_address;
     logic [WindowW-1:0] rows_left;
+    logic               fetch_valid;
+    logic               fetch_last;
     logic               held_valid;
     logic               held_last;
     logic               row_valid;
@@ -78,6 +82,7 @@ module sey_ebuf_ring
   logic  [         2:0] seu;
 
   logic                 ram_read;
+  logic                 prime;
   logic                 ram_req;
   logic  [RowAddrW-1:0] ram_address;
   logic  [    RowW-1:0] write_code;
@@ -95,8 +100,12 @@ module sey_ebuf_ring
   end
 
   // The matcher writes at most one row per crossing and takes the port first; reads fill the rest.
-  assign ram_req = write_i || ram_read;
-  assign ram_address = write_i ? write_address_i[RowAddrW-1:0] : read_q.read_address;
+  // While the ring is idle, the first row of the window descriptor on offer is read ahead, so the
+  // decode register adds no cycle to the start of a window. Its rows are all written before the
+  // descriptor, and the macro output holds the row until the next read.
+  assign ram_req = write_i || ram_read || prime;
+  assign ram_address = write_i ? write_address_i[RowAddrW-1:0] :
+      read_q.busy ? read_q.read_address : start_i[RowAddrW-1:0];
 
   sey_ram_1p #(
       .Depth(RingRows),
@@ -111,6 +120,18 @@ module sey_ebuf_ring
       .rdata_o(read_code)
   );
 
+  // The raw row is registered before its decode, because the macro clock-to-data leaves no room
+  // for the decode in the read cycle. A fetched row waits on the macro output while the held row is
+  // busy.
+  logic            capture;
+  logic [RowW-1:0] held_code_q;
+
+  always_ff @(posedge clk_i) begin
+    if (capture) begin
+      held_code_q <= read_code;
+    end
+  end
+
   // decode the held row
   aligned_word_t [Links-1:0] decoded;
   logic          [Links-1:0] single;
@@ -123,7 +144,7 @@ module sey_ebuf_ring
         .DataW (AlignedW),
         .CheckW(EccCheckW)
     ) u_dec (
-        .code_i  (read_code[link*EccWordW+:EccWordW]),
+        .code_i  (held_code_q[link*EccWordW+:EccWordW]),
         .data_o  (decoded[link]),
         .single_o(single[link]),
         .double_o(double[link])
@@ -172,18 +193,31 @@ module sey_ebuf_ring
   assign push = read_q.row_valid && skid_ready;
   assign row_done = push && (read_q.xing_pending ? read_q.pending == '0 : remaining == '0);
   assign load = read_q.held_valid && (!read_q.row_valid || row_done);
+  assign capture = read_q.busy && read_q.fetch_valid && (!read_q.held_valid || load);
   assign ram_read = read_q.busy && read_q.rows_left != '0 && !write_i &&
-      (!read_q.held_valid || load);
+      (!read_q.fetch_valid || capture);
+  assign prime = !read_q.busy && !read_q.fetch_valid && offer_i && !write_i;
 
   always_comb begin
     read_d = read_q;
 
-    // held stage
+    // fetch stage
     if (ram_read) begin
       read_d.read_address = read_q.read_address + 1'b1;
       read_d.rows_left = read_q.rows_left - 1'b1;
+      read_d.fetch_valid = 1'b1;
+      read_d.fetch_last = read_q.rows_left == WindowW'(1);
+    end else if (capture) begin
+      read_d.fetch_valid = 1'b0;
+    end
+    if (prime) begin
+      read_d.fetch_valid = 1'b1;
+    end
+
+    // held stage
+    if (capture) begin
       read_d.held_valid = 1'b1;
-      read_d.held_last = read_q.rows_left == WindowW'(1);
+      read_d.held_last  = read_q.fetch_last;
     end else if (load) begin
       read_d.held_valid = 1'b0;
     end
@@ -212,8 +246,17 @@ module sey_ebuf_ring
     end
     if (begin_i) begin
       read_d.busy = 1'b1;
-      read_d.read_address = start_i[RowAddrW-1:0];
-      read_d.rows_left = (rows_i == '0) ? WindowW'(1) : rows_i;
+      if (read_q.fetch_valid || prime) begin
+        read_d.read_address = start_i[RowAddrW-1:0] + 1'b1;
+        read_d.rows_left = (rows_i == '0) ? '0 : rows_i - 1'b1;
+        read_d.fetch_last = rows_i <= WindowW'(1);
+      end else begin
+        read_d.read_address = start_i[RowAddrW-1:0];
+        read_d.rows_left = (rows_i == '0) ? WindowW'(1) : rows_i;
+      end
+    end else if (take_i) begin
+      // a run or an errored descriptor drops the row read ahead
+      read_d.fetch_valid = 1'b0;
     end
   end
 
@@ -239,13 +282,25 @@ module sey_ebuf_ring
     end
   end
 
+  // ecc events, per-link flags registered before the or
+  logic             loaded_q;
+  logic [Links-1:0] single_q;
+  logic [Links-1:0] double_q;
+
+  always_ff @(posedge clk_i) begin
+    single_q <= single;
+    double_q <= double;
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      loaded_q     <= 1'b0;
       ecc_single_o <= 1'b0;
       ecc_double_o <= 1'b0;
     end else begin
-      ecc_single_o <= load && |single;
-      ecc_double_o <= load && |double;
+      loaded_q     <= load;
+      ecc_single_o <= loaded_q && |single_q;
+      ecc_double_o <= loaded_q && |double_q;
     end
   end
 

@@ -39,6 +39,7 @@ module sey_event_buffer
   logic               take;
   logic               ring_busy;
   logic               ring_done;
+  logic               ring_offer;
   logic               ring_begin;
   // only the ring position of a window descriptor is used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -66,6 +67,7 @@ module sey_event_buffer
   assign ebuf.desc_error = queue_error;
   assign take = ebuf.desc_valid && ebuf.desc_ready;
   assign window = window_desc_t'(queue_desc.body);
+  assign ring_offer = queue_valid && !queue_run;
   assign ring_begin = take && !queue_run && !queue_error;
 
   // row ring and zero suppression
@@ -80,6 +82,8 @@ module sey_event_buffer
       .write_i          (ring.row_we),
       .write_address_i  (ring.row_addr),
       .write_row_i      (ring.row),
+      .offer_i          (ring_offer),
+      .take_i           (take),
       .begin_i          (ring_begin),
       .start_i          (window.start),
       .rows_i           (window.rows),
