@@ -13,3 +13,5 @@ lint_off -rule DECLFILENAME -file "*dv/unit/matcher/tb_matcher_pkg.sv"
 // the testbench leaves the interface signals that the readout units do not read undriven
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*"
 lint_off -rule UNDRIVEN -file "*rtl/if/*"
+// the testbench forces the raw row held in the ring for one cycle to upset it
+lint_off -rule MULTIDRIVEN -file "*rtl/readout/event_buffer/sey_ebuf_ring.sv" -match "*held_code_q*"

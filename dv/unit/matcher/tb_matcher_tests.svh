@@ -239,6 +239,48 @@ task automatic test_ecc();
   accept_percent = 30;
   desc_ready_percent = 60;
   wait_crossings(300);
+
+  upset_held_rows();
+endtask
+
+// single upsets of the raw row that the ring holds between the read and the decode
+task automatic flip_held(int bit_index);
+  logic [NumLinks*EccWordW-1:0] value;
+  value = u_buffer.u_ring.held_code_q;
+  value ^= ($bits(value))'(1) << bit_index;
+  force u_buffer.u_ring.held_code_q = value;
+  @(posedge clk);
+  #1 release u_buffer.u_ring.held_code_q;
+endtask
+
+// each is corrected and counted once as a ring event when the row moves on
+task automatic upset_held_rows();
+  int singles;
+  int upsets;
+  drain();
+  change_window(8, 0);
+  drain();
+  singles = ecc_single_count[0];
+  upsets  = 0;
+  repeat (8) begin
+    item_ready_percent = 0;
+    accept_requests = 1;
+    wait_crossings(14);
+    @(negedge clk);
+    if (u_buffer.u_ring.read_q.held_valid) begin
+      flip_held($urandom_range(NumLinks * EccWordW - 1));
+      upsets++;
+    end
+    drain();
+  end
+  $display("held row: %0d single upsets, %0d ring single errors counted", upsets,
+           ecc_single_count[0] - singles);
+  check(upsets > 0, "raw rows held behind a stalled sink");
+  check(ecc_single_count[0] - singles == upsets, $sformatf(
+        "ring single errors %0d after %0d upsets of the held row",
+        ecc_single_count[0] - singles,
+        upsets
+        ));
 endtask
 
 // everything at random, the knobs changing every few hundred crossings
