@@ -228,6 +228,11 @@ module sey_aligner_lane
   logic [ BlockCountW-1:0] in_block_next;
   logic                    missing_zero_next;
   logic [MarkerCountW-1:0] markers_next;
+  logic [ConsecutiveW-1:0] consecutive_errored;
+  logic [ BlockCountW-1:0] in_block_errored;
+  logic                    consecutive_reach;
+  logic                    block_reach;
+  logic                    marker_reach;
   logic                    consecutive_hit;
   logic                    block_hit;
   logic                    marker_hit;
@@ -236,21 +241,24 @@ module sey_aligner_lane
   logic                    errored_out;
 
   assign aligned_now = current.state == LinkAligned;
-  assign checking    = aligned_now & running_i & ~realign_i;
+  assign checking = aligned_now & running_i & ~realign_i;
+
+  // The counts and thresholds are compared as if this word were errored, so the
+  // decoded word only gates the results and the compares stay off the decode path.
+  assign consecutive_errored = (current.consecutive == '1) ? current.consecutive :
+      current.consecutive + ConsecutiveW'(1);
+  assign in_block_errored = (aligned_count_i[BlockW-1:0] == '0) ? BlockCountW'(1) :
+      current.in_block + BlockCountW'(1);
+  assign consecutive_reach = consecutive_errored >= err_consecutive_i;
+  assign block_reach = {1'b0, in_block_errored} >= err_in_span_i;
 
   always_comb begin
-    if (!errored) begin
+    if (errored) begin
+      consecutive_next = consecutive_errored;
+      in_block_next    = in_block_errored;
+    end else begin
       consecutive_next = '0;
-    end else if (current.consecutive == '1) begin
-      consecutive_next = current.consecutive;
-    end else begin
-      consecutive_next = current.consecutive + ConsecutiveW'(1);
-    end
-
-    if (aligned_count_i[BlockW-1:0] == '0) begin
-      in_block_next = BlockCountW'(errored);
-    end else begin
-      in_block_next = current.in_block + BlockCountW'(errored);
+      in_block_next    = (aligned_count_i[BlockW-1:0] == '0) ? '0 : current.in_block;
     end
 
     if (at_zero) begin
@@ -266,9 +274,11 @@ module sey_aligner_lane
     end
   end
 
-  assign consecutive_hit = errored & (consecutive_next >= err_consecutive_i);
-  assign block_hit = errored & ({1'b0, in_block_next} >= err_in_span_i);
-  assign marker_hit = at_end & missing_zero_next & (markers_next == MarkerCountW'(1));
+  // the last crossing of an orbit is never crossing 0, so only the marker picks the count
+  assign marker_reach = marker ? current.markers == '0 : current.markers == MarkerCountW'(1);
+  assign consecutive_hit = errored & consecutive_reach;
+  assign block_hit = errored & block_reach;
+  assign marker_hit = at_end & current.missing_zero & marker_reach;
   assign input_loss = word_i.restart | word_i.slip;
   assign out_of_sync = checking & (input_loss | consecutive_hit | block_hit | marker_hit);
 
