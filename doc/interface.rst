@@ -992,9 +992,10 @@ the check width that has three set bits, in ascending order, then those with fiv
 correct single errors and count them. A double error makes the affected link word errored, or the
 affected pattern word errored, and is counted. The descriptor queue keeps two copies in separate macros.
 The builder uses a copy that decodes and sets the descriptor-error flag only when both fail. The raw code
-words that the delay lines, the pattern memory, the latency buffer and the output slot of the descriptor
-queue hold in registers between the read and the decode are protected in the same way. An error in them is
-corrected like one in the memory, and counted when the decode that counts the memory's events sees it.
+words that the delay lines, the pattern memory, the latency buffer, the row ring and the output slot of the
+descriptor queue hold in registers between the read and the decode are protected in the same way. An
+error in them is corrected like one in the memory, and counted when the decode that counts the memory's
+events sees it.
 
 Each memory has its own pair of monitor events, corrected and uncorrectable (see `Counters`_). An event is
 counted once per unit of the table below, however many words of that unit have errors. A unit with both a
