@@ -18,6 +18,7 @@ module tb_sey_aligner;
   localparam int OddOrbit = Orbit + 2;
   localparam int OddRestartLink = 7;
   localparam int OddRestartCrossing = OddOrbit / 2;
+  localparam int ShortOrbit = 1000;
   localparam int WatchdogCycles = 140 * Orbit;
   // the first part of the test runs with a guard of two crossings
   localparam int InitialGuard = 2;
@@ -474,6 +475,86 @@ module tb_sey_aligner;
           "%s: only link 15 out of range (%h)", label, stat.out_of_range));
   endtask
 
+  // An orbit change applied in crossing A: the row of A comes through the old delays and
+  // counts in the old orbit, every enabled link is masked from the row of A + 1, and the
+  // row of A + 2 carries the discontinuity. The row of A - 1 has aligned crossing row_before.
+  task automatic orbit_change(input int new_orbit, input int row_before, input string label);
+    int old_orbit;
+    int sync_before;
+    int waited;
+    bit aligned_before[NumLinks];
+
+    old_orbit   = orbit_length;
+    sync_before = out_of_sync_pulses;
+    for (int link = 0; link < NumLinks; link++) begin
+      aligned_before[link] = stat.link_state[link] == 2'd1;
+    end
+
+    // strobe of the row of A - 1, in crossing A
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(aligned.strobe && aligned.row[0].status != StatusMasked &&
+                 int'(aligned.row[0].stub[11:0]) == row_before) && waited < 4 * old_orbit);
+    check(waited < 4 * old_orbit, $sformatf(
+          "%s: row of aligned crossing %0d seen", label, row_before));
+    @(negedge clk);
+    cfg.orbit = BxW'(new_orbit);
+    orbit_length = new_orbit;
+
+    for (int row = 0; row < 3; row++) begin
+      do @(posedge clk); while (!aligned.strobe);
+      check(aligned.discontinuity == (row == 2), $sformatf(
+            "%s: row of A + %0d discontinuity %0d", label, row, aligned.discontinuity));
+      for (int link = 0; link < NumLinks; link++) begin
+        aligned_word_t word;
+        word = aligned.row[link];
+        if (row == 0 && aligned_before[link]) begin
+          check(word.status == StatusValid || word.status == StatusEmpty, $sformatf(
+                "%s: row of A, link %0d status %0d", label, link, word.status));
+          check(int'(word.stub[11:0]) == (row_before + 1) % old_orbit, $sformatf(
+                "%s: row of A, link %0d at crossing %0d, expected %0d",
+                label,
+                link,
+                word.stub[11:0],
+                (row_before + 1) % old_orbit
+                ));
+          check(!aligned.out_of_sync[link], $sformatf(
+                "%s: row of A, link %0d not declared out of sync", label, link));
+        end else begin
+          check(word.status == StatusMasked, $sformatf(
+                "%s: row of A + %0d, link %0d masked (status %0d)", label, row, link, word.status));
+        end
+      end
+    end
+    check(out_of_sync_pulses == sync_before, $sformatf("%s: no out-of-sync declaration", label));
+
+    // the realign-all started by the new orbit
+    wait_crossings(4);
+    check(stat.state != 2'd2, $sformatf("%s: realign-all started", label));
+    wait_aligned(3 * new_orbit);
+    wait_crossings(4);
+    check(stat.state == 2'd2 && stat.done && !stat.timeout, $sformatf(
+          "%s: realigned without timeout", label));
+    for (int link = 0; link < NumLinks; link++) measured_arrival[link] = int'(stat.arrival[link]);
+    compute_expected(measured_arrival, all_locked);
+    for (int link = 0; link < NumLinks; link++) begin
+      if (expected_span[link]) begin
+        check(
+            stat.link_state[link] == 2'd1 &&
+                int'(stat.delay[link]) == expected_auto[link] + NewOffset,
+            $sformatf(
+            "%s: link %0d aligned with delay %0d, expected %0d",
+            label,
+            link,
+            stat.delay[link],
+            expected_auto[link] + NewOffset
+            ));
+      end
+    end
+  endtask
+
   initial begin
     rst_n = 1'b0;
     restart_pulses = 0;
@@ -920,6 +1001,10 @@ module tb_sey_aligner;
       check(int'(stat.delay[0]) == 63 + guard + NewOffset, $sformatf(
             "skew 63, guard %0d: link 0 total delay %0d", guard, stat.delay[0]));
     end
+
+    // orbit changes: a row of A beyond the new length, and A at the last crossing of the old orbit
+    orbit_change(ShortOrbit, OddOrbit - 100, "shorter orbit");
+    orbit_change(OddOrbit, ShortOrbit - 2, "longer orbit");
 
     // every out-of-sync declaration flagged in its row
     total_declarations = 0;
