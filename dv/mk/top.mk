@@ -12,6 +12,8 @@ TOP_SEU_TESTS := top_seu top_seu_double_copy
 TOP_SEEDED_TESTS := top_reg_midrun top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy \
   top_seu
 TOP_EXTRA_SEEDS := 2 3
+# odd seeds upset a valid ring word, even seeds an empty one
+TOP_SEEDED_TESTS += top_ring_error
 TESTS += top_model $(TOP_TESTS) $(TOP_SEU_TESTS) \
   $(foreach test,$(TOP_SEEDED_TESTS),$(foreach seed,$(TOP_EXTRA_SEEDS),$(test)_seed$(seed)))
 

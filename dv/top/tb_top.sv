@@ -806,16 +806,22 @@ module tb_top;
     return hits == 1 ? found : -1;
   endfunction
 
-  // a double error in a ring word of the last row of a window, flipped while the builder waits
-  // behind a stall; the two check bits leave the stored stub as it was
+  localparam int RingWindow = 8;
+  localparam int RingFlipRow = 4;
+
+  // a double error in a ring word of the fifth row of an eight-row window, with the output stalled;
+  // the two check bits leave the stored stub as it was
   task automatic test_ring_error();
     logic [31:0] v;
-    longint t, w, exact0, frag0;
+    longint t, w, close, flipped, exact0, frag0;
     int link, address, want, status, hit;
     int unsigned stub;
     logic [31:0] uncorrectable0;
     bring_up();
     wait_x(sm_active(ActDepth) + 16);
+    shadow_apply(-1, RingWindow, -1, -1);
+    check(sm_active(ActWindow) == RingWindow, $sformatf(
+          "window size %0d active in the model", RingWindow));
     rd_counter(RingCounterUncorrectable, uncorrectable0);
     wr(RegAlarm, 32'hFFFF, 1'b0);
     exact0 = smd_stat(StatFragmentsExact);
@@ -824,8 +830,9 @@ module tb_top;
     tready_stall = 1;
     t = w_now + 10;
     at(t, 1, CmdIdleCode);
-    wait_until(t + MatchOffsetK + sm_active(ActWindow) + 4);
-    w = t + MatchOffsetK - sm_active(ActDepth) + sm_active(ActWindow) - 1;
+    w = t + MatchOffsetK - sm_active(ActDepth) + RingFlipRow;
+    close = t + MatchOffsetK + RingWindow - 1;
+    wait_until(t + MatchOffsetK + RingFlipRow);
 
     // a valid word on odd seeds, an empty one on even seeds
     if (!$value$plusargs("seed=%d", want)) want = 1;
@@ -834,8 +841,18 @@ module tb_top;
     for (int n = 0; n < NumLinks && link < 0; n++) if (sm_row_status(w, n, stub) == want) link = n;
     for (int n = 0; n < NumLinks && link < 0; n++) if (sm_row_status(w, n, stub) >= 0) link = n;
     check(link >= 0, $sformatf("row %0d has a link word the model knows", w));
-    address = ring_address_of(w);
+
+    // the read time of ring rows is not specified, so the row is flipped once it is in the ring and
+    // before its window closes, while no descriptor can point the builder at it
+    address = -1;
+    while (address < 0 && w_now < close) begin
+      @(negedge clk_core);
+      address = ring_address_of(w);
+    end
+    flipped = w_now;
     check(address >= 0, $sformatf("row %0d found at exactly one ring address", w));
+    check(flipped < close, $sformatf(
+          "row %0d flipped in crossing %0d, before the window closes in %0d", w, flipped, close));
     if (link >= 0 && address >= 0) begin
       status = sm_row_status(w, link, stub);
       ring_macro_flip(address, EccWordW * link + AlignedW);
@@ -843,10 +860,12 @@ module tb_top;
       hit = sm_ring_error(w, link);
       check(hit == 1, $sformatf("%0d windows of the model hold row %0d", hit, w));
       $display(
-          "[tb] ring address %0d, row %0d, link %0d (status %0d, stub %08x): check bits %0d and %0d flipped",
-          address, w, link, status, stub, AlignedW, AlignedW + 3);
+          "[tb] ring address %0d, row %0d, link %0d (status %0d, stub %08x): check bits %0d and %0d flipped in crossing %0d, window closes in %0d",
+          address, w, link, status, stub, AlignedW, AlignedW + 3, flipped, close);
     end
-    wait_x(4);
+
+    // the builder is held well past the close, so every row can be read ahead
+    wait_until(close + 32);
     tready_stall = 0;
     drain();
 
