@@ -127,6 +127,7 @@ module tb_prbs;
   // one crossing of two cycles: the pair is delivered in the strobe cycle and held
   task automatic run_crossing();
     rx_stub_t words[NumLinks];
+    rx_stub_t [NumLinks-1:0] next_row;
     logic [NumLinks-1:0] error_pulse;
     logic [NumLinks-1:0] loss_pulse;
     for (int link = 0; link < NumLinks; link++) begin
@@ -151,8 +152,11 @@ module tb_prbs;
         BadParity: words[link].parity_error = 1'b1;
         default:   ;
       endcase
-      rx.word[link] <= words[link];
+      next_row[link] = words[link];
     end
+    // one write of the whole row, because with --coverage-line Verilator 5.052 drops a nonblocking
+    // write to one element of the interface's packed row made in this task.
+    rx.word <= next_row;
     timing.xing <= 1'b1;
     timing.phase <= 1'b0;
     prbs.error_clear <= clear_errors;
