@@ -737,12 +737,12 @@ is an empty FIFO at the read point. It counts as a slip only if the receive side
 in the cycle after it, because the end of writing can be sampled one cycle late. An overflow is a level
 above four at the read point, or a full FIFO seen by the receive side.
 
-A start after a core reset or a re-phase chooses the read point afresh. Any other start keeps the read
-point of the link and the number of cycles between its early phase and its read point, so a link whose
-receive clock phase has not changed returns its words to the same rows. When the new samples give a
-different early phase and only they saw entries in both phases, the read point stays and lies one cycle
-more after the early phase, up to three cycles. When both or neither of the two choices saw entries in
-both phases, a different early phase chooses the read point afresh.
+A start after a core reset or a re-phase chooses the read point afresh, and so does any start whose eight
+entries all show in one phase. A link whose receive clock edge lies away from the core edges therefore
+gets the same read point at every start, and a changed receive clock phase gets a fresh one. Any other
+start, whose samples saw entries in both phases, keeps the read point of the link, so a link whose receive
+clock edge lies close to a core edge and has not moved returns its words to the same rows. The kept read
+point then lies one or two cycles after the new early phase.
 
 Order markers are checked only on words with normal status, and an error-propagation word does not end a
 non-data period. When the slip threshold is reached, the word that completes it (order marker 1) opens the
