@@ -42,32 +42,36 @@ export PDN_TCL = $(SEY_ROOT)/syn/pdn.tcl
 
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+
+# units whose macros are placed by hand (below)
+SEY_MACRO_UNITS = latency_buffer event_buffer
+
 # the control wrapper brings every link, aligner and monitor counter out to a
 # port (about 3,600 pins), so its die is sized by the pins at two tracks
 # apart on the edge, not by its cells
 ifeq ($(UNIT),control)
 export DIE_AREA = 0 0 1000 1000
 export CORE_AREA = 17.76 18.9 982.08 979.02
-else ifneq ($(UNIT),latency_buffer)
+else ifeq ($(filter $(SEY_MACRO_UNITS),$(UNIT)),)
 export CORE_UTILIZATION ?= 25
 endif
 export PLACE_DENSITY ?= 0.45
 
-# units that are mostly SRAM macros. The macro pins sit on one long edge, and
-# the placer stacks the macros with those edges facing across the gap, so the
-# vertical halo is widened to leave routing room for two pin rows in each gap.
-ifeq ($(UNIT),event_buffer)
-export CORE_UTILIZATION = 30
-export MACRO_PLACE_HALO = 40 80
+# units that are mostly SRAM macros place them by hand, in pairs of rows
+# that face a channel for the cells, the pin rows and the ports. The ports
+# stay on the sides, next to the channels, because the macros block every
+# vertical layer. The core height sets the channel height.
+ifneq ($(filter $(SEY_MACRO_UNITS),$(UNIT)),)
+export MACRO_PLACEMENT_TCL = $(SEY_ROOT)/syn/macro_place.tcl
+export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 endif
-
-# the latency buffer's eleven tiles are placed by hand, two columns by three
-# pairs of rows, each pair facing a channel of about 200 um for the cells, the
-# pin rows and the ports. The ports stay on the sides, next to the channels,
-# because the macros block every vertical layer.
+# eleven tiles, three channels of about 200 um
 ifeq ($(UNIT),latency_buffer)
 export DIE_AREA = 0 0 1724.64 2778.3
 export CORE_AREA = 17.76 18.9 1706.88 2759.4
-export MACRO_PLACEMENT_TCL = $(SEY_ROOT)/syn/macro_place.tcl
-export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
+endif
+# eleven ring tiles and four descriptor tiles, four channels of about 180 um
+ifeq ($(UNIT),event_buffer)
+export DIE_AREA = 0 0 1724.64 2177.28
+export CORE_AREA = 17.76 18.9 1706.88 2158.38
 endif

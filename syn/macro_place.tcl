@@ -1,7 +1,7 @@
 # SRAM macros in columns and in pairs of rows: the lower row of a pair is
-# mirrored so that both rows have their pin edge on the channel between them,
-# and the backs of two pairs face each other. The channel height is whatever
-# the core height leaves after the macro rows.
+# mirrored so that both pin edges face the channel between the rows, and the
+# backs of two pairs face each other. The channel height is what the core
+# height leaves after the macro rows.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -63,17 +63,44 @@ for { set row 0 } { $row < 2 * $pairs } { incr row } {
   set y [expr { $y + [lindex $row_height $row] + ($row % 2 == 0 ? $channel : $back_gap) }]
 }
 
+# a macro pin is reached only where a track of its layer crosses it, and
+# the pins are not on the track pitch, so each pin edge is moved onto a
+# track across it (at most half a pitch)
+set tracks [[$block findTrackGrid [[ord::get_db_tech] findLayer Metal2]] getGridY]
+set track_origin [lindex $tracks 0]
+set track_step [expr { [lindex $tracks 1] - $track_origin }]
+
 foreach slot $slots {
   lassign $slot inst row column
-  set height [expr { [[$inst getMaster] getHeight] / double($dbu) }]
-  set x [expr { $core_x + $margin + $column * ($macro_width + $column_gap) }]
+  set master [$inst getMaster]
+  set height [$master getHeight]
+  set pin_low $height
+  set pin_high 0
+  foreach mterm [$master getMTerms] {
+    if { [$mterm getSigType] ne "SIGNAL" } {
+      continue
+    }
+    foreach mpin [$mterm getMPins] {
+      foreach box [$mpin getGeometry] {
+        set pin_low [expr { min($pin_low, [$box yMin]) }]
+        set pin_high [expr { max($pin_high, [$box yMax]) }]
+      }
+    }
+  }
+
+  set x [expr { round(($core_x + $margin + $column * ($macro_width + $column_gap)) * $dbu) }]
   # lower rows sit on their channel, upper rows start at it
   if { $row % 2 == 0 } {
-    set y [expr { [lindex $row_y $row] + [lindex $row_height $row] - $height }]
+    set y [expr { round(([lindex $row_y $row] + [lindex $row_height $row]) * $dbu) - $height }]
     set orientation MX
+    set pin_middle [expr { $y + $height - ($pin_low + $pin_high) / 2 }]
   } else {
-    set y [lindex $row_y $row]
+    set y [expr { round([lindex $row_y $row] * $dbu) }]
     set orientation R0
+    set pin_middle [expr { $y + ($pin_low + $pin_high) / 2 }]
   }
-  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation
+  set track [expr { $track_origin + round(double($pin_middle - $track_origin) / $track_step) * $track_step }]
+  set y [expr { $y + $track - $pin_middle }]
+  place_macro -macro_name [$inst getName] -location [list [expr { $x / double($dbu) }] [expr { $y / double($dbu) }]] \
+    -orientation $orientation -exact
 }
