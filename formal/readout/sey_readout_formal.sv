@@ -4,6 +4,11 @@ module sey_readout_formal
     parameter int Credits = 4,
     parameter int Runs = 2,
     parameter int MaxWindow = 2,
+    parameter int Track = 32,
+    parameter bit FollowData = 1'b1,
+    parameter bit CheckOrder = 1'b1,
+    parameter bit Upsets = 1'b1,
+    parameter bit Steer = 1'b0,
     parameter int CoverMask = -1
 ) (
     input logic                        clk_i,
@@ -22,7 +27,6 @@ module sey_readout_formal
 
   localparam int Links = 2;
   localparam int RingRows = 256;
-  localparam int Track = 32;
   localparam int TrackW = $clog2(Track);
   localparam int CountW = 8;
 
@@ -157,13 +161,13 @@ module sey_readout_formal
   );
 
   // every accept in order: its event counter, restart mark and crossing
-  logic   [CountW-1:0] acc_evt     [Track];
-  logic                acc_restart [Track];
-  count_t              acc_crossing[Track];
-  count_t              accepts_q;
-  count_t              covered_q;
-  logic                restart_q;
-  logic                restart_now;
+  logic   [EvtW-1:0] acc_evt     [Track];
+  logic              acc_restart [Track];
+  count_t            acc_crossing[Track];
+  count_t            accepts_q;
+  count_t            covered_q;
+  logic              restart_q;
+  logic              restart_now;
 
   assign restart_now = restart_q || reset_command;
 
@@ -174,7 +178,7 @@ module sey_readout_formal
     end else if (!phase_q) begin
       restart_q <= accept ? 1'b0 : restart_now;
       if (accept) begin
-        acc_evt[accepts_q[TrackW-1:0]] <= evt_now[CountW-1:0];
+        acc_evt[accepts_q[TrackW-1:0]] <= evt_now;
         acc_restart[accepts_q[TrackW-1:0]] <= restart_now;
         acc_crossing[accepts_q[TrackW-1:0]] <= crossing_q;
         accepts_q <= accepts_q + 1'b1;
@@ -228,10 +232,10 @@ module sey_readout_formal
     end else begin
       if (desc_take) begin
         covered_q <= covered_q + count_t'(length);
-        if (!ebuf.desc.is_run) begin
+        if (!ebuf.desc.is_run && !ebuf.desc_error) begin
           open_q <= 1'b1;
           first_row_q <= acc_crossing[covered_q[TrackW-1:0]] + count_t'(MatchOffsetK);
-          rows_q <= window.rows;
+          rows_q <= (window.rows == '0) ? WindowW'(1) : window.rows;
           row_index_q <= '0;
         end
       end
@@ -248,23 +252,119 @@ module sey_readout_formal
     end
   end
 
-  // the accepts stay within what the harness tracks
+  // A reset that a run continues through marks the first descriptor after the run, so the mark
+  // expected of a descriptor also takes in the accepts of the run before it.
+  logic         [    Track-1:0] written_marks;
+  logic         [    Track-1:0] covered_marks;
+  logic                         written_carry_q;
+  logic                         covered_carry_q;
+  logic                         written_carry;
+  logic                         covered_carry;
+  logic                         written_mark;
+  logic                         covered_mark;
+
+  // the matcher side: descriptors as written into the buffer
+  logic                         desc_write;
+  window_desc_t                 written_window;
+  run_desc_t                    written_run;
+  logic         [RunCountW-1:0] written_length;
+  logic         [  WindowW-1:0] written_rows;
+  count_t                       written_q;
+
+  assign desc_write = rst_n && ring.desc_we;
+  assign written_window = window_desc_t'(ring.desc.body);
+  assign written_run = run_desc_t'(ring.desc.body[RunDescW-1:0]);
+  assign written_length = ring.desc.is_run ? written_run.count : RunCountW'(1);
+  assign written_rows = ring.desc.is_run ? written_run.rows : written_window.rows;
+
   always_comb begin
-    assume (!rst_n || accepts_q < count_t'(Track - 1));
+    for (int index = 0; index < Track; index++) begin
+      written_marks[index] = acc_restart[index] &&
+          TrackW'(index) - written_q[TrackW-1:0] != '0 &&
+          RunCountW'(TrackW'(TrackW'(index) - written_q[TrackW-1:0])) < written_length;
+      covered_marks[index] = acc_restart[index] &&
+          TrackW'(index) - covered_q[TrackW-1:0] != '0 &&
+          RunCountW'(TrackW'(TrackW'(index) - covered_q[TrackW-1:0])) < length;
+    end
+  end
+
+  assign written_carry = |written_marks;
+  assign covered_carry = |covered_marks;
+  assign written_mark  = acc_restart[written_q[TrackW-1:0]] || written_carry_q;
+  assign covered_mark  = acc_restart[covered_q[TrackW-1:0]] || covered_carry_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      written_q <= '0;
+      written_carry_q <= 1'b0;
+      covered_carry_q <= 1'b0;
+    end else begin
+      if (desc_write) begin
+        written_q <= written_q + count_t'(written_length);
+        written_carry_q <= written_carry;
+      end
+      if (desc_take) begin
+        covered_carry_q <= covered_carry;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_n && desc_write && CheckOrder) begin
+      assert (accepts_q != written_q);
+      assert (written_length != '0);
+      assert (written_length <= RunCountW'(count_t'(accepts_q - written_q)));
+      assert (ring.desc.evt == acc_evt[written_q[TrackW-1:0]]);
+      assert (ring.desc.evt_restart == written_mark);
+      assert (written_rows == rows_want);
+    end
+  end
+
+  // Deep runs can leave out the memory upsets, which the shallow runs cover. Every read then
+  // returns what was written. Simulation draws its own upsets.
+`ifndef VERILATOR
+  if (!Upsets) begin : gen_no_upsets
+    for (genvar tile = 0; tile < 2; tile++) begin : gen_tile
+      always_comb begin
+        assume (!u_buffer.u_ring.u_ram.gen_tile[tile].gen_macro.u_macro.flip_a);
+        assume (!u_buffer.u_ring.u_ram.gen_tile[tile].gen_macro.u_macro.flip_b);
+        assume (!u_buffer.u_desc_queue.gen_copy[0].u_ram.gen_tile[tile].gen_macro.u_macro.flip);
+        assume (!u_buffer.u_desc_queue.gen_copy[1].u_ram.gen_tile[tile].gen_macro.u_macro.flip);
+      end
+    end
+  end
+`endif
+
+  // Steered runs keep the builder ready, the rows empty and the commands and stale rows away. That
+  // shortens the search for the deep cases of windows and credits.
+  if (Steer) begin : gen_steer
+    always_comb begin
+      assume (desc_ready_in && item_ready_in && !stale_in && !ecr_in && !resync_in);
+      assume (row_in[0].status == StatusEmpty && row_in[1].status == StatusEmpty);
+    end
+  end
+
+  // The accepts not yet covered by a descriptor stay within what the harness tracks. Every count
+  // is kept modulo its width, so the number of accepts is not limited.
+  always_comb begin
+    assume (!rst_n || count_t'(accepts_q - (FollowData ? covered_q : written_q)) <
+        count_t'(Track - 1));
   end
 
   always @(posedge clk_i) begin
     if (rst_n) begin
       // descriptors in accept order with the event counter of their first accept, none lost or
       // made up
-      if (desc_take) begin
+      if (desc_take && FollowData) begin
         assert (!ebuf.desc_error);
-        assert (covered_q < accepts_q);
+        assert (accepts_q != covered_q);
         assert (length != '0);
-        assert ({1'b0, covered_q} + (CountW + 1)'(length) <= {1'b0, accepts_q});
-        assert (ebuf.desc.evt == EvtW'(acc_evt[covered_q[TrackW-1:0]]));
-        assert (ebuf.desc.evt_restart == acc_restart[covered_q[TrackW-1:0]]);
+        assert (length <= RunCountW'(count_t'(accepts_q - covered_q)));
+        assert (ebuf.desc.evt == acc_evt[covered_q[TrackW-1:0]]);
+        assert (ebuf.desc.evt_restart == covered_mark);
         assert (ebuf.desc.is_run || window.rows == rows_want);
+      end
+      if (desc_take) begin
         assert (!open_q);
       end
 
@@ -284,7 +384,7 @@ module sey_readout_formal
       end
 
       // the second link is delivered exactly as it entered, whatever happens to the first link
-      if (item_take && ebuf.item_is_xing && row_crossing == watch) begin
+      if (FollowData && item_take && ebuf.item_is_xing && row_crossing == watch) begin
         assert (valid_bits[1] == (watched_row_q[1].status == StatusValid));
         assert (error_bits[1] == (watched_row_q[1].status == StatusErrored));
         assert (!valid_bits[0] || watched_row_q[0].status == StatusValid);
@@ -292,7 +392,7 @@ module sey_readout_formal
                 watched_row_q[0].status == StatusMasked);
         assert (!(valid_bits[0] && error_bits[0]));
       end
-      if (item_take && !ebuf.item_is_xing && watching_q) begin
+      if (FollowData && item_take && !ebuf.item_is_xing && watching_q) begin
         assert (Links'(1) << ebuf.item_link == lowest);
         if (ebuf.item_link == LinkIdxW'(1)) begin
           assert (ebuf.item_data == watched_row_q[1].stub);
@@ -305,8 +405,110 @@ module sey_readout_formal
     end
   end
 
+  // Auxiliary invariants for induction. They tie the builder-side record of the open window to the
+  // read pipeline of the ring: rows still to come, stubs still owed and the one last mark.
+  typedef logic [WindowW+1:0] rows_t;
+
+  logic              ring_busy;
+  logic              rows_done;
+  logic              held;
+  logic              row;
+  logic              row_xing;
+  logic  [Links-1:0] row_pending;
+  logic  [Links-1:0] row_bits;
+  logic              head;
+  logic              spare;
+  logic              head_xing;
+  logic              spare_xing;
+  logic              head_last;
+  logic              spare_last;
+  logic              row_last;
+  logic  [Links-1:0] head_bits;
+  logic  [Links-1:0] spare_bits;
+  logic  [Links-1:0] head_link;
+  logic  [Links-1:0] spare_link;
+  logic  [Links-1:0] owed_head;
+  logic  [Links-1:0] owed_spare;
+  rows_t             rows_after_spare;
+  rows_t             rows_after_head;
+
+  assign ring_busy = u_buffer.u_ring.read_q.busy;
+  assign rows_done = u_buffer.u_ring.read_q.rows_left == '0;
+  assign held = u_buffer.u_ring.read_q.held_valid;
+  assign row = u_buffer.u_ring.read_q.row_valid;
+  assign row_xing = row && u_buffer.u_ring.read_q.xing_pending;
+  assign row_pending = u_buffer.u_ring.read_q.pending;
+  assign row_bits = u_buffer.u_ring.row_valid_bits_q | u_buffer.u_ring.row_error_bits_q;
+  assign row_last = row && u_buffer.u_ring.read_q.row_last;
+  assign head = u_buffer.u_ring.skid_q.head_valid;
+  assign spare = u_buffer.u_ring.skid_q.spare_valid;
+  assign head_xing = head && u_buffer.u_ring.head_q.is_xing;
+  assign spare_xing = spare && u_buffer.u_ring.spare_q.is_xing;
+  assign head_last = head && u_buffer.u_ring.head_q.last;
+  assign spare_last = spare && u_buffer.u_ring.spare_q.last;
+  assign head_bits = u_buffer.u_ring.head_data_q.data[StreamW-NumLinks+:Links] |
+      u_buffer.u_ring.head_data_q.data[Links-1:0];
+  assign spare_bits = u_buffer.u_ring.spare_data_q.data[StreamW-NumLinks+:Links] |
+      u_buffer.u_ring.spare_data_q.data[Links-1:0];
+  assign head_link = Links'(1) << u_buffer.u_ring.head_data_q.link;
+  assign spare_link = Links'(1) << u_buffer.u_ring.spare_data_q.link;
+
+  // stubs owed after the head and after the spare entry, and rows still to come behind them
+  assign owed_head = !head ? pending_q : head_xing ? head_bits : pending_q & ~head_link;
+  assign owed_spare = !spare ? owed_head : spare_xing ? spare_bits : owed_head & ~spare_link;
+  assign rows_after_spare = rows_t'(u_buffer.u_ring.read_q.rows_left) + rows_t'(held) +
+      rows_t'(row_xing);
+  assign rows_after_head = rows_after_spare + rows_t'(spare_xing);
+
+  localparam int RingInvariants = 18;
+
+  logic [RingInvariants-1:0] ring_invariant;
+
+  // pipeline shape
+  assign ring_invariant[0] = open_q == ring_busy;
+  assign ring_invariant[1] = !spare || head;
+  assign ring_invariant[2] = ring_busy || (!head && !held && !row && rows_done && pending_q == '0);
+  assign ring_invariant[3] = !held || u_buffer.u_ring.read_q.held_last == rows_done;
+  assign ring_invariant[4] = !row || row_last == (!held && rows_done);
+  assign ring_invariant[5] = !row_xing || row_pending == row_bits;
+  assign ring_invariant[6] = !row || row_xing || row_pending != '0;
+
+  // rows of the open window
+  assign ring_invariant[7] = !open_q || rows_q != '0;
+  assign ring_invariant[8] = !open_q ||
+      rows_t'(row_index_q) + rows_after_head + rows_t'(head_xing) == rows_t'(rows_q);
+
+  // crossing words carry only the links in use
+  assign ring_invariant[9] = !head_xing ||
+      (u_buffer.u_ring.head_data_q.data[StreamW-1-:NumLinks-Links] == '0 &&
+       u_buffer.u_ring.head_data_q.data[NumLinks-1:Links] == '0);
+  assign ring_invariant[10] = !spare_xing ||
+      (u_buffer.u_ring.spare_data_q.data[StreamW-1-:NumLinks-Links] == '0 &&
+       u_buffer.u_ring.spare_data_q.data[NumLinks-1:Links] == '0);
+
+  // stubs owed, lowest link first, each once
+  assign ring_invariant[11] = !head || head_xing ||
+      (pending_q != '0 && head_link == (pending_q & ~(pending_q - 1'b1)));
+  assign ring_invariant[12] = !head_xing || pending_q == '0;
+  assign ring_invariant[13] = !spare || spare_xing ||
+      (owed_head != '0 && spare_link == (owed_head & ~(owed_head - 1'b1)));
+  assign ring_invariant[14] = !spare_xing || owed_head == '0;
+  assign ring_invariant[15] = (!row || row_xing) ? owed_spare == '0 : owed_spare == row_pending;
+
+  // the last mark
+  assign ring_invariant[16] = !head || head_last == (rows_after_head == '0 && owed_head == '0);
+  assign ring_invariant[17] = !spare || spare_last == (rows_after_spare == '0 && owed_spare == '0);
+
+  always @(posedge clk_i) begin
+    if (rst_n) begin
+      for (int index = 0; index < RingInvariants; index++) begin
+        assert (ring_invariant[index]);
+      end
+    end
+  end
+
   // reachability of the cases the assertions are about
-  localparam int Reaches = 11;
+  localparam int Reaches = 12;
 
   logic [Reaches-1:0] reach;
   logic               full_seen_q;
@@ -336,6 +538,8 @@ module sey_readout_formal
   assign reach[9] = timing.resync && queued;
   // every credit taken at once, then every window drained
   assign reach[10] = full_seen_q && ring.credits_free == 7'(Credits) && !queued && !open_q;
+  // a run of lost events written into the buffer
+  assign reach[11] = desc_write && ring.desc.is_run && written_run.count > RunCountW'(1);
 
   always @(posedge clk_i) begin
     if (rst_n) begin
@@ -350,6 +554,7 @@ module sey_readout_formal
       if (CoverMask[8]) cover (reach[8]);
       if (CoverMask[9]) cover (reach[9]);
       if (CoverMask[10]) cover (reach[10]);
+      if (CoverMask[11]) cover (reach[11]);
     end
   end
 
@@ -367,24 +572,42 @@ module sey_readout_formal
   assign watched_stub = item_take && !ebuf.item_is_xing && watching_q;
 
   tracked_accepts :
-  assume property (@(posedge clk_i) disable iff (!rst_n) accepts_q < count_t'(Track - 1));
+  assume property (@(posedge clk_i) disable iff (!rst_n)
+      count_t'(accepts_q - (FollowData ? covered_q : written_q)) < count_t'(Track - 1));
+
+  // descriptors as written
+  written_after_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_n) desc_write |-> accepts_q != written_q);
+  written_not_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_n) desc_write |-> written_length != '0);
+  written_within_accepts :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      desc_write |-> written_length <= RunCountW'(count_t'(accepts_q - written_q)));
+  written_evt :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      desc_write |-> ring.desc.evt == acc_evt[written_q[TrackW-1:0]]);
+  written_restart :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      desc_write |-> ring.desc.evt_restart == written_mark);
+  written_rows_match :
+  assert property (@(posedge clk_i) disable iff (!rst_n) desc_write |-> written_rows == rows_want);
 
   // descriptors
   desc_no_error :
   assert property (@(posedge clk_i) disable iff (!rst_n) desc_take |-> !ebuf.desc_error);
   desc_after_accept :
-  assert property (@(posedge clk_i) disable iff (!rst_n) desc_take |-> covered_q < accepts_q);
+  assert property (@(posedge clk_i) disable iff (!rst_n) desc_take |-> accepts_q != covered_q);
   desc_length :
   assert property (@(posedge clk_i) disable iff (!rst_n) desc_take |-> length != '0);
   desc_within_accepts :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      desc_take |-> {1'b0, covered_q} + (CountW + 1)'(length) <= {1'b0, accepts_q});
+      desc_take |-> length <= RunCountW'(count_t'(accepts_q - covered_q)));
   desc_evt :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      desc_take |-> ebuf.desc.evt == EvtW'(acc_evt[covered_q[TrackW-1:0]]));
+      desc_take |-> ebuf.desc.evt == acc_evt[covered_q[TrackW-1:0]]);
   desc_restart :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      desc_take |-> ebuf.desc.evt_restart == acc_restart[covered_q[TrackW-1:0]]);
+      desc_take |-> ebuf.desc.evt_restart == covered_mark);
   desc_rows :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       desc_take |-> ebuf.desc.is_run || window.rows == rows_want);
@@ -442,6 +665,11 @@ module sey_readout_formal
   assert property (@(posedge clk_i) disable iff (!rst_n)
       watched_stub && ebuf.item_link == LinkIdxW'(0) && !ebuf.item_errored |->
       ebuf.item_data == watched_row_q[0].stub);
+
+  for (genvar index = 0; index < RingInvariants; index++) begin : gen_ring_invariant
+    ring_state :
+    assert property (@(posedge clk_i) disable iff (!rst_n) ring_invariant[index]);
+  end
 
   for (genvar index = 0; index < Reaches; index++) begin : gen_reach
     if (CoverMask[index]) begin : gen_cover

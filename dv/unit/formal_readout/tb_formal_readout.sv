@@ -7,7 +7,7 @@ module tb_formal_readout;
   localparam int Cycles = 480;
   localparam int Track = 32;
   localparam int MaxWindow = 2;
-  localparam int ReadoutReaches = 11;
+  localparam int ReadoutReaches = 12;
   localparam int EbufReaches = 6;
   localparam int QuietCrossings = 16;
 
@@ -130,11 +130,11 @@ module tb_formal_readout;
     crossing = u_readout.crossing_q;
     ahead = target - crossing;
     if (crossing == target) begin
-      l1a = u_readout.accepts_q < 8'(Track - 2);
+      l1a = 8'(u_readout.accepts_q - u_readout.covered_q) < 8'(Track - 2);
     end else if (ahead <= 8'(QuietCrossings)) begin
       l1a = 1'b0;
     end else begin
-      l1a = chance(accept_percent) && u_readout.accepts_q < 8'(Track - 3);
+      l1a = chance(accept_percent) && 8'(u_readout.accepts_q - u_readout.covered_q) < 8'(Track - 3);
     end
     ecr = chance(command_percent);
     resync = chance(command_percent);

@@ -19,3 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/readout/event_buffer/sey_ebuf_ring.sv" -
 // the harnesses leave the interface signals that the readout units do not read undriven
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*"
 lint_off -rule UNDRIVEN -file "*rtl/if/*"
+
+// the switch that leaves out memory upsets acts only in the formal flow
+lint_off -rule UNUSEDPARAM -file "*formal/readout/sey_readout_formal.sv" -match "*'Upsets'*"
