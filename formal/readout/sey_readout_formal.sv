@@ -335,12 +335,13 @@ module sey_readout_formal
   end
 `endif
 
-  // Steered runs keep the builder ready, the rows empty and the commands and stale rows away. That
-  // shortens the search for the deep cases of windows and credits.
+  // Steered runs keep the builder ready, the windows one row long and empty, and the commands and
+  // stale rows away. That shortens the search for the deep cases of windows and credits.
   if (Steer) begin : gen_steer
     always_comb begin
       assume (desc_ready_in && item_ready_in && !stale_in && !ecr_in && !resync_in);
       assume (row_in[0].status == StatusEmpty && row_in[1].status == StatusEmpty);
+      assume (window_seed == WindowW'(1));
     end
   end
 
