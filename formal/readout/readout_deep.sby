@@ -10,7 +10,7 @@ cover_drain
 cover_drain: mode cover
 cover_drain: depth 40
 bmc_steer: mode bmc
-bmc_steer: depth 28
+bmc_steer: depth 33
 bmc: mode bmc
 bmc: depth 22
 bmc_clean: mode bmc

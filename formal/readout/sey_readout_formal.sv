@@ -412,6 +412,7 @@ module sey_readout_formal
 
   logic              ring_busy;
   logic              rows_done;
+  logic              fetch;
   logic              held;
   logic              row;
   logic              row_xing;
@@ -435,6 +436,8 @@ module sey_readout_formal
 
   assign ring_busy = u_buffer.u_ring.read_q.busy;
   assign rows_done = u_buffer.u_ring.read_q.rows_left == '0;
+  // a row read ahead while the ring is idle belongs to no window yet
+  assign fetch = ring_busy && u_buffer.u_ring.read_q.fetch_valid;
   assign held = u_buffer.u_ring.read_q.held_valid;
   assign row = u_buffer.u_ring.read_q.row_valid;
   assign row_xing = row && u_buffer.u_ring.read_q.xing_pending;
@@ -457,11 +460,11 @@ module sey_readout_formal
   // stubs owed after the head and after the spare entry, and rows still to come behind them
   assign owed_head = !head ? pending_q : head_xing ? head_bits : pending_q & ~head_link;
   assign owed_spare = !spare ? owed_head : spare_xing ? spare_bits : owed_head & ~spare_link;
-  assign rows_after_spare = rows_t'(u_buffer.u_ring.read_q.rows_left) + rows_t'(held) +
-      rows_t'(row_xing);
+  assign rows_after_spare = rows_t'(u_buffer.u_ring.read_q.rows_left) + rows_t'(fetch) +
+      rows_t'(held) + rows_t'(row_xing);
   assign rows_after_head = rows_after_spare + rows_t'(spare_xing);
 
-  localparam int RingInvariants = 18;
+  localparam int RingInvariants = 19;
 
   logic [RingInvariants-1:0] ring_invariant;
 
@@ -469,8 +472,8 @@ module sey_readout_formal
   assign ring_invariant[0] = open_q == ring_busy;
   assign ring_invariant[1] = !spare || head;
   assign ring_invariant[2] = ring_busy || (!head && !held && !row && rows_done && pending_q == '0);
-  assign ring_invariant[3] = !held || u_buffer.u_ring.read_q.held_last == rows_done;
-  assign ring_invariant[4] = !row || row_last == (!held && rows_done);
+  assign ring_invariant[3] = !held || u_buffer.u_ring.read_q.held_last == (!fetch && rows_done);
+  assign ring_invariant[4] = !row || row_last == (!fetch && !held && rows_done);
   assign ring_invariant[5] = !row_xing || row_pending == row_bits;
   assign ring_invariant[6] = !row || row_xing || row_pending != '0;
 
@@ -499,6 +502,7 @@ module sey_readout_formal
   // the last mark
   assign ring_invariant[16] = !head || head_last == (rows_after_head == '0 && owed_head == '0);
   assign ring_invariant[17] = !spare || spare_last == (rows_after_spare == '0 && owed_spare == '0);
+  assign ring_invariant[18] = !fetch || u_buffer.u_ring.read_q.fetch_last == rows_done;
 
   always @(posedge clk_i) begin
     if (rst_n) begin
