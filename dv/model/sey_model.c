@@ -979,7 +979,7 @@ static void realign_admit(int64_t w, int64_t t) {
   m.a_w0 = m.ra_arrival[best] + L(best)->delay;
   m.a_k0 = 0;
   m.stream_orbit = orbit;
-  m.e_lo = m.e_hi = w;
+  m.e_lo = m.e_hi = w + 1;
   m.realign_untimed = 0;
   m.orbit_realign_t = NEVER;
   m.ra_done = 1;
@@ -1190,7 +1190,8 @@ static void apply_stream_change(int64_t w) {
   int orbit_changed = m.stream_orbit != m.orbit;
   m.stream_at = NEVER;
   m.stream_orbit = m.orbit;
-  m.e_lo = m.e_hi = w;
+  /* the row of this crossing is the first counted, and it is written in the next */
+  m.e_lo = m.e_hi = w + 1;
   if (orbit_changed) {
     /* the realign-all started by the new orbit ends at a time only the hand-over shows, and that end
        is a discontinuity too */
@@ -1514,8 +1515,10 @@ int sm_align(int64_t w, uint32_t align_reference, const uint32_t *link_status, u
                      (long long)m.ra_admit, (long long)disc_lo, (long long)disc_hi);
     m.ra_done = 0;
   } else {
+    /* the first row counted lies between two crossings after the last poll that did not show done and
+       one after the poll that did, and it is written a crossing later */
     m.e_lo = disc_lo;
-    m.e_hi = disc_hi;
+    m.e_hi = disc_hi + 2;
   }
   m.ra_active = 0;
   m.orbit_realign_t = NEVER;
@@ -1836,9 +1839,10 @@ void sm_latency(int link, double *lat_min, double *lat_max, long *count) {
 
 /* fragments */
 
-/* the stale count includes the row written in the crossing, and the first row after a discontinuity
-   is row 1; so with the first new row written in crossing e, the row of crossing rw is stale when it is
-   read with fewer than D rows counted, which is when rw < e - 1 */
+/* The row of crossing w is written in crossing w + 1, so a row read with fewer than D rows counted is
+   exactly a row of a crossing before the first row counted after the discontinuity. e_lo and e_hi
+   bound the crossing in which that first row is written, so the row of crossing rw is stale when
+   rw < e - 1. */
 static int row_stale(int64_t rw) {
   if (m.e_lo != NEVER && rw < m.e_lo - 1) return 1;
   /* with no marker since the orbit change, its realign-all has not ended and the application is the

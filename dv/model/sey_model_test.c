@@ -439,16 +439,16 @@ static void test_system(void) {
   step(1, 0);
   for (int i = 0; i < SM_K + 3 + 1; i++) step(0, 0);
   for (int k = 0; k < 2; k++) {
-    /* the second window, one row later, is corrupted: its masked row shown stale as well */
+    /* the row after the application is written before the first row counted, so it is stale; the
+       second window, one row later, is corrupted: its first counted row, masked, shown stale as well */
     n = 3;
     f[0] = 0xA0000000u | (3u << 24) | (uint32_t)k;
     f[1] = 0xFFFF0000u | (uint32_t)(bx + k);
-    f[2] = 0xFFFF0000u | (0x10u << 8) | (uint32_t)(32 + 16 * k);
-    for (int row = 0; row < 2 + k; row++) {
+    f[2] = (0x10u << 8) | 48u;
+    for (int row = 0; row < 3; row++) {
       f[n++] = 0x0000FFFFu;
       for (int l = 0; l < SM_LINKS; l++) f[n++] = 0;
     }
-    for (int row = 2 + k; row < 3; row++) f[n++] = 0;
     f[n] = 0xE0000000u | (0x10u << 20) | (uint32_t)(n + 2);
     n++;
     f[n] = crc_bitwise(f, n);
@@ -459,10 +459,10 @@ static void test_system(void) {
     feed(f, n);
     sm_set_verbose(0);
     if (k)
-      expect(sm_failed() > before, "the row after the orbit application shown stale is reported");
+      expect(sm_failed() > before, "the first row counted after the orbit application shown stale is reported");
     else
       expect(sm_failed() == before && sm_stat(SM_STAT_FRAGMENTS_EXACT) == exact_before + 1,
-             "two stale rows and a row masked on every link, matched exactly");
+             "three stale rows, the last the row after the orbit application, matched exactly");
   }
   sm_set_verbose(0);
 }
