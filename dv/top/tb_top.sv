@@ -1205,6 +1205,7 @@ module tb_top;
   `include "tb_top_pattern.svh"
   `include "tb_top_stretch.svh"
   `include "tb_top_latency.svh"
+  `include "tb_top_phase_restart.svh"
   `include "tb_top_reg.svh"
   `include "tb_top_prbs.svh"
   `include "tb_top_spy.svh"
@@ -1271,6 +1272,7 @@ module tb_top;
       "pattern": test_pattern();
       "near_edge": test_near_edge();
       "relock_latest": test_relock_latest();
+      "phase_restart": test_phase_restart();
       "late_slip": test_late_slip();
       "guard": test_guard();
       "reg_midrun": test_reg_midrun();
