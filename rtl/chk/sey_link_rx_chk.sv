@@ -15,6 +15,10 @@ module sey_link_rx_chk
     input logic                read_slot,
     input logic                read_proven,
     input logic                read_kept,
+    input logic                read_choose,
+    input logic                read_keep,
+    input logic                read_phase,
+    input logic     [     1:0] read_lag,
     input logic                rd_flush,
     input logic                rd_pop,
     input logic     [PtrW-1:0] rd_ptr,
@@ -86,13 +90,37 @@ module sey_link_rx_chk
       rd_pop && (read_state == ReadRun) |-> read_slot)
   else $error("link %0d: read outside the read point", LinkIndex);
 
-  // a start that saw a late pointer sample, and a start that kept an earlier read point
+  // choice of the read point
   late_sample_seen_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       (read_state == ReadMeasure) && read_proven);
 
+  kept_phase_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_choose && read_keep |=> read_phase == $past(
+      read_phase
+  ))
+  else $error("link %0d: kept read point moved to the other phase", LinkIndex);
+
+  fresh_lag_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_choose && !read_keep |-> read_lag == 2'd1)
+  else $error("link %0d: fresh read point not one cycle after the early phase", LinkIndex);
+
+  kept_lag_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_choose |-> (read_lag == 2'd1) || (read_lag == 2'd2))
+  else $error("link %0d: read point more than two cycles after the early phase", LinkIndex);
+
   read_point_kept_c :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) (read_state == ReadMeasure) && read_kept);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) read_choose && read_keep);
+
+  read_point_kept_later_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      read_choose && read_keep && (read_lag == 2'd2));
+
+  restart_chose_afresh_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) read_choose && read_kept && !read_keep);
 
   crossing_length_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) xing_i |=> !xing_i)

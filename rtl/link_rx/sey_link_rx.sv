@@ -37,7 +37,6 @@ module sey_link_rx
   localparam int SampleW = $clog2(Samples) + 1;
   localparam int GapW = 3;
   localparam int LagW = 2;
-  localparam int LagMax = 3;
   localparam int CountdownW = 3;
   localparam int LevelMax = 4;
 
@@ -233,9 +232,6 @@ module sey_link_rx
     logic                  read_phase;
     logic                  underflow;
     logic                  kept;
-    logic                  kept_early;
-    logic [LagW-1:0]       kept_lag;
-    logic                  kept_proven;
   } read_t;
 
   localparam read_t ReadReset = '{
@@ -250,10 +246,7 @@ module sey_link_rx
       countdown: '0,
       read_phase: 1'b0,
       underflow: 1'b0,
-      kept: 1'b0,
-      kept_early: 1'b0,
-      kept_lag: '0,
-      kept_proven: 1'b0
+      kept: 1'b0
   };
 
   read_t                     read_q;
@@ -267,9 +260,8 @@ module sey_link_rx
   logic                      level_bad;
   logic                      sample_early;
   logic                      sample_proven;
-  logic                      chosen_early;
+  logic                      keep_read_point;
   logic     [      LagW-1:0] chosen_lag;
-  logic                      chosen_proven;
   logic     [CountdownW-1:0] chosen_countdown;
   logic                      word_load;
   rx_stub_t                  word_d;
@@ -301,30 +293,16 @@ module sey_link_rx
     end
   end
 
-  // A restart of the same link keeps the read point it had, so an unchanged receive
-  // clock phase lands in the same row. A phase seen early before and late now, or the
-  // reverse, is the same phase; only two proven and different phases choose again.
-  always_comb begin
-    chosen_early  = sample_early;
-    chosen_lag    = LagW'(1);
-    chosen_proven = sample_proven;
-    if (read_q.kept) begin
-      if (sample_early == read_q.kept_early) begin
-        chosen_lag    = read_q.kept_lag;
-        chosen_proven = sample_proven || read_q.kept_proven;
-      end else if (sample_proven && !read_q.kept_proven && read_q.kept_lag != LagW'(LagMax)) begin
-        chosen_lag = read_q.kept_lag + LagW'(1);
-      end else if (!sample_proven && read_q.kept_proven) begin
-        chosen_early  = read_q.kept_early;
-        chosen_lag    = read_q.kept_lag;
-        chosen_proven = 1'b1;
-      end
-    end
+  // Only a start that saw entries in both phases keeps the read phase, so a link whose
+  // edge jitters around a core edge stays in its rows. When the kept phase is the new
+  // early phase, the read lies two cycles after it.
+  assign keep_read_point = read_q.kept && sample_proven;
+  assign chosen_lag = (keep_read_point && (read_q.read_phase == sample_early)) ? LagW'(2) :
+      LagW'(1);
 
-    // the next entry shows two cycles after an early sample and one after a late one
-    chosen_countdown = CountdownW'(chosen_lag) + ((cycle_phase == chosen_early) ?
-        CountdownW'(2) : CountdownW'(1));
-  end
+  // the next entry shows two cycles after an early sample and one after a late one
+  assign chosen_countdown = CountdownW'(chosen_lag) + ((cycle_phase == sample_early) ?
+      CountdownW'(2) : CountdownW'(1));
 
   // data word of the entry at the read pointer
   always_comb begin
@@ -382,13 +360,10 @@ module sey_link_rx
           read_d.early      = sample_early;
           read_d.proven     = sample_proven;
           if (read_q.samples == SampleW'(Samples - 1)) begin
-            read_d.state       = ReadAlign;
-            read_d.countdown   = chosen_countdown;
-            read_d.read_phase  = cycle_phase ^ chosen_countdown[0];
-            read_d.kept        = 1'b1;
-            read_d.kept_early  = chosen_early;
-            read_d.kept_lag    = chosen_lag;
-            read_d.kept_proven = chosen_proven;
+            read_d.state      = ReadAlign;
+            read_d.countdown  = chosen_countdown;
+            read_d.read_phase = cycle_phase ^ chosen_countdown[0];
+            read_d.kept       = 1'b1;
           end
         end
       end

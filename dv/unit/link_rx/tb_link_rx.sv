@@ -707,6 +707,8 @@ module tb_link_rx;
     int start_restarts;
     int start_rephases;
     int start_seu;
+    int one_phase_starts;
+    int one_phase_moves;
 
     for (int index = 0; index < RxCountersPerLink; index++) m_count[index] = 0;
     if (!$value$plusargs("phase=%d", seed_phase)) begin
@@ -1201,15 +1203,21 @@ module tb_link_rx;
     end
     note("counter saturation and clear priority");
 
-    // phases within 100 ps either side of a core edge, with jitter on every edge: no
-    // slip, restart or errored word, and the same latency after each kind of restart
+    // Phases within 100 ps either side of a core edge, with jitter on every edge: no
+    // slip, restart or errored word. A restart whose samples saw both phases keeps the
+    // latency. One that saw a single phase chooses afresh, which moves the link by a
+    // crossing only when the jitter reaches across the core edge.
     rx_jitter = JitterMax;
+    one_phase_starts = 0;
+    one_phase_moves = 0;
     for (int step = 0; step <= 20; step++) begin
       int phase;
       int start_unclean;
       longint reference;
+      bit straddles;
       string label;
       phase = (step <= 10) ? step * 10 : Period - (step - 10) * 10;
+      straddles = (phase < JitterMax) || (phase > Period - JitterMax);
       label = $sformatf("phase %0d ps, jitter %0d ps", phase, JitterMax);
       check_locked = 1'b0;
       rx_clock_stop();
@@ -1244,27 +1252,36 @@ module tb_link_rx;
         start_slips = slips_seen;
         start_unclean = unclean;
         measure_latency($sformatf("%s, restart %0d", label, trial));
-        $display("  %s restart %0d: read phase %0d lag %0d early %0d proven %0d", label, trial,
-                 dut.read_q.read_phase, dut.read_q.kept_lag, dut.read_q.kept_early,
-                 dut.read_q.kept_proven);
+        $display("  %s restart %0d: read phase %0d early %0d proven %0d", label, trial,
+                 dut.read_q.read_phase, dut.read_q.early, dut.read_q.proven);
         if (restarts != start_restarts) error($sformatf("%s: restart in steady traffic", label));
         if (slips_seen != start_slips) error($sformatf("%s: slip in steady traffic", label));
         if (unclean != start_unclean) error($sformatf("%s: errored word", label));
-        if (reference < 0) begin
-          reference = latency_low;
-        end else if (latency_low != reference) begin
-          error($sformatf(
-                "%s: latency %0d ps after restart %0d, %0d ps at the start",
-                label,
-                latency_low,
-                trial,
-                reference
-                ));
+        if (trial != 0 && straddles && !dut.read_q.proven) one_phase_starts++;
+        if (reference >= 0 && latency_low != reference) begin
+          if (dut.read_q.proven || !straddles ||
+              (latency_low - reference != 2 * longint'(Period) &&
+               reference - latency_low != 2 * longint'(Period))) begin
+            error($sformatf(
+                  "%s: latency %0d ps after restart %0d, %0d ps before it",
+                  label,
+                  latency_low,
+                  trial,
+                  reference
+                  ));
+          end else begin
+            one_phase_moves++;
+            $display("  %s restart %0d: samples in one phase, moved by %0d cycles", label, trial,
+                     (latency_low - reference) / longint'(Period));
+          end
         end
+        reference = latency_low;
       end
       note($sformatf("read point at %s", label));
     end
     rx_jitter = 0;
+    $display("restarts within the jitter of a core edge with samples in one phase: %0d, %0d moved",
+             one_phase_starts, one_phase_moves);
 
     // latency at several receive clock phases, both crossing alignments
     for (int step = 0; step < 5; step++) begin
