@@ -742,7 +742,9 @@ entries all show in one phase. A link whose receive clock edge lies away from th
 gets the same read point at every start, and a changed receive clock phase gets a fresh one. Any other
 start, whose samples saw entries in both phases, keeps the read point of the link, so a link whose receive
 clock edge lies close to a core edge and has not moved returns its words to the same rows. The kept read
-point then lies one or two cycles after the new early phase.
+point lies one cycle after the new early phase, or two cycles when the new early phase is the kept read
+phase. Close to a core edge, a start of a link that has not moved can still see all eight entries late,
+or all early. It then chooses afresh, so its read point can move by one cycle and its words by one row.
 
 Order markers are checked only on words with normal status, and an error-propagation word does not end a
 non-data period. When the slip threshold is reached, the word that completes it (order marker 1) opens the
