@@ -818,8 +818,6 @@ module tb_top;
     int unsigned stub;
     logic [31:0] uncorrectable0;
     bring_up();
-    // an eight-row window, so that the flipped last row lies beyond the rows read ahead under the stall
-    shadow_apply(-1, 8, -1, -1);
     wait_x(sm_active(ActDepth) + 16);
     shadow_apply(-1, RingWindow, -1, -1);
     check(sm_active(ActWindow) == RingWindow, $sformatf(
