@@ -185,11 +185,14 @@ the guard is latency that the chip adds, so the budget counts it (R2-3 stands).
      - With the guard at 0, the latest link that relocks one crossing later, slips one crossing late or
        leaves PRBS mode later than the reference cannot be readmitted without moving every other link.
      - high
-     - A restart keeps the link's read point, so unchanged transmitter timing returns to the same row. A
-       later return stays masked, is reported out of range and counted, and needs a realign-all. The
-       guard (``ALIGN_CONTROL``, 0 to 3) buys that margin with latency.
+     - A restart away from the core edges chooses the same read point again, and one whose pointer
+       samples see both phases keeps the link's read point, so unchanged transmitter timing returns to
+       the same row. A start within the jitter of a core edge whose eight samples are all late is the
+       exception (see the README's known issues). A later return stays masked, is reported out of range
+       and counted, and needs a realign-all. The guard (``ALIGN_CONTROL``, 0 to 3) buys that margin with
+       latency.
      - ``top_relock_latest`` (near-edge and mid-period phases, guard 0); ``top_late_slip`` (guard 0 and
-       2); ``aligner``
+       2); ``aligner``; ``link_rx`` (rows after restarts within the jitter of a core edge)
    * - DR-14
      - A guard of 3 pushed a link 63 crossings ahead of the latest to delay 66, outside the old range.
      - medium
