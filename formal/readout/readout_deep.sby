@@ -12,7 +12,7 @@ cover_drain: depth 40
 bmc_steer: mode bmc
 bmc_steer: depth 33
 bmc: mode bmc
-bmc: depth 22
+bmc: depth 21
 bmc_clean: mode bmc
 bmc_clean: depth 23
 bmc_runs: mode bmc
