@@ -9,11 +9,10 @@ TOP_TESTS := top_smoke top_throughput top_latency top_word_errors top_consecutiv
 # the taps slow every other test several times over
 TOP_SEU_TESTS := top_seu top_seu_double_copy
 # run again at seeds 2 and 3 by make test, each as top_<test>_seed2 and top_<test>_seed3
+# top_ring_error upsets a valid ring word at odd seeds and an empty one at even seeds
 TOP_SEEDED_TESTS := top_reg_midrun top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy \
-  top_seu top_phase_restart
+  top_seu top_phase_restart top_ring_error
 TOP_EXTRA_SEEDS := 2 3
-# odd seeds upset a valid ring word, even seeds an empty one
-TOP_SEEDED_TESTS += top_ring_error
 TESTS += top_model $(TOP_TESTS) $(TOP_SEU_TESTS) \
   $(foreach test,$(TOP_SEEDED_TESTS),$(foreach seed,$(TOP_EXTRA_SEEDS),$(test)_seed$(seed)))
 

@@ -135,66 +135,46 @@ laid out unit by unit.
 
 ## Known issues
 
-Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
+Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons. This is not release 1.0:
+the layouts below do not all meet the target, and the receiver misses the latency bound by up to the
+receive clock jitter in one case.
 
-- After an orbit-length change applied in crossing `A`, the row of `A + 1` is delivered with every link
-  errored instead of masked, and masking starts one row later than the specification gives. Windows that
-  hold that row report those links errored rather than masked in their header. `top_orbit_end` (seeds 1
-  to 3) and `top_shadow` fail on it.
-- `top_seu_double_copy` stops at a design checker after two-copy upsets of a link FIFO pointer or of the
-  fast-command register. The checkers assert invariants of the state that such an upset breaks, and the
-  specification states no outcome for the fast-command register, so the test does not yet show that every
-  accept still yields one fragment in order. Two-copy upsets of readout control state (matcher slots,
-  credits, runs, queue pointers, ring read state, builder state) can lose, duplicate or merge fragments or
-  stop the readout until a core reset, as the specification states, and are left out of the test.
-- Each unit still reads the voted crossing strobe and phase of the timing unit directly, one net of about
-  3,500 loads across the die. Taking a copy per unit through the voted register primitive is not built,
-  so one upset of that net reaches every unit in the same cycle.
-- The PRBS unit test fails in its line-coverage build (its checkers never lock), while it passes in its
-  own build and with `--coverage-user` alone. The cause has not been found. The pattern unit's coverage
-  comes from `top_prbs` and the other tests.
-- Layout covers five units (table above), and the other units miss the target or have not been laid out
-  again since this release's changes. The link receiver's row in the table is from before its new FIFO
-  read point and has not been run again.
-  - The control unit (17,263 cells before the spy port and PRBS counters) routed to no router DRC
-    violation, with setup +3.01 ns and hold +0.22 ns after global routing, but its last antenna repair
-    and the final timing had not finished.
-  - The pattern unit (now with the PRBS checkers and the spy) has not been laid out since it gained them.
-    Its earlier layout reached detailed routing with 48 router DRC violations at one mirrored macro corner.
-  - The latency buffer failed global routing (overflow 1,153) with setup -1.59 ns after clock-tree
-    synthesis. The event buffer reached detailed routing with setup -1.46 ns. In both the path runs from
-    a macro output through the 16 SECDED decoders into the OR of the ECC flags, and in the event buffer
-    the held row's valid and error bits are 0.5 to 0.64 ns short as well. Registering the per-link flags
-    before the OR, and the raw row before its decode, would remove these paths.
-  - The aligner has a wrapper but no layout. Its event pulses now go from the SECDED decode through a
-    16-way OR into the monitor in one cycle, which has not been timed.
+- A receiver start keeps the link's read point only when its eight pointer samples saw both phases, and
+  any other start chooses afresh. A kept read point can lie two cycles after an early phase 1, and the
+  trigger latency, measured from the nominal receive clock edge, then exceeds the specification's four
+  crossings by less than the jitter. `make top_phase_restart` moves 15 links through receive clock phases
+  near the row edge, near the mid-crossing edge and far from both, each restarted by loss of signal and an
+  rx reset, and fails at seeds 1 to 3 on 8 to 14 link steps over the bound by 1 to 19 ps with 20 ps of
+  jitter (at most 4.0008 crossings, none under the budget's six cycles).
+- A start at an unchanged receive clock phase within the jitter of a core edge whose eight samples are all
+  late chooses afresh one cycle later, and can move the link by a row. With the guard at 0 the latest link
+  then stays masked and out of range until a realign-all. `make link_rx` counts 2 such moves in 36
+  restarts within the jitter of a core edge over its six seeds. A fresh choice after a core reset or
+  re-phase whose samples are all late lies up to the jitter over eight cycles in the same way.
+XXX_SEU_DOUBLE
+- Layout covers the units in the table above, and the others miss the target or have not been laid out
+  again since this release's changes.
+XXX_LAYOUT
+  - The aligner (about 96,000 cells with its wrapper) has never been laid out. An estimate of its lane
+    alone (slow corner, no wires) puts its worst path at 8.7 ns, from the voted delay select through the
+    34-bit output multiplexer to the errored flag. Its event pulses go from the decode of the registered
+    code word through a 16-way OR into the monitor in one cycle, because the specification counts them in
+    the crossing of their row. That path has not been timed.
   - Paths between units are timed only in the synthesis estimate, which has no wires, and its hold
     failures on SRAM macro inputs are repaired only after clock-tree synthesis.
-- Only `top_smoke` has run on a netlist, and that was before this release's changes. The gate-level runs
-  used the stock IHP cell models in Icarus and the cells' Liberty functions in Verilator, with no timing
-  annotation.
-- The three readout invariants are proved only to depth 18. Induction on the readout harness fails within
-  six steps on the item framing assertions, because nothing ties the harness's row count of the open window
-  to the ring's read state, or the ring contents to the watched row. `make formal_deep` has not finished on
-  this machine (see above), so the drain of four windows is neither shown by cover nor checked.
+XXX_GLS
+- The readout ordering, event counter, restart mark and data properties are proved only to bounded
+  depths. Induction closes for the item framing, with the memories read freely, but not for the matcher's
+  descriptors, because nothing yet ties each open window slot to its accept. With 4 credits the general
+  bounded proofs reach depth 21 (23 without upsets), short of the drain of four windows at step 32, which
+  only the steered proof to depth 33 passes (`make formal_deep`).
 - The unbounded event buffer proof leaves every macro read free. It holds whatever the memories return, but
   says nothing about the data, which only the readout harness checks. The drain and offer bounds are not
-  inductive without a measure of the ring's remaining work, so they stay bounded. At depth 30 the second
-  window's worst case is reached at step 23.
+  inductive without a measure of the ring's remaining work, so they stay bounded.
 - Mutant m27 (the matcher's stale flag in a crossing without a row strobe) is waived, because the latency
-  buffer delivers one row in every crossing. Mutant m02 left the table when its line changed, and m31
-  was drawn in its place. After the link receiver, aligner, pattern and control changes every other
-  row's line is still in its file, many at a new line number that the runner finds by the line's text,
-  so no row left the table and no new draw was made. `draw.sh` still takes the stored line numbers as the
-  lines in use, so a later draw could pick a line that already carries a mutant.
-- A receiver FIFO start keeps the read point of the link unless the new pointer samples contradict it.
-  After a change of the receive clock phase without a re-phase or core reset, the kept read point can
-  lie one cycle later than a fresh choice would put it, and in the worst case the latency is then one
-  core cycle over the specification's eight. When all eight samples at a start after a core reset or
-  re-phase are late (a receive clock edge a few picoseconds before a core edge, with jitter), the read
-  point lies one cycle late in the same way, and later restarts keep it there so that the rows do not
-  move; the latency is then up to the jitter over eight cycles. `make link_rx` and `make top_latency`
-  measure latency from the nominal receive clock edge, within the 20 ps of jitter they apply.
+  buffer delivers one row in every crossing. Mutants m02 and m16 left the table when their lines changed,
+  and m31 and m32 were drawn in their places. The runner finds every other row's line by its text, many at
+  a new line number.
 - The reference model follows a realign-all only for links whose delay-line entry it knows from an
   earlier alignment. After a core reset, a re-phase or a receiver restart it waits for the hand-over,
   and the rows between the earliest end of that realign-all and the hand-over are not predicted.
@@ -206,7 +186,7 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
   or three words of each capture over I2C.
 - A ring double error that pushes a word past the truncation limit is checked in the model's own test
   only, and a run whose count fills is tested by forcing the count near its limit. No test reaches the
-  overflow path of the receiver FIFO.
+  overflow path of the receiver FIFO. Only single-bit upsets of the row ring's held code word are tested.
 - The latency-buffer checker compares sampled rows by an 8-bit tag per link and skips words that a double
   error made errored. The fast-command checker stops checking the crossing counter after a lost crossing
   until the next crossing-counter reset.
