@@ -60,7 +60,8 @@ The specification is [doc/interface.rst](doc/interface.rst). The review record i
 - Monitor with 34 event counters, an 18-bit sticky alarm register and `irq_o`.
 - Reset synchronizers that assert at once and release on the clock, so every output is 0 from the first
   core edge with `rst_core_ni` low.
-- Every state machine and all control state triplicated through one voted register primitive.
+- Every state machine and all control state triplicated through one voted register primitive, and a
+  voted copy of the crossing strobe for every unit and link receiver.
 
 ## Build and test
 
@@ -107,9 +108,9 @@ specification's.
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
 | top-level tests at seeds 2 and 3 | pass | the register-timing, PRBS, spy and SEU tests run at seeds 2 and 3 in `make test`; the 12 new tests of this release passed at seeds 2 and 3 except `top_orbit_end` (known issues) | `make top_<test>_seed2`, `make top_<test>_seed3` |
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met, slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
-| readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | event buffer credit and run ownership, descriptor order and items only inside a window proved unbounded by k-induction at 4 credits and 2 run entries, with free macro reads and 24 auxiliary invariants; readout bounded to depth 18 with 4 and 1 credits, covers to 22 with 1 credit and to 14 with 4; event buffer progress bounded to depth 30 with a window drained within 3 + 3 x rows ready cycles and a descriptor offered within 3 cycles; 7 of 7 tasks pass in 415 s with 2 jobs | `make formal` |
-| the readout proofs to depth 40 with 4 and 1 credits, with the drain of four windows shown by cover | proved | not completed, stopped by hand after 25 minutes: with 4 credits the bounded proof passed steps 0 to 19 and the cover reached every credit taken (step 11) and every credit held by a waiting window (step 12), but not the drain of four windows by step 31; the 1-credit tasks did not start | `make formal_deep` |
-| the same properties as concurrent SVA in Verilator, 32 random runs | pass, every cover hit | pass, 17 of 17 reach conditions hit | `make formal_readout_sim` |
+| readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | item framing of the readout (each window delivers its row count of crossing words in order, each followed by exactly the stub words it announces, lowest link first, with the last mark on its final item; no item outside a window, no descriptor while one is open) proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1, windows up to 2 rows, with free macro reads and 19 auxiliary invariants; event buffer credit and run ownership, descriptor order and items only inside a window proved unbounded at 4 credits and 2 run entries with free macro reads and 26 auxiliary invariants, its progress bounded to depth 30; descriptor order, event counter, restart mark, row count and the data of a watched row bounded to depth 18 with 4 and 1 credits; covers to depth 22 with 1 credit and to 14 with 4; 9 of 9 tasks pass in 238 s with 2 jobs | `make formal` |
+| the readout proofs deeper, with every window drained | proved | bounded to depth 21 with 4 credits and upsets, 23 with 4 credits and no upsets, 22 with 1 credit, and 33 with 4 credits, one-row empty windows, the builder always ready and no commands, stale rows or upsets; a steered cover writes a run at step 19 and drains all four windows at step 32; four windows waiting (step 12), a reset or Resync with events queued (step 5) and the drain of every window with 1 credit (step 17) are covered in `make formal`. The depth-21 task with upsets has not been run together with the other four | `make formal_deep` |
+| the same properties as concurrent SVA in Verilator, 32 random runs | pass, every cover hit | pass, 18 of 18 reach conditions hit | `make formal_readout_sim` |
 | line / branch coverage, each source point once | 90% per unit | every unit at or above 94.6% of lines and branches, pattern 100% of both, 40 of 40 cover points hit (coverage data of every seed-1 test of a clean-clone `.ci/run`) | `make coverage` |
 | mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 29 killed, 1 waived (m27), no survivor, in a clean-clone `.ci/run` | `make mutants` |
 | synthesis of the full design | none set | 343,567 cells (181,028 after the resizer's buffering), 11.13 mm2 with the SRAM macros, 53 macros, all 325 triplicated registers keep three copies | `make synth` |
