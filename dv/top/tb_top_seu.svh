@@ -730,18 +730,100 @@ endtask
 
 // The specification gives no guarantee of one fragment per accept until a core reset after a
 // two-copy upset of readout control state, and lets an upset of the crossing phase drop the byte of
-// one strobe, so those registers are left out here.
+// one strobe, so those registers are left out here. A two-copy upset of a unit's copy of the
+// crossing strobe and phase has the unprotected outcome of that unit for one cycle, which this test
+// does not cover.
 function automatic bit seu_double_copy_bounded(input string path);
   return !seu_path_has(path, "u_trigger_matcher") && !seu_path_has(path, "u_event_buffer") &&
-      !seu_path_has(path, "u_event_builder") && !seu_path_has(path, "u_flywheel");
+      !seu_path_has(path, "u_event_builder") && !seu_path_has(path, "u_flywheel") &&
+      !seu_path_has(path, "u_timing_copy") && !seu_path_has(path, "_timing.u_xing");
 endfunction
 
+// the link whose receiver holds the register, -1 for any other register
+function automatic int seu_receiver_link(input string path);
+  return seu_path_has(path, "u_link_rx") ? seu_path_index(path, "g_link") : -1;
+endfunction
+
+function automatic bit seu_fast_cmd_register(input string path);
+  return seu_path_has(path, "u_fast_cmd");
+endfunction
+
+function automatic bit seu_latency_register(input string path);
+  return seu_path_has(path, "u_latency_buffer");
+endfunction
+
+// Receiver, fast-command and latency-buffer checkers assert the undisturbed behaviour of the state that these upsets
+// change, so each is held off for a window after such an upset and the outcome is checked instead.
+// The scope list of $assertoff and $asserton is ignored by Verilator 5.052, which switches every
+// assertion, so the closed scopes are switched on first and the open ones off after. Every assertion
+// is then off while any window is open.
+localparam int SeuQuietCrossings = 64;
+localparam int SeuFastCmdLink = -1;
+localparam int SeuLatencyLink = -2;
+
+int seu_quiet_link[NumLinks];
+int seu_quiet_fast_cmd = 0;
+int seu_quiet_latency = 0;
+event seu_quiet_on;
+event seu_quiet_off;
+
+for (genvar n = 0; n < NumLinks; n++) begin : g_seu_quiet
+  always @(seu_quiet_on)
+    if (seu_quiet_link[n] == 0)
+      $asserton(0, u_dut.g_link[n].u_link_rx.u_link_rx_chk);
+  always @(seu_quiet_off)
+    if (seu_quiet_link[n] > 0)
+      $assertoff(0, u_dut.g_link[n].u_link_rx.u_link_rx_chk);
+end
+
+always @(seu_quiet_on) if (seu_quiet_fast_cmd == 0) $asserton(0, u_dut.u_fast_cmd.u_fast_cmd_chk);
+always @(seu_quiet_off)
+  if (seu_quiet_fast_cmd > 0)
+    $assertoff(0, u_dut.u_fast_cmd.u_fast_cmd_chk);
+
+always @(seu_quiet_on)
+  if (seu_quiet_latency == 0)
+    $asserton(0, u_dut.u_latency_buffer.u_latency_buffer_chk);
+always @(seu_quiet_off)
+  if (seu_quiet_latency > 0)
+    $assertoff(0, u_dut.u_latency_buffer.u_latency_buffer_chk);
+
+task automatic seu_quiet_apply();
+  ->seu_quiet_on;
+  #1;
+  ->seu_quiet_off;
+  #1;
+endtask
+
+// opens the window of a link receiver, of the fast-command decoder (SeuFastCmdLink) or of the
+// latency buffer (SeuLatencyLink) before the upset, and closes it the given crossings later
+task automatic seu_quiet_open(input int link, input int crossings);
+  if (link == SeuFastCmdLink) seu_quiet_fast_cmd++;
+  else if (link == SeuLatencyLink) seu_quiet_latency++;
+  else seu_quiet_link[link]++;
+  seu_quiet_apply();
+  fork
+    begin
+      wait_x(crossings);
+      if (link == SeuFastCmdLink) seu_quiet_fast_cmd--;
+      else if (link == SeuLatencyLink) seu_quiet_latency--;
+      else seu_quiet_link[link]--;
+      seu_quiet_apply();
+    end
+  join_none
+endtask
+
 // two copies of one bit of one register, which the vote cannot correct, under traffic; fragment
-// count, form and progress are checked
+// count, form and progress are checked, and after receiver upsets the readmission of the link
 task automatic test_seu_double_copy();
   int eligible[$];
-  int picks, copies, spacing, id;
-  longint edge_ps;
+  int fast_cmd_eligible[$];
+  int picks, copies, spacing, id, link, fast_cmd_upsets;
+  longint edge_ps, last_receiver;
+  longint receiver_upset[NumLinks];
+  logic [31:0] d[];
+  bit ok;
+  longint cap, start;
   if (!$value$plusargs("seed=%d", seu_rng)) seu_rng = 1;
   seu_rng = seu_rng * 32'h7A3D_2E91 + 32'h5BD1_E995;
   bring_up();
@@ -756,22 +838,75 @@ task automatic test_seu_double_copy();
   accept_ppm = 25000;
   wait_x(500);
   sm_seu_set_relaxed(1);
-  picks   = 40;
+  picks = 40;
   spacing = 400;
+  fast_cmd_upsets = 0;
+  last_receiver = -1;
+  for (int n = 0; n < NumLinks; n++) receiver_upset[n] = -1;
+  foreach (eligible[i])
+    if (seu_fast_cmd_register(tb_seu_pkg::paths[eligible[i]]))
+      fast_cmd_eligible.push_back(eligible[i]);
   for (int i = 0; i < picks && eligible.size() > 0; i++) begin
     id = eligible[xorshift(seu_rng)%eligible.size()];
+    // the last pick is a fast-command register, so that the outcome of such an upset is always seen
+    if (i == picks - 1 && fast_cmd_eligible.size() > 0)
+      id = fast_cmd_eligible[xorshift(seu_rng)%fast_cmd_eligible.size()];
     copies = 3 << (xorshift(seu_rng) % 2);
     if (copies == 6 && xorshift(seu_rng) % 2 == 0) copies = 5;
+    link = seu_receiver_link(tb_seu_pkg::paths[id]);
+    if (link >= 0) begin
+      seu_quiet_open(link, SeuQuietCrossings);
+      receiver_upset[link] = w_now;
+      last_receiver = w_now;
+    end else if (seu_fast_cmd_register(tb_seu_pkg::paths[id])) begin
+      seu_quiet_open(SeuFastCmdLink, SeuQuietCrossings);
+      fast_cmd_upsets++;
+    end else if (seu_latency_register(tb_seu_pkg::paths[id])) begin
+      // rows of other crossings or a wrong stale marking for up to D crossings, restored after
+      seu_quiet_open(SeuLatencyLink, sm_active(ActDepth) + SeuQuietCrossings);
+    end
     tb_seu_pkg::upset(id, copies, int'(xorshift(seu_rng) % tb_seu_pkg::widths[id]), edge_ps);
     $display("[tb] crossing %0d: copies %03b of %s upset", w_now, copies[2:0],
              tb_seu_pkg::paths[id]);
     wait_x(spacing + int'(xorshift(seu_rng) % spacing));
   end
   accept_ppm = 0;
-  drain(20000);
+
+  // a decoder upset can lose or add the accept of its crossing, and an event-counter upset moves the
+  // count on, so each may leave one accept of the model without a fragment or one event number skipped
+  start = w_now;
+  while (sm_pending() > fast_cmd_upsets && w_now - start < 20000) wait_x(16);
+  wait_x(sm_active(ActDepth) + 200);
+  check(sm_pending() <= fast_cmd_upsets, $sformatf(
+        "%0d accepts without a fragment after %0d fast-command upsets",
+        sm_pending(),
+        fast_cmd_upsets
+        ));
   $display(
       "[tb] %0d fragments after the first upset, %0d event-counter jumps, %0d descriptor errors, %0d lost",
       sm_seu_relaxed_stat(RelaxedFragments), sm_seu_relaxed_stat(RelaxedEvtJumps),
       sm_seu_relaxed_stat(RelaxedDescriptor), sm_seu_relaxed_stat(RelaxedLost));
   check(sm_seu_relaxed_stat(RelaxedFragments) > 0, "fragments after the first upset");
+  check(sm_seu_relaxed_stat(RelaxedEvtJumps) <= fast_cmd_upsets, $sformatf(
+        "%0d event-number jumps after %0d fast-command upsets",
+        sm_seu_relaxed_stat(
+            RelaxedEvtJumps
+        ),
+        fast_cmd_upsets
+        ));
+
+  // a receiver upset restarts at most its link, which the normal search readmits
+  if (last_receiver >= 0) begin
+    wait_until(last_receiver + 2 * sm_active(ActOrbit) + 1000);
+    u_i2c.reg_read(RegLinkStatusBase, NumLinks, d, ok, cap);
+    check(ok, "I2C burst read of LINK_STATUS");
+    for (int n = 0; n < NumLinks; n++)
+    if (receiver_upset[n] >= 0)
+      check(ok && d[n][9:8] == 2'd1, $sformatf(
+            "link %0d aligned again after its receiver upset in crossing %0d (LINK_STATUS %08x)",
+            n,
+            receiver_upset[n],
+            ok ? d[n] : 32'h0
+            ));
+  end
 endtask
