@@ -152,7 +152,14 @@ receive clock jitter in one case.
   then stays masked and out of range until a realign-all. `make link_rx` counts 2 such moves in 36
   restarts within the jitter of a core edge over its six seeds. A fresh choice after a core reset or
   re-phase whose samples are all late lies up to the jitter over eight cycles in the same way.
-XXX_SEU_DOUBLE
+- `top_seu_double_copy` checks the specified outcome of two-copy upsets of the link receivers, the
+  fast-command decoder and the latency buffer, with the design's assertions held off for 64 crossings
+  after each (`D + 64` for the latency buffer). Verilator 5.052 ignores the scope given to `$assertoff`, so
+  every assertion of the design is off in those windows, and the model then checks fragment form, CRC,
+  count and order, not contents. Two-copy upsets of readout control state (matcher slots, credits, runs,
+  queue pointers, ring read state, builder state) and of the per-unit strobe copies can lose, duplicate or
+  merge fragments or stop the readout until a core reset, as the specification states, and are left out
+  of the test.
 - Layout covers the units in the table above, and the others miss the target or have not been laid out
   again since this release's changes.
 XXX_LAYOUT
