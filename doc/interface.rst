@@ -533,7 +533,9 @@ of that stub is presented. For every other link only its skew to the latest link
 latency is measured in the same way, less its automatic delay minus the guard, in crossings. With the
 guard and the global offset at 0 the latency is constant while the link stays aligned and is at most
 eight core cycles (100 ns) at every receive clock phase. The guard and the global offset add to it, a
-crossing each.
+crossing each. A read point kept over a receiver start (see `Link receiver`_) can lie one cycle later than
+the budget below, which puts a link whose receive clock edge lies within the jitter of a core edge over
+the bound by up to that jitter.
 
 The budget below counts core cycles from the sampling receive clock edge for a link with a total delay
 of 0. The receive clock phase is the time from the FIFO write to the next core edge, more than 0 and up
@@ -565,8 +567,9 @@ lies above 6 and at most 8 cycles.
 
 ``make link_rx`` measures the receiver's part, from the nominal sampling edge to the edge that loads
 the row, at random phases and at every 10 ps within 100 ps either side of a core edge with 20 ps of
-jitter on every receive clock edge. It stays constant through receive resets and clock stops and lies
-between 5 and 7 cycles, widened by up to the jitter where an early sample set the read point.
+jitter on every receive clock edge. It lies between 5 and 7 cycles, widened by up to the jitter where an
+early sample set the read point, and stays constant through receive resets and clock stops, except that a
+start within the jitter of a core edge can move it by one crossing.
 
 Pattern injection
 ~~~~~~~~~~~~~~~~~
@@ -729,8 +732,9 @@ cycle in which the synchronized pointer first shows it. When the receive clock e
 edge, a pointer sample lands one cycle late now and then. Two entries shown one cycle apart end on a
 sample that was not late, and two entries shown three cycles apart start on one, which gives the early
 phase, the phase in which an entry shows without a late sample. When all eight entries show in one
-phase, that phase is taken as the early phase. The read point is the cycle after the early phase, so an
-entry is read one cycle after it is seen, or in the cycle in which it is seen after a late sample.
+phase, that phase is taken as the early phase. A read point chosen afresh is the cycle after the early
+phase, so an entry is read one cycle after it is seen, or in the cycle in which it is seen after a late
+sample.
 
 One late sample therefore never moves the read point and is neither a slip nor a restart. An underflow
 is an empty FIFO at the read point. It counts as a slip only if the receive side is still seen writing

@@ -122,8 +122,9 @@ module sey_roc_top
       .seu_o             (fcmd_seu)
   );
 
-  // Every unit takes its own copy of the crossing strobe and phase, so that no net carries their
-  // fan-out across the die and one upset cannot step all three copies of a unit's state.
+  // Every unit takes its own voted copy of the crossing strobe, so that the strobe's fan-out is
+  // split by unit and an upset of one flop cannot step all three copies of a unit's state. The
+  // copies share the flywheel's next-state and stretch nets, which are voted upstream.
   logic aligner_timing_seu;
   logic pattern_timing_seu;
   logic latency_timing_seu;

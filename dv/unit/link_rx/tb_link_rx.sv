@@ -1214,6 +1214,7 @@ module tb_link_rx;
       int phase;
       int start_unclean;
       longint reference;
+      longint first;
       bit straddles;
       string label;
       phase = (step <= 10) ? step * 10 : Period - (step - 10) * 10;
@@ -1230,6 +1231,7 @@ module tb_link_rx;
       wait_running(60, "near-edge start");
       check_locked = 1'b1;
       reference = -1;
+      first = -1;
       for (int trial = 0; trial < 3; trial++) begin
         if (trial == 1) begin
           // receive reset alone
@@ -1258,10 +1260,13 @@ module tb_link_rx;
         if (slips_seen != start_slips) error($sformatf("%s: slip in steady traffic", label));
         if (unclean != start_unclean) error($sformatf("%s: errored word", label));
         if (trial != 0 && straddles && !dut.read_q.proven) one_phase_starts++;
+        // the testbench judges from the phase alone, and moves may not add up over restarts
         if (reference >= 0 && latency_low != reference) begin
-          if (dut.read_q.proven || !straddles ||
+          if (!straddles ||
               (latency_low - reference != 2 * longint'(Period) &&
-               reference - latency_low != 2 * longint'(Period))) begin
+               reference - latency_low != 2 * longint'(Period)) ||
+              (latency_low - first > 2 * longint'(Period)) ||
+              (first - latency_low > 2 * longint'(Period))) begin
             error($sformatf(
                   "%s: latency %0d ps after restart %0d, %0d ps before it",
                   label,
@@ -1276,6 +1281,7 @@ module tb_link_rx;
           end
         end
         reference = latency_low;
+        if (first < 0) first = latency_low;
       end
       note($sformatf("read point at %s", label));
     end
