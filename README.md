@@ -106,7 +106,7 @@ specification's.
 | crossings with `throttle_o` set in that run | under 1% | 0.000% | `make top_throughput` |
 | trigger latency, guard and offset 0, from the rx edge of a stub's second word to its frame: latest link, and every other link less its skew; every rx phase, 10 ps steps within 100 ps of each core edge, 20 ps jitter | constant, at most 4 crossings | constant per link; latest link 3.0012 to 3.4972 crossings (75.0 to 87.4 ns), other links 2.9996 to 3.9992 crossings (75.0 to 100.0 ns) | `make top_latency` |
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
-| top-level tests at seeds 2 and 3 | pass | the register-timing, PRBS, spy and SEU tests run at seeds 2 and 3 in `make test`; the 12 new tests of this release passed at seeds 2 and 3 except `top_orbit_end` (known issues) | `make top_<test>_seed2`, `make top_<test>_seed3` |
+| top-level tests at seeds 2 and 3 | pass | the register-timing, orbit-change, PRBS, spy, SEU, ring-error and phase-restart tests run at seeds 2 and 3 in `make test`; all pass except `top_phase_restart` (known issues) | `make top_<test>_seed2`, `make top_<test>_seed3` |
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met, slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
 | readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | item framing of the readout (each window delivers its row count of crossing words in order, each followed by exactly the stub words it announces, lowest link first, with the last mark on its final item; no item outside a window, no descriptor while one is open) proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1, windows up to 2 rows, with free macro reads and 19 auxiliary invariants; event buffer credit and run ownership, descriptor order and items only inside a window proved unbounded at 4 credits and 2 run entries with free macro reads and 26 auxiliary invariants, its progress bounded to depth 30; descriptor order, event counter, restart mark, row count and the data of a watched row bounded to depth 18 with 4 and 1 credits; covers to depth 22 with 1 credit and to 14 with 4; 9 of 9 tasks pass in 238 s with 2 jobs | `make formal` |
 | the readout proofs deeper, with every window drained | proved | bounded to depth 21 with 4 credits and upsets, 23 with 4 credits and no upsets, 22 with 1 credit, and 33 with 4 credits, one-row empty windows, the builder always ready and no commands, stale rows or upsets; a steered cover writes a run at step 19 and drains all four windows at step 32; four windows waiting (step 12), a reset or Resync with events queued (step 5) and the drain of every window with 1 credit (step 17) are covered in `make formal`. The depth-21 task with upsets has not been run together with the other four | `make formal_deep` |
@@ -146,7 +146,7 @@ receive clock jitter in one case.
   crossings by less than the jitter. `make top_phase_restart` moves 15 links through receive clock phases
   near the row edge, near the mid-crossing edge and far from both, each restarted by loss of signal and an
   rx reset, and fails at seeds 1 to 3 on 8 to 14 link steps over the bound by 1 to 19 ps with 20 ps of
-  jitter (at most 4.0008 crossings, none under the budget's six cycles).
+  jitter (at most 4.0008 crossings, and no link under six cycles).
 - A start at an unchanged receive clock phase within the jitter of a core edge whose eight samples are all
   late chooses afresh one cycle later, and can move the link by a row. With the guard at 0 the latest link
   then stays masked and out of range until a realign-all. `make link_rx` counts 2 such moves in 36
@@ -192,6 +192,11 @@ XXX_GLS
   specification does not give the word layout of each memory. A descriptor upset is skipped when the
   descriptor cannot be picked out, which happened 3 times over seeds 1 to 3. The spy test reads only two
   or three words of each capture over I2C.
+- A row that the event buffer reads ahead waits on the ring macro's output across write cycles, for as
+  long as the ring stays idle. This relies on a write without write-through leaving the macro output
+  unchanged, which the macro's operation table implies and its behavioural model does, but its datasheet
+  does not state. An upset of a ring row after it was read ahead is neither seen nor counted, and no test
+  reaches that case.
 - A ring double error that pushes a word past the truncation limit is checked in the model's own test
   only, and a run whose count fills is tested by forcing the count near its limit. No test reaches the
   overflow path of the receiver FIFO. Only single-bit upsets of the row ring's held code word are tested.
