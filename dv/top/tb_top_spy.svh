@@ -1,7 +1,10 @@
 // spy capture
 
-// spy RAM macro, from the elaborated hierarchy since the RTL source gives it no name
+// spy RAM macro, from the elaborated hierarchy since the RTL source gives it no name; the
+// flattened netlist has no such hierarchy
+`ifndef SEY_GLS
 `define SEY_TB_SPY_MACRO u_dut.u_pattern.u_spy.u_ram.gen_tile[0].gen_macro.u_macro
+`endif
 
 import "DPI-C" function void sm_spy_data_read(input longint w);
 import "DPI-C" function int unsigned sm_spy_addr_reg();
