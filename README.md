@@ -74,10 +74,9 @@ make -j$(nproc) lint test elab
 make formal coverage mutants
 ```
 
-`.ci/run` runs the second line's three targets side by side. From a clean clone on this 8-core machine
-the first line took 29 minutes and the three sign-off targets about 55 more, `make coverage` the longest;
-coverage has since left out the reruns of top tests at seeds 2 and 3, and the whole run has not been
-timed again.
+`.ci/run` runs the second line's three targets side by side. From a clean clone with an empty HOME on
+this 8-core machine, with unit layouts running beside it, the whole run took 73 minutes: 31 for the first
+line and 42 for the sign-off targets, `make coverage` the longest.
 
 | target | what it runs |
 | --- | --- |
@@ -111,13 +110,13 @@ specification's.
 | readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | item framing of the readout (each window delivers its row count of crossing words in order, each followed by exactly the stub words it announces, lowest link first, with the last mark on its final item; no item outside a window, no descriptor while one is open) proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1, windows up to 2 rows, with free macro reads and 19 auxiliary invariants; event buffer credit and run ownership, descriptor order and items only inside a window proved unbounded at 4 credits and 2 run entries with free macro reads and 26 auxiliary invariants, its progress bounded to depth 30; descriptor order, event counter, restart mark, row count and the data of a watched row bounded to depth 18 with 4 and 1 credits; covers to depth 22 with 1 credit and to 14 with 4; 9 of 9 tasks pass in 238 s with 2 jobs | `make formal` |
 | the readout proofs deeper, with every window drained | proved | bounded to depth 21 with 4 credits and upsets, 23 with 4 credits and no upsets, 22 with 1 credit, and 33 with 4 credits, one-row empty windows, the builder always ready and no commands, stale rows or upsets; a steered cover writes a run at step 19 and drains all four windows at step 32; four windows waiting (step 12), a reset or Resync with events queued (step 5) and the drain of every window with 1 credit (step 17) are covered in `make formal`. The depth-21 task with upsets has not been run together with the other four | `make formal_deep` |
 | the same properties as concurrent SVA in Verilator, 32 random runs | pass, every cover hit | pass, 18 of 18 reach conditions hit | `make formal_readout_sim` |
-| line / branch coverage, each source point once | 90% per unit | every unit at or above 94.6% of lines and branches, pattern 100% of both, 40 of 40 cover points hit (coverage data of every seed-1 test of a clean-clone `.ci/run`) | `make coverage` |
+| line / branch coverage, each source point once | 90% per unit | every unit at or above 95.2% of lines and branches (the aligner's branches the lowest), 43 of 43 cover points hit (coverage data of every seed-1 test of a clean-clone `.ci/run`) | `make coverage` |
 | mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 29 killed, 1 waived (m27), no survivor, in a clean-clone `.ci/run` | `make mutants` |
 | synthesis of the full design | none set | 349,596 cells (184,459 after the resizer's buffering), 11.24 mm2 with the SRAM macros, 53 macros, all 346 triplicated registers keep three copies | `make synth` |
 | timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +4.70 / +6.92 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold path ends on an SRAM macro input, and hold is repaired only after clock-tree synthesis | `make synth` |
-| netlist started from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass, 1,777 trigger frames and stream words equal to the RTL's | `make gls_reset` |
+| netlist started from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass, 1,777 trigger frames and stream words equal to the RTL's (this release's netlist) | `make gls_reset` |
 | RTL from random state in Verilator, reset pins low from power-up, 40 edges held, then a reset asserted between two edges | every output 0 from the first core edge with `rst_core_ni` low | 384 passed, 0 failed at seeds 1, 2 and 3 | `make reset_edge` |
-| `top_smoke` on the netlist (flattened to its cell functions, Verilator, random initial state) | pass | not run on this release's netlist; the netlist before this release passed with 55,147 checks, 0 failed | `make gls_smoke` |
+| `top_smoke` on the netlist (flattened to its cell functions, Verilator, random initial state) | pass | 55,177 passed, 0 failed | `make gls_smoke` |
 
 Unit layouts, stock OpenROAD flow to a routed layout with extracted parasitics, 80 MHz, 4 ns maximum and
 1 ns minimum delay on every port (`make pnr UNIT=<unit>`). The target is no negative slack, every net
@@ -125,14 +124,17 @@ routed and no DRC violation.
 
 | unit | standard cells | setup slow / fast | hold slow / fast | unrouted nets | router DRC |
 | --- | --- | --- | --- | --- | --- |
+| latency_buffer (11 macros) | 17,369 | +0.30 / +5.22 ns | +0.45 / +0.10 ns | 0 | 0 |
+| link_rx, one instance | 4,280 | +3.65 / +4.17 ns | +0.44 / +0.18 ns | 0 | 0 |
 | trigger_matcher | 17,188 | +2.88 / +3.89 ns | +0.47 / +0.19 ns | 0 | 0 |
 | selector | 7,186 | +1.19 / +5.67 ns | +0.50 / +0.21 ns | 0 | 0 |
 | fast_cmd | 1,229 | +2.97 / +3.91 ns | +0.72 / +0.29 ns | 0 | 0 |
 | event_builder | 4,065 | +0.95 / +3.94 ns | +0.49 / +0.20 ns | 0 | 0 |
-| link_rx, one instance | 3,799 | +2.38 / +3.65 ns | +0.46 / +0.19 ns | 0 | 0 |
 
-The full top (about 160,000 cells after buffering, 52 SRAM macros) is past the 40,000-cell limit and is
-laid out unit by unit.
+The full top (about 184,000 cells after buffering, 53 SRAM macros) is past the 40,000-cell limit and is
+laid out unit by unit. The latency buffer and link receiver rows are from this release's RTL and
+wrappers, which bring every configuration field to a port, and no antenna violation remained in them. The other rows were laid out before this release, with the earlier wrappers, and the fast-command
+unit before it gained the next-state and stretch outputs of the strobe copies.
 
 ## Known issues
 
@@ -160,9 +162,19 @@ receive clock jitter in one case.
   queue pointers, ring read state, builder state) and of the per-unit strobe copies can lose, duplicate or
   merge fragments or stop the readout until a core reset, as the specification states, and are left out
   of the test.
-- Layout covers the units in the table above, and the others miss the target or have not been laid out
-  again since this release's changes.
-XXX_LAYOUT
+- Layout covers the units in the table above. The others miss the target or have not been laid out
+  since this release's changes.
+  - The pattern unit (ten pattern macros and the spy macro) misses the target after two attempts. With
+    automatic macro placement 252 macro pins lay off the routing grid, and the first detailed-routing pass
+    left 22,338 violations, where the run was stopped. A hand floorplan like the latency buffer's did not
+    converge in global routing (overflow 420 to 835 at the macro side edges and between the backs of two
+    rows, many of them port nets). The best figure is its layout before the PRBS checkers and the spy,
+    with 48 router DRC violations at one mirrored macro corner.
+  - The control unit (17,263 cells before the spy port and PRBS counters) routed to no router DRC
+    violation, with setup +3.01 ns and hold +0.22 ns after global routing, but its last antenna repair
+    and the final timing had not finished, and it has not been laid out again.
+  - The event buffer (fifteen macros, placed like the latency buffer's) routed with no router DRC
+    violation on this release's RTL, but its timing after routing was not yet reported.
   - The aligner (about 96,000 cells with its wrapper) has never been laid out. An estimate of its lane
     alone (slow corner, no wires) puts its worst path at 8.7 ns, from the voted delay select through the
     34-bit output multiplexer to the errored flag. Its event pulses go from the decode of the registered
@@ -170,7 +182,8 @@ XXX_LAYOUT
     the crossing of their row. That path has not been timed.
   - Paths between units are timed only in the synthesis estimate, which has no wires, and its hold
     failures on SRAM macro inputs are repaired only after clock-tree synthesis.
-XXX_GLS
+- The gate-level runs used the stock IHP cell models in Icarus and the cells' Liberty functions in
+  Verilator, with no timing annotation.
 - The readout ordering, event counter, restart mark and data properties are proved only to bounded
   depths. Induction closes for the item framing, with the memories read freely, but not for the matcher's
   descriptors, because nothing yet ties each open window slot to its accept. With 4 credits the general
