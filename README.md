@@ -125,6 +125,7 @@ routed and no DRC violation.
 | unit | standard cells | setup slow / fast | hold slow / fast | unrouted nets | router DRC |
 | --- | --- | --- | --- | --- | --- |
 | latency_buffer (11 macros) | 17,369 | +0.30 / +5.22 ns | +0.45 / +0.10 ns | 0 | 0 |
+| event_buffer (15 macros) | 25,373 | +0.44 / +2.85 ns | +0.47 / +0.09 ns | 0 | 0 |
 | link_rx, one instance | 4,280 | +3.65 / +4.17 ns | +0.44 / +0.18 ns | 0 | 0 |
 | trigger_matcher | 17,188 | +2.88 / +3.89 ns | +0.47 / +0.19 ns | 0 | 0 |
 | selector | 7,186 | +1.19 / +5.67 ns | +0.50 / +0.21 ns | 0 | 0 |
@@ -132,8 +133,10 @@ routed and no DRC violation.
 | event_builder | 4,065 | +0.95 / +3.94 ns | +0.49 / +0.20 ns | 0 | 0 |
 
 The full top (about 184,000 cells after buffering, 53 SRAM macros) is past the 40,000-cell limit and is
-laid out unit by unit. The latency buffer and link receiver rows are from this release's RTL and
-wrappers, which bring every configuration field to a port, and no antenna violation remained in them. The other rows were laid out before this release, with the earlier wrappers, and the fast-command
+laid out unit by unit. The latency buffer, event buffer and link receiver rows are from this release's
+RTL and wrappers, which bring every configuration field to a port, and no antenna violation remained in
+them. The two buffers place their macros by hand (`syn/macro_place.tcl`) in pairs of rows whose pin
+edges face a shared channel. The other rows were laid out before this release, with the earlier wrappers, and the fast-command
 unit before it gained the next-state and stretch outputs of the strobe copies.
 
 ## Known issues
@@ -173,8 +176,6 @@ receive clock jitter in one case.
   - The control unit (17,263 cells before the spy port and PRBS counters) routed to no router DRC
     violation, with setup +3.01 ns and hold +0.22 ns after global routing, but its last antenna repair
     and the final timing had not finished, and it has not been laid out again.
-  - The event buffer (fifteen macros, placed like the latency buffer's) routed with no router DRC
-    violation on this release's RTL, but its timing after routing was not yet reported.
   - The aligner (about 96,000 cells with its wrapper) has never been laid out. An estimate of its lane
     alone (slow corner, no wires) puts its worst path at 8.7 ns, from the voted delay select through the
     34-bit output multiplexer to the errored flag. Its event pulses go from the decode of the registered
