@@ -126,6 +126,7 @@ routed and no DRC violation.
 | --- | --- | --- | --- | --- | --- |
 | latency_buffer (11 macros) | 17,369 | +0.30 / +5.22 ns | +0.45 / +0.10 ns | 0 | 0 |
 | event_buffer (15 macros) | 25,373 | +0.44 / +2.85 ns | +0.47 / +0.09 ns | 0 | 0 |
+| control (slow control and monitor) | 20,018 | +3.18 / +6.34 ns | +0.49 / +0.20 ns | 0 | 0 |
 | link_rx, one instance | 4,280 | +3.65 / +4.17 ns | +0.44 / +0.18 ns | 0 | 0 |
 | trigger_matcher | 17,188 | +2.88 / +3.89 ns | +0.47 / +0.19 ns | 0 | 0 |
 | selector | 7,186 | +1.19 / +5.67 ns | +0.50 / +0.21 ns | 0 | 0 |
@@ -133,8 +134,8 @@ routed and no DRC violation.
 | event_builder | 4,065 | +0.95 / +3.94 ns | +0.49 / +0.20 ns | 0 | 0 |
 
 The full top (about 184,000 cells after buffering, 53 SRAM macros) is past the 40,000-cell limit and is
-laid out unit by unit. The latency buffer, event buffer and link receiver rows are from this release's
-RTL and wrappers, which bring every configuration field to a port, and no antenna violation remained in
+laid out unit by unit. The latency buffer, event buffer, control and link receiver rows are from this
+release's RTL and wrappers, which bring every configuration field to a port, and no antenna violation remained in
 them. The two buffers place their macros by hand (`syn/macro_place.tcl`) in pairs of rows whose pin
 edges face a shared channel. The other rows were laid out before this release, with the earlier
 wrappers, and the fast-command unit before it gained the next-state and stretch outputs of the strobe
@@ -174,9 +175,6 @@ receive clock jitter in one case.
     converge in global routing (overflow 420 to 835 at the macro side edges and between the backs of two
     rows, many of them port nets). The best figure is its layout before the PRBS checkers and the spy,
     with 48 router DRC violations at one mirrored macro corner.
-  - The control unit (17,263 cells before the spy port and PRBS counters) routed to no router DRC
-    violation, with setup +3.01 ns and hold +0.22 ns after global routing, but its last antenna repair
-    and the final timing had not finished, and it has not been laid out again.
   - The aligner (about 96,000 cells with its wrapper) has never been laid out. An estimate of its lane
     alone (slow corner, no wires) puts its worst path at 8.7 ns, from the voted delay select through the
     34-bit output multiplexer to the errored flag. Its event pulses go from the decode of the registered
