@@ -135,8 +135,8 @@ routed and no DRC violation.
 
 The full top (about 184,000 cells after buffering, 53 SRAM macros) is past the 40,000-cell limit and is
 laid out unit by unit. The latency buffer, event buffer, control and link receiver rows are from this
-release's RTL and wrappers, which bring every configuration field to a port, and no antenna violation remained in
-them. The two buffers place their macros by hand (`syn/macro_place.tcl`) in pairs of rows whose pin
+release's RTL and wrappers, which bring every configuration field to a port, and no antenna violation
+remained in them. The two buffers place their macros by hand (`syn/macro_place.tcl`) in pairs of rows whose pin
 edges face a shared channel. The other rows were laid out before this release, with the earlier
 wrappers, and the fast-command unit before it gained the next-state and stretch outputs of the strobe
 copies.
