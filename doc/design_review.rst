@@ -98,7 +98,8 @@ First review
      - Latency is measured from the pins less the alignment delay and must be at most four crossings.
        The FIFO starts one entry deep and short delays are served from registers. The third review
        reversed the part that left the guard out of the four crossings (DR-12, DR-13).
-     - ``top_latency``; ``link_rx`` (receiver latency at five rx clock phases)
+     - ``top_latency``; ``link_rx`` (receiver latency at five rx clock phases across the period, 21
+       phases within 100 ps of a core edge with jitter, and a random phase for each seed)
 
 Second review
 -------------
@@ -134,7 +135,8 @@ Second review
        started one entry deep, one cycle in the aligner with short delays served from registers, two in
        the pattern multiplexer and selector, one output register. The guard stays part of the alignment
        delay that DR-11 subtracts.
-     - ``top_latency``; ``link_rx`` (receiver latency at five rx clock phases)
+     - ``top_latency``; ``link_rx`` (receiver latency at five rx clock phases across the period, 21
+       phases within 100 ps of a core edge with jitter, and a random phase for each seed)
    * - R2-4
      - A frozen transmitter repeating one stub matched the crossing LSBs every fourth crossing, never
        reached the consecutive-error count and sent a false top-quality stub every fourth crossing.
