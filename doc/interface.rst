@@ -534,8 +534,8 @@ latency is measured in the same way, less its automatic delay minus the guard, i
 guard and the global offset at 0 the latency is constant while the link stays aligned and is at most
 eight core cycles (100 ns) at every receive clock phase. The guard and the global offset add to it, a
 crossing each. A read point kept over a receiver start (see `Link receiver`_) can lie one cycle later than
-the budget below, which puts a link whose receive clock edge lies within the jitter of a core edge over
-the bound by up to that jitter.
+the budget below, and so can one chosen afresh from samples that all landed late. Either puts a link
+whose receive clock edge lies within the jitter of a core edge over the bound by up to that jitter.
 
 The budget below counts core cycles from the sampling receive clock edge for a link with a total delay
 of 0. The receive clock phase is the time from the FIFO write to the next core edge, more than 0 and up
@@ -568,8 +568,10 @@ lies above 6 and at most 8 cycles.
 ``make link_rx`` measures the receiver's part, from the nominal sampling edge to the edge that loads
 the row, at random phases and at every 10 ps within 100 ps either side of a core edge with 20 ps of
 jitter on every receive clock edge. It lies between 5 and 7 cycles, widened by up to the jitter where an
-early sample set the read point, and stays constant through receive resets and clock stops, except that a
-start within the jitter of a core edge can move it by one crossing.
+early sample set the read point, and stays constant through receive resets and clock stops, except in
+the two cases of `Link receiver`_ in which a start moves it by one crossing. The test also holds the
+samples of restarts at the row edge on one side of the core edge, for twelve entries, which must keep
+the latency, and for a whole start, which must choose afresh.
 
 Pattern injection
 ~~~~~~~~~~~~~~~~~
@@ -725,13 +727,13 @@ words sampled at the pins up to the end of the crossing in which a restart begin
 sent, errored or masked. Later words are never delivered as sent before the link is readmitted.
 An overflow or underflow is a slip: it is counted, reported to the aligner and restarts the FIFO.
 
-The core side reads one entry in every crossing, in a core cycle of the crossing that it chooses when
-the FIFO starts, and holds the word for the aligner until the cycle after xing. After the acknowledge
-it follows the write pointer and notes, for each of the next eight entries, the crossing phase of the
-cycle in which the synchronized pointer first shows it. When the receive clock edge is close to a core
-edge, a pointer sample lands one cycle late now and then. Two entries shown one cycle apart end on a
-sample that was not late, and two entries shown three cycles apart start on one, which gives the early
-phase, the phase in which an entry shows without a late sample. When all eight entries show in one
+The core side reads one entry in every crossing, in a core cycle of the crossing that it chooses when the
+FIFO starts, and holds the word for the aligner until the cycle after xing. After the acknowledge it
+follows the write pointer and notes, for each new entry, the crossing phase of the cycle in which the
+synchronized pointer first shows it, normally for eight entries. When the receive clock edge is close to
+a core edge, a pointer sample lands one cycle late now and then. Two entries shown one cycle apart end on
+a sample that was not late, and two entries shown three cycles apart start on one, which gives the early
+phase, the phase in which an entry shows without a late sample. When all the entries noted show in one
 phase, that phase is taken as the early phase. A read point chosen afresh is the cycle after the early
 phase, so an entry is read one cycle after it is seen, or in the cycle in which it is seen after a late
 sample.
@@ -741,14 +743,23 @@ is an empty FIFO at the read point. It counts as a slip only if the receive side
 in the cycle after it, because the end of writing can be sampled one cycle late. An overflow is a level
 above four at the read point, or a full FIFO seen by the receive side.
 
-A start after a core reset or a re-phase chooses the read point afresh, and so does any start whose eight
-entries all show in one phase. A link whose receive clock edge lies away from the core edges therefore
-gets the same read point at every start, and a changed receive clock phase gets a fresh one. Any other
-start, whose samples saw entries in both phases, keeps the read point of the link, so a link whose receive
+A start after a core reset or a re-phase chooses the read point afresh. A later start whose samples saw
+entries in both phases keeps the read point of the link, unless the samples of the last choice also saw
+both phases and gave the other early phase, which shows that the receive clock has moved. Every other
+start chooses afresh. A link whose receive clock edge lies away from the core edges therefore gets the
+same read point at every start, a changed receive clock phase gets a fresh one, and a link whose receive
 clock edge lies close to a core edge and has not moved returns its words to the same rows. The kept read
 point lies one cycle after the new early phase, or two cycles when the new early phase is the kept read
-phase. Close to a core edge, a start of a link that has not moved can still see all eight entries late,
-or all early. It then chooses afresh, so its read point can move by one cycle and its words by one row.
+phase.
+
+Only when the early phase is 1 do the read points one and two cycles after it load different rows. Close
+to such an edge every sample of a start can land late, or every one early, and the entries then show
+like those of a link away from the core edges. A start of a link whose last choice saw both phases with
+an early phase of 1 therefore goes on noting entries when the first eight show in one phase, up to the
+32nd entry, and chooses at the first entry that gives the early phase. Such a start takes up to 24
+crossings longer. The words of a link that has not moved can still move by one row in two cases: all
+32 entries show in one phase, or the last choice saw one phase only and the eight entries of the start
+all show in the other.
 
 Order markers are checked only on words with normal status, and an error-propagation word does not end a
 non-data period. When the slip threshold is reached, the word that completes it (order marker 1) opens the

@@ -14,6 +14,8 @@ bind sey_link_rx sey_link_rx_chk #(
     .read_kept     (read_q.kept),
     .read_choose   ((read_q.state == ReadMeasure) && (read_d.state == ReadAlign)),
     .read_keep     (keep_read_point),
+    .read_long     ((read_q.state == ReadMeasure) && (read_q.samples >= SampleW'(Samples))),
+    .read_row_edge (row_edge),
     .read_phase    (read_q.read_phase),
     .read_lag      (chosen_lag),
     .rd_flush      (u_fifo.rd_flush_i),

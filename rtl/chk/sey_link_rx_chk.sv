@@ -17,6 +17,8 @@ module sey_link_rx_chk
     input logic                read_kept,
     input logic                read_choose,
     input logic                read_keep,
+    input logic                read_long,
+    input logic                read_row_edge,
     input logic                read_phase,
     input logic     [     1:0] read_lag,
     input logic                rd_flush,
@@ -121,6 +123,14 @@ module sey_link_rx_chk
 
   restart_chose_afresh_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) read_choose && read_kept && !read_keep);
+
+  // sampling past eight entries
+  long_measure_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_long |-> read_row_edge)
+  else $error("link %0d: more than eight samples away from the row edge", LinkIndex);
+
+  long_measure_kept_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) read_choose && read_long && read_keep);
 
   crossing_length_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) xing_i |=> !xing_i)

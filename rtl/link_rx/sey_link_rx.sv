@@ -32,9 +32,11 @@ module sey_link_rx
   localparam int EventW = 3;
   localparam int FifoDepth = 8;
   localparam int LevelW = $clog2(FifoDepth) + 1;
-  // the read point is chosen from this many new entries after the FIFO starts
+  // the read point is chosen from this many new entries after the FIFO starts, or
+  // from up to SamplesLong when the link was last seen close to the row edge
   localparam int Samples = 8;
-  localparam int SampleW = $clog2(Samples) + 1;
+  localparam int SamplesLong = 32;
+  localparam int SampleW = $clog2(SamplesLong) + 1;
   localparam int GapW = 3;
   localparam int LagW = 2;
   localparam int CountdownW = 3;
@@ -232,6 +234,8 @@ module sey_link_rx
     logic                  read_phase;
     logic                  underflow;
     logic                  kept;
+    logic                  point_proven;
+    logic                  point_early;
   } read_t;
 
   localparam read_t ReadReset = '{
@@ -246,7 +250,9 @@ module sey_link_rx
       countdown: '0,
       read_phase: 1'b0,
       underflow: 1'b0,
-      kept: 1'b0
+      kept: 1'b0,
+      point_proven: 1'b0,
+      point_early: 1'b0
   };
 
   read_t                     read_q;
@@ -260,6 +266,9 @@ module sey_link_rx
   logic                      level_bad;
   logic                      sample_early;
   logic                      sample_proven;
+  logic                      sample_last;
+  logic                      row_edge;
+  logic                      moved;
   logic                      keep_read_point;
   logic     [      LagW-1:0] chosen_lag;
   logic     [CountdownW-1:0] chosen_countdown;
@@ -293,10 +302,19 @@ module sey_link_rx
     end
   end
 
+  // Only with an early phase of 1 do the reads one and two cycles after it load
+  // different rows. A link last seen there that now shows eight entries in one phase
+  // goes on sampling, because every sample may have been late, or every one early.
+  assign row_edge = read_q.kept && read_q.point_proven && read_q.point_early;
+  assign sample_last = (read_q.samples == SampleW'(SamplesLong - 1)) ||
+      ((read_q.samples >= SampleW'(Samples - 1)) && (sample_proven || !row_edge));
+
   // Only a start that saw entries in both phases keeps the read phase, so a link whose
-  // edge jitters around a core edge stays in its rows. When the kept phase is the new
+  // edge jitters around a core edge stays in its rows. A proven early phase other than
+  // the last one means the receive clock has moved. When the kept phase is the new
   // early phase, the read lies two cycles after it.
-  assign keep_read_point = read_q.kept && sample_proven;
+  assign moved = read_q.point_proven && (sample_early != read_q.point_early);
+  assign keep_read_point = read_q.kept && sample_proven && !moved;
   assign chosen_lag = (keep_read_point && (read_q.read_phase == sample_early)) ? LagW'(2) :
       LagW'(1);
 
@@ -359,11 +377,13 @@ module sey_link_rx
           read_d.last_phase = cycle_phase;
           read_d.early      = sample_early;
           read_d.proven     = sample_proven;
-          if (read_q.samples == SampleW'(Samples - 1)) begin
-            read_d.state      = ReadAlign;
-            read_d.countdown  = chosen_countdown;
-            read_d.read_phase = cycle_phase ^ chosen_countdown[0];
-            read_d.kept       = 1'b1;
+          if (sample_last) begin
+            read_d.state        = ReadAlign;
+            read_d.countdown    = chosen_countdown;
+            read_d.read_phase   = cycle_phase ^ chosen_countdown[0];
+            read_d.kept         = 1'b1;
+            read_d.point_proven = sample_proven;
+            read_d.point_early  = sample_early;
           end
         end
       end

@@ -113,6 +113,8 @@ module tb_link_rx;
   // phase near a core edge the write pointer is sampled by one core edge or the next
   int rx_phase = Period / 3;
   int rx_jitter = 0;
+  // 1 keeps every edge after the core edge at a phase below the jitter, -1 before it
+  int rx_force = 0;
   int rx_shift = 0;
   int rx_cycles = 0;
   bit rx_enable = 1'b0;
@@ -135,6 +137,8 @@ module tb_link_rx;
       while (rx_enable || rx_cycles[0]) begin
         rx_cycles++;
         rx_shift = (rx_jitter == 0) ? 0 : int'($urandom_range(2 * rx_jitter)) - rx_jitter;
+        if (rx_force > 0) rx_shift = int'($urandom_range(rx_jitter + rx_phase - 1)) + 1 - rx_phase;
+        if (rx_force < 0) rx_shift = -int'($urandom_range(rx_jitter - rx_phase - 1)) - 1 - rx_phase;
         /* verilator lint_off ZERODLY */
         #(JitterMax + rx_shift);
         rx_clk = 1'b1;
@@ -506,6 +510,58 @@ module tb_link_rx;
     wait (rx_running);
   endtask
 
+  // starts that sampled more than eight entries
+  bit long_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (int'(dut.read_q.state) == 1 && dut.read_q.samples >= 8) long_seen = 1'b1;
+  end
+
+  // restart at a new phase with a fresh choice of read point, with every sample of
+  // the start on the forced side
+  task automatic start_fresh(int phase, int side);
+    check_locked = 1'b0;
+    rx_force = side;
+    rx_clock_stop();
+    crossings_wait(4);
+    rx_clock_start(phase);
+    @(negedge clk);
+    restart_req = 1'b1;
+    @(negedge clk);
+    restart_req = 1'b0;
+    while (int'(dut.read_q.state) != 1) @(posedge clk);
+    while (int'(dut.read_q.state) == 1) @(posedge clk);
+    rx_force = 0;
+    wait_running(60, "fresh start");
+    crossings_wait(4);
+    check_locked = 1'b1;
+  endtask
+
+  // Restart that keeps the read point, by a receive reset or by a loss of the clock
+  // and its return at the given phase. The samples stay on the forced side until
+  // the start has seen the given number of entries.
+  task automatic start_kept(bit clock_loss, int phase, int side, int forced);
+    check_locked = 1'b0;
+    long_seen = 1'b0;
+    rx_force = side;
+    if (clock_loss) begin
+      rx_clock_stop();
+      crossings_wait(10);
+      rx_clock_start(phase);
+    end else begin
+      @(negedge rx_clk);
+      rx_rst_n = 1'b0;
+      repeat (6) @(negedge rx_clk);
+      rx_rst_n = 1'b1;
+    end
+    while (int'(dut.read_q.state) != 1) @(posedge clk);
+    while (int'(dut.read_q.state) == 1 && int'(dut.read_q.samples) < forced) @(posedge clk);
+    rx_force = 0;
+    wait_running(60, "kept start");
+    crossings_wait(4);
+    check_locked = 1'b1;
+  endtask
+
   task automatic core_reset(int cycles);
     @(posedge clk);
     rst_n <= 1'b0;
@@ -675,6 +731,20 @@ module tb_link_rx;
     end
   endtask
 
+  // latency in steady traffic, which has no restart, slip or errored word
+  task automatic measure_clean(string label);
+    int start_restarts;
+    int start_slips;
+    int start_unclean;
+    start_restarts = restarts;
+    start_slips = slips_seen;
+    start_unclean = unclean;
+    measure_latency(label);
+    if (restarts != start_restarts) error($sformatf("%s: restart in steady traffic", label));
+    if (slips_seen != start_slips) error($sformatf("%s: slip in steady traffic", label));
+    if (unclean != start_unclean) error($sformatf("%s: errored word", label));
+  endtask
+
   // shift the crossing grid by one core cycle and restart, as a re-phase does
   task automatic shift_crossings();
     @(negedge clk);
@@ -709,6 +779,7 @@ module tb_link_rx;
     int start_seu;
     int one_phase_starts;
     int one_phase_moves;
+    int long_starts;
 
     for (int index = 0; index < RxCountersPerLink; index++) m_count[index] = 0;
     if (!$value$plusargs("phase=%d", seed_phase)) begin
@@ -1205,17 +1276,20 @@ module tb_link_rx;
 
     // Phases within 100 ps either side of a core edge, with jitter on every edge: no
     // slip, restart or errored word. A restart whose samples saw both phases keeps the
-    // latency. One that saw a single phase chooses afresh, which moves the link by a
-    // crossing only when the jitter reaches across the core edge.
+    // latency, and so does one of a link last proven at the row edge. Any other start
+    // that saw a single phase chooses afresh, which moves the link by a crossing only
+    // when the jitter reaches across the core edge.
     rx_jitter = JitterMax;
     one_phase_starts = 0;
     one_phase_moves = 0;
+    long_starts = 0;
     for (int step = 0; step <= 20; step++) begin
       int phase;
       int start_unclean;
       longint reference;
       longint first;
       bit straddles;
+      bit guarded;
       string label;
       phase = (step <= 10) ? step * 10 : Period - (step - 10) * 10;
       straddles = (phase < JitterMax) || (phase > Period - JitterMax);
@@ -1233,6 +1307,8 @@ module tb_link_rx;
       reference = -1;
       first = -1;
       for (int trial = 0; trial < 3; trial++) begin
+        guarded   = dut.row_edge;
+        long_seen = 1'b0;
         if (trial == 1) begin
           // receive reset alone
           check_locked = 1'b0;
@@ -1260,9 +1336,10 @@ module tb_link_rx;
         if (slips_seen != start_slips) error($sformatf("%s: slip in steady traffic", label));
         if (unclean != start_unclean) error($sformatf("%s: errored word", label));
         if (trial != 0 && straddles && !dut.read_q.proven) one_phase_starts++;
+        if (trial != 0 && long_seen) long_starts++;
         // the testbench judges from the phase alone, and moves may not add up over restarts
         if (reference >= 0 && latency_low != reference) begin
-          if (!straddles ||
+          if (!straddles || guarded ||
               (latency_low - reference != 2 * longint'(Period) &&
                reference - latency_low != 2 * longint'(Period)) ||
               (latency_low - first > 2 * longint'(Period)) ||
@@ -1285,9 +1362,83 @@ module tb_link_rx;
       end
       note($sformatf("read point at %s", label));
     end
-    rx_jitter = 0;
     $display("restarts within the jitter of a core edge with samples in one phase: %0d, %0d moved",
              one_phase_starts, one_phase_moves);
+    $display("restarts that sampled more than eight entries: %0d", long_starts);
+
+    // Restarts at the row edge with the samples forced to one side of the core edge, as
+    // a run of late or of early samples would be. A link last proven at the row edge
+    // samples on and keeps its rows. Only a side held through the long window chooses
+    // afresh, and a link proven at the other edge has moved and chooses afresh too.
+    begin
+      longint row_early;
+      longint row_late;
+      int tries;
+
+      // proven start in the early row
+      tries = 0;
+      do begin
+        start_fresh(0, 0);
+        tries++;
+      end while (!(dut.read_q.proven && dut.read_q.early) && tries < 4);
+      if (!dut.row_edge) error("no start proven at the row edge");
+      measure_clean("row edge, proven start");
+      row_early = latency_low;
+
+      // eight late samples and more
+      start_kept(1'b0, 0, 1, 12);
+      measure_clean("row edge, twelve late samples");
+      if (!long_seen || !dut.read_q.proven) error("twelve late samples: no long window");
+      if (latency_low != row_early)
+        error($sformatf("twelve late samples: latency %0d ps, %0d ps before", latency_low, row_early
+              ));
+
+      // late through the long window
+      start_kept(1'b1, 0, 1, 64);
+      measure_clean("row edge, late through the long window");
+      if (!long_seen || dut.read_q.proven || int'(dut.read_q.samples) != 32) begin
+        error("late through the long window: choice not at the last sample");
+      end
+      row_late = latency_low;
+      if (row_late != row_early + 2 * longint'(Period))
+        error($sformatf(
+              "late through the long window: latency %0d ps, %0d ps in the early row",
+              row_late,
+              row_early
+              ));
+
+      // proven start in the late row, then eight early samples and more
+      tries = 0;
+      do begin
+        start_kept(1'b0, 0, 1, 3);
+        tries++;
+      end while (!dut.read_q.proven && tries < 4);
+      measure_clean("row edge, proven start in the late row");
+      if (!dut.row_edge || latency_low != row_late) error("no start proven in the late row");
+      start_kept(1'b1, 0, -1, 12);
+      measure_clean("row edge, twelve early samples");
+      if (!long_seen || !dut.read_q.proven) error("twelve early samples: no long window");
+      if (latency_low != row_late)
+        error($sformatf("twelve early samples: latency %0d ps, %0d ps before", latency_low, row_late
+              ));
+
+      // proven at the mid-crossing edge, then proven at the row edge
+      tries = 0;
+      do begin
+        start_fresh(Period - 10, 0);
+        if (dut.read_q.proven && !dut.read_q.early) start_kept(1'b1, 0, 1, 3);
+        tries++;
+      end while (!(dut.read_q.proven && dut.read_q.early) && tries < 4);
+      measure_clean("row edge after a start proven at the other edge");
+      if (!dut.row_edge || latency_low != row_early)
+        error(
+            $sformatf(
+            "moved from the other edge: latency %0d ps, fresh choice %0d ps", latency_low, row_early
+            ));
+
+      note("read point kept over one-phase samples at the row edge");
+    end
+    rx_jitter = 0;
 
     // latency at several receive clock phases, both crossing alignments
     for (int step = 0; step < 5; step++) begin
