@@ -189,10 +189,12 @@ the guard is latency that the chip adds, so the budget counts it (R2-3 stands).
      - high
      - A restart away from the core edges chooses the same read point again, and one whose pointer
        samples see both phases keeps the link's read point, so unchanged transmitter timing returns to
-       the same row. A start within the jitter of a core edge whose eight samples are all late is the
-       exception (see the README's known issues). A later return stays masked, is reported out of range
-       and counted, and needs a realign-all. The guard (``ALIGN_CONTROL``, 0 to 3) buys that margin with
-       latency.
+       the same row. A link last seen at the row edge samples on, up to 32 entries, while every entry
+       shows in one phase. The exceptions are a start within the jitter of a core edge whose 32 samples
+       all show in one phase, and a start whose last choice saw one phase and whose eight samples all
+       show in the other (see the README's known issues). A later return stays masked, is reported out
+       of range and counted, and needs a realign-all. The guard (``ALIGN_CONTROL``, 0 to 3) buys that
+       margin with latency.
      - ``top_relock_latest`` (near-edge and mid-period phases, guard 0); ``top_late_slip`` (guard 0 and
        2); ``aligner``; ``link_rx`` (rows after restarts within the jitter of a core edge)
    * - DR-14

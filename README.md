@@ -31,7 +31,7 @@ The specification is [doc/interface.rst](doc/interface.rst). The review record i
 - 16 link receivers, each on its own recovered clock: status decode (loss of signal, idle, carrier
   extend, error propagation), free-running word pairing that a single bad order marker cannot move, an
   8-entry asynchronous FIFO with parity and a flush handshake, a read point chosen per link at FIFO start
-  from eight pointer samples so that a late synchronizer sample neither slips nor restarts the link and a
+  from eight pointer samples, or up to 32 for a link last seen near the row edge, so that a late synchronizer sample neither slips nor restarts the link and a
   restart with unchanged receive clock phase returns to the same rows, PRBS mode that holds the word
   phase, latched statuses and saturating counters.
 - Aligner with a 256 x 41 SECDED delay line per link: realign-all from BC0 markers with the reference
@@ -147,18 +147,21 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons. Th
 the layouts below do not all meet the target, and the receiver misses the latency bound by up to the
 receive clock jitter in one case.
 
-- A receiver start keeps the link's read point only when its eight pointer samples saw both phases, and
-  any other start chooses afresh. A kept read point can lie two cycles after an early phase 1, and the
+- A receiver start keeps the link's read point only when its pointer samples saw both phases and give
+  the early phase of the last choice, and any other start chooses afresh. A kept read point can lie two cycles after an early phase 1, and the
   trigger latency, measured from the nominal receive clock edge, then exceeds the specification's four
   crossings by less than the jitter. `make top_phase_restart` moves 15 links through receive clock phases
   near the row edge, near the mid-crossing edge and far from both, each restarted by loss of signal and an
-  rx reset, and fails at seeds 1 to 3 on 8 to 14 link steps over the bound by 1 to 19 ps with 20 ps of
-  jitter (at most 4.0008 crossings, and no link under six cycles).
-- A start at an unchanged receive clock phase within the jitter of a core edge whose eight samples are all
-  late chooses afresh one cycle later, and can move the link by a row. With the guard at 0 the latest link
-  then stays masked and out of range until a realign-all. `make link_rx` counts 2 such moves in 36
-  restarts within the jitter of a core edge over its six seeds. A fresh choice after a core reset or
-  re-phase whose samples are all late lies up to the jitter over eight cycles in the same way.
+  rx reset, and fails at seeds 1 to 3 on 5 to 9 link steps over the bound by 1 to 19 ps with 20 ps of
+  jitter.
+- A start whose last read point was chosen at the row edge samples on past eight entries, up to 32,
+  while every entry shows in one phase, and a start whose samples show a new early phase chooses afresh.
+  The words of a link whose receive clock has not moved can still move by a row when all 32 entries show
+  in one phase, which stays likely for an edge within a few ps of the jitter limit, or when its last
+  choice saw only one phase and its eight entries now all show in the other. No rule on the samples
+  removes this, because they cannot tell an unchanged link near the row edge from one that moved to the
+  mid-crossing edge. With the guard at 0 the latest link then stays masked and out of range until a
+  realign-all. `make link_rx` counts no such move over its six seeds, and forces each case.
 - `top_seu_double_copy` checks the specified outcome of two-copy upsets of the link receivers, the
   fast-command decoder and the latency buffer, with the design's assertions held off for 64 crossings
   after each (`D + 64` for the latency buffer). Verilator 5.052 ignores the scope given to `$assertoff`, so
