@@ -130,8 +130,8 @@ routed and no DRC violation.
 | link_rx, one instance | 4,280 | +3.65 / +4.17 ns | +0.44 / +0.18 ns | 0 | 0 |
 | trigger_matcher | 17,188 | +2.88 / +3.89 ns | +0.47 / +0.19 ns | 0 | 0 |
 | selector | 7,186 | +1.19 / +5.67 ns | +0.50 / +0.21 ns | 0 | 0 |
-| fast_cmd | 1,229 | +2.97 / +3.91 ns | +0.72 / +0.29 ns | 0 | 0 |
-| event_builder | 4,065 | +0.95 / +3.94 ns | +0.49 / +0.20 ns | 0 | 0 |
+| fast_cmd | 1,232 | +3.26 / +4.02 ns | +0.73 / +0.30 ns | 0 | 0 |
+| event_builder | 4,177 | +1.47 / +3.98 ns | +0.46 / +0.19 ns | 0 | 0 |
 
 The full top (about 184,000 cells after buffering, 53 SRAM macros) is past the 40,000-cell limit and is
 laid out unit by unit. The latency buffer, event buffer, control and link receiver rows are from this
