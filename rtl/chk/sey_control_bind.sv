@@ -90,11 +90,12 @@ bind sey_spy_port sey_spy_port_chk u_spy_port_chk (
 bind sey_monitor sey_monitor_chk u_monitor_chk (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .event_i        (event_hit),
+    .event_pulse_i  (mon.event_pulse),
+    .alarm_seu_i    (alarm_seu),
     .counter_i      (counter_q),
     .counter_clear_i(mon.counter_clear),
-    .source_i       (source),
     .alarm_i        (alarm_q),
+    .alarm_clear_i  (mon.alarm_clear),
     .irq_mask_i     (mon.irq_mask),
     .irq_i          (irq_o)
 );
