@@ -62,10 +62,13 @@ module sey_trigger_matcher_chk
     end
   end
 
-  // window size at the step of each accept, truncation limit in the accept's own crossing
+  // Window size at the step of each accept. The truncation limit is the one in force in the
+  // crossing of the accept, taken in the first cycle of every crossing, and the step that ends a
+  // crossing takes its accept.
   logic [   WindowW-1:0] rows_now;
   logic [StubCountW-1:0] limit_now;
-  logic [StubCountW-1:0] limit_q;
+  logic [StubCountW-1:0] crossing_limit_q;
+  logic                  crossing_seen_q;
   logic                  l1a_seen_q;
 
   assign rows_now = (window_i == '0) ? WindowW'(1) :
@@ -76,11 +79,13 @@ module sey_trigger_matcher_chk
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       l1a_seen_q <= 1'b0;
+      crossing_seen_q <= 1'b0;
     end else begin
       l1a_seen_q <= l1a_i || (l1a_seen_q && !xing_i);
+      crossing_seen_q <= crossing_seen_q || xing_i;
     end
-    if (l1a_i) begin
-      limit_q <= limit_now;
+    if (xing_i) begin
+      crossing_limit_q <= limit_now;
     end
   end
 
@@ -108,7 +113,7 @@ module sey_trigger_matcher_chk
             evt: accept_evt_i,
             count: RunCountW'(1),
             rows: rows_now,
-            trunc_limit: limit_q,
+            trunc_limit: crossing_limit_q,
             crossing: step_crossing_q
         };
         tail_q <= tail_q + 1'b1;
@@ -147,8 +152,10 @@ module sey_trigger_matcher_chk
     end
   end
 
-  // crossing schedule
+  // crossing schedule, and a limit that holds through each crossing
   assert property (@(posedge clk_i) disable iff (!rst_ni) xing_i |=> !xing_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   crossing_seen_q && !xing_i |-> limit_now == crossing_limit_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_we_i |-> xing_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_hit_i |-> row_seen_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) row_strobe_i && row_seen_i |-> xing_i);
