@@ -29,7 +29,6 @@ interface sey_cfg_if;
   logic                     pattern_start;
   logic                     pattern_stop;
   logic                     clear_counters;
-  logic                     clear_latched;
   logic                     spy_arm;
   logic                     spy_trigger;
 
@@ -59,7 +58,6 @@ interface sey_cfg_if;
       output pattern_start,
       output pattern_stop,
       output clear_counters,
-      output clear_latched,
       output spy_arm,
       output spy_trigger
   );
@@ -90,7 +88,6 @@ interface sey_cfg_if;
       input pattern_start,
       input pattern_stop,
       input clear_counters,
-      input clear_latched,
       input spy_arm,
       input spy_trigger
   );

@@ -504,7 +504,6 @@ module sey_regfile
     cfg.realign = pulse_q.command[CmdBitRealign];
     cfg.pattern_start = pulse_q.command[CmdBitPatternStart];
     cfg.pattern_stop = pulse_q.command[CmdBitPatternStop];
-    cfg.clear_latched = pulse_q.command[CmdBitClearLatched];
     cfg.clear_counters = pulse_q.command[CmdBitClearCounters];
     cfg.spy_arm = pulse_q.command[CmdBitSpyArm];
     cfg.spy_trigger = pulse_q.command[CmdBitSpyTrigger];

@@ -30,7 +30,6 @@ module sey_cfg_pack
   assign cfg_o.pattern_start         = cfg.pattern_start;
   assign cfg_o.pattern_stop          = cfg.pattern_stop;
   assign cfg_o.clear_counters        = cfg.clear_counters;
-  assign cfg_o.clear_latched         = cfg.clear_latched;
   assign cfg_o.spy_arm               = cfg.spy_arm;
   assign cfg_o.spy_trigger           = cfg.spy_trigger;
 

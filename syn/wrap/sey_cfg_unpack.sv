@@ -30,7 +30,6 @@ module sey_cfg_unpack
   assign cfg.pattern_start         = cfg_i.pattern_start;
   assign cfg.pattern_stop          = cfg_i.pattern_stop;
   assign cfg.clear_counters        = cfg_i.clear_counters;
-  assign cfg.clear_latched         = cfg_i.clear_latched;
   assign cfg.spy_arm               = cfg_i.spy_arm;
   assign cfg.spy_trigger           = cfg_i.spy_trigger;
 

@@ -28,7 +28,6 @@ package sey_wrap_pkg;
     logic                     pattern_start;
     logic                     pattern_stop;
     logic                     clear_counters;
-    logic                     clear_latched;
     logic                     spy_arm;
     logic                     spy_trigger;
   } cfg_t;

@@ -21,5 +21,4 @@ task automatic cfg_reset_values();
   cfg.pattern_start         = 1'b0;
   cfg.pattern_stop          = 1'b0;
   cfg.clear_counters        = 1'b0;
-  cfg.clear_latched         = 1'b0;
 endtask

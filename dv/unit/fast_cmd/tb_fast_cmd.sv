@@ -846,7 +846,6 @@ module tb_fast_cmd;
     cfg.pattern_start = 1'b0;
     cfg.pattern_stop = 1'b0;
     cfg.clear_counters = 1'b0;
-    cfg.clear_latched = 1'b0;
     cycle = 0;
     model_reset();
     clear_log();

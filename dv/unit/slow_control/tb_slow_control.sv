@@ -467,7 +467,7 @@ module tb_slow_control;
       pulses = {
         cfg.spy_trigger,
         cfg.spy_arm,
-        cfg.clear_latched,
+        &rx_mon.latched_clear,
         cfg.clear_counters,
         cfg.pattern_stop,
         cfg.pattern_start,
