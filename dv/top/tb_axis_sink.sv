@@ -23,6 +23,12 @@ module tb_axis_sink
     bit ready;
     reset_cycles = rst_pin_ni ? 0 : reset_cycles + 1;
     if (reset_cycles > 3) check(!tvalid_i, "m_axis_tvalid_o low while the core reset is held");
+
+    // idle pins at 0, where only a failure is counted so that the pass total does not grow with
+    // the run length
+    if (!tvalid_i && (tdata_i != '0 || tlast_i))
+      check(1'b0, "m_axis data and last 0 while m_axis_tvalid_o is low");
+
     if (!rst_pin_ni) begin
       tready_o = 1'b0;
       held = 0;
