@@ -57,6 +57,7 @@ module sey_regfile
   localparam int OrderSlipW = 4;
   localparam int TruncW = StubCountW;
   localparam int ThrottleW = 7;
+  localparam int ThrottleLowLo = 8;
   localparam int PatternLastW = 8;
   localparam int PatternControlW = PatternLastW + 2;
   localparam int TimeoutW = 16;
@@ -65,6 +66,19 @@ module sey_regfile
   localparam int SpySourceLo = 4;
   localparam int SpyPretriggerLo = 8;
   localparam int SpyBxLo = 16;
+  localparam int AlignStateLo = 0;
+  localparam int AlignStateW = 2;
+  localparam int AlignTimeoutBit = 2;
+  localparam int AlignDoneBit = 3;
+  localparam int AlignReferenceBxLo = 16;
+  localparam int ReadoutInUseLo = 0;
+  localparam int ReadoutInUseW = 7;
+  localparam int ReadoutThrottleBit = 8;
+  localparam int ReadoutQuietBit = 9;
+  localparam int ReadoutPatternBit = 10;
+  localparam int LinkStateLo = 8;
+  localparam int LinkStateW = 2;
+  localparam int LinkArrivalLo = 12;
   localparam logic [SpyControlW-1:0] SpyControlMask = 14'h3F7F;
   localparam int CommandW = CmdBitSpyTrigger + 1;
   localparam int ShadowStatusW = 2;
@@ -272,7 +286,7 @@ module sey_regfile
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .en_i      (hit(RegThrottle)),
-      .d_i       (write_data[8+:ThrottleW]),
+      .d_i       (write_data[ThrottleLowLo+:ThrottleW]),
       .q_o       (throttle_low_q),
       .mismatch_o(mismatch[7])
   );
@@ -533,26 +547,30 @@ module sey_regfile
       RegTruncLimit: read_value[TruncW-1:0] = trunc_limit_q;
       RegThrottle: begin
         read_value[ThrottleW-1:0] = throttle_high_q;
-        read_value[8+:ThrottleW]  = throttle_low_q;
+        read_value[ThrottleLowLo+:ThrottleW] = throttle_low_q;
       end
       RegPatternControl: read_value[PatternControlW-1:0] = pattern_control_q;
       RegAlignTimeout: read_value[TimeoutW-1:0] = align_timeout_q;
       RegAlignControl: read_value[AlignGuardW-1:0] = guard_q;
       RegShadowStatus: read_value[ShadowStatusW-1:0] = shadow_status_q;
-      RegAlignStatus: read_value[3:0] = {align_done_i, align_timeout_i, align_state_i};
+      RegAlignStatus: begin
+        read_value[AlignStateLo+:AlignStateW] = align_state_i;
+        read_value[AlignTimeoutBit] = align_timeout_i;
+        read_value[AlignDoneBit] = align_done_i;
+      end
       RegAlignReference: begin
         read_value[BxW-1:0] = align_reference_i;
-        read_value[16+:BxW] = align_reference_bx_i;
+        read_value[AlignReferenceBxLo+:BxW] = align_reference_bx_i;
       end
       RegLinkMasked: read_value[NumLinks-1:0] = link_masked_i;
       RegLinkOutOfRange: read_value[NumLinks-1:0] = link_out_of_range_i;
       RegCrossing: read_value[BxW-1:0] = status.bx;
       RegEventCounter: read_value[EvtW-1:0] = status.evt;
       RegReadoutStatus: begin
-        read_value[6:0] = status.in_use;
-        read_value[8]   = status.throttle;
-        read_value[9]   = status.quiet;
-        read_value[10]  = status.pattern_playing;
+        read_value[ReadoutInUseLo+:ReadoutInUseW] = status.in_use;
+        read_value[ReadoutThrottleBit] = status.throttle;
+        read_value[ReadoutQuietBit] = status.quiet;
+        read_value[ReadoutPatternBit] = status.pattern_playing;
       end
       RegAlarm: read_value[AlarmW-1:0] = alarm_i;
       RegIrqMask: read_value[AlarmW-1:0] = irq_mask_q;
@@ -573,8 +591,8 @@ module sey_regfile
       default: begin
         if (is_link_page(addr_i, RegLinkStatusBase)) begin
           read_value[DelayW-1:0] = link_delay_i[link_sel];
-          read_value[9:8] = link_state_i[link_sel];
-          read_value[12+:BxW] = link_arrival_i[link_sel];
+          read_value[LinkStateLo+:LinkStateW] = link_state_i[link_sel];
+          read_value[LinkArrivalLo+:BxW] = link_arrival_i[link_sel];
         end else if (is_link_page(addr_i, RegLinkLatchedBase)) begin
           read_value[RxCountersPerLink-1:0] = latched_i[link_sel];
         end

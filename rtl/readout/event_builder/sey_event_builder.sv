@@ -21,6 +21,8 @@ module sey_event_builder
   localparam int LimitW = StubCountW;
   localparam int PatternW = NumLinks;
   localparam int NumVoters = 7;
+  localparam int Header1PadW = StreamW - NumLinks - BxW;
+  localparam int Trailer0PadW = StreamW - $bits(TrailerTag) - FlagsW - WordCountW;
 
   typedef enum logic [2:0] {
     StIdle   = 3'd0,
@@ -196,7 +198,7 @@ module sey_event_builder
       end
       StHead1: begin
         push = in_ready;
-        push_beat.data = {error_summary_q, 4'h0, bx_q};
+        push_beat.data = {error_summary_q, Header1PadW'(0), bx_q};
       end
       StHead2: begin
         push = in_ready;
@@ -213,7 +215,9 @@ module sey_event_builder
       end
       StTrail0: begin
         push = in_ready;
-        push_beat.data = {TrailerTag, trailer_flags, 8'h00, words_q + WordCountW'(TrailerWords)};
+        push_beat.data = {
+          TrailerTag, trailer_flags, Trailer0PadW'(0), words_q + WordCountW'(TrailerWords)
+        };
       end
       StTrail1: begin
         push = in_ready;
