@@ -54,6 +54,8 @@ package sey_pkg;
   localparam int WindowsInFlight = 8;
   localparam int WindowCredits = 60;
   localparam int RunEntries = 4;
+  localparam int InUseW = $clog2(WindowCredits + RunEntries + 1);
+  localparam int BufferMems = 2;
   localparam int MatchOffsetK = 2;
   localparam int StubCountW = 8;
   localparam int TruncMax = 128;

@@ -6,19 +6,19 @@ module sey_event_buffer
     parameter int Runs = RunEntries,
     parameter int RingRows = RingDepth
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-           sey_cfg_if.unit          cfg,
-           sey_ring_if.buffer       ring,
-           sey_ebuf_if.buffer       ebuf,
-    output logic                    throttle_o,
-    output logic              [6:0] in_use_o,
-    output logic              [1:0] ecc_single_o,
-    output logic              [1:0] ecc_double_o,
-    output logic                    seu_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+           sey_cfg_if.unit                     cfg,
+           sey_ring_if.buffer                  ring,
+           sey_ebuf_if.buffer                  ebuf,
+    output logic                               throttle_o,
+    output logic              [    InUseW-1:0] in_use_o,
+    output logic              [BufferMems-1:0] ecc_single_o,
+    output logic              [BufferMems-1:0] ecc_double_o,
+    output logic                               seu_o
 );
 
-  localparam int CountW = 7;
+  localparam int CountW = InUseW;
   localparam int RunsW = 3;
 
   typedef struct packed {
