@@ -766,6 +766,11 @@ static void row_search(row_t *r, int n) {
     r->ok[n] = down;
     return;
   }
+  /* an out-of-range link stays so until a realign-all, a Resync or a new clean run */
+  if (l->state == SM_LS_OUT_OF_RANGE && run_t == l->oor_run_t) {
+    r->ok[n] = down;
+    return;
+  }
   /* between the application of a new orbit and its arrival in the aligned stream the run may be
      judged against either orbit, and the realign-all it starts may come first */
   int orbit_pending = m.stream_orbit != m.orbit;
@@ -972,6 +977,7 @@ static void realign_admit(int64_t w, int64_t t) {
       l->state = d >= 0 ? SM_LS_OUT_OF_RANGE : SM_LS_SEARCH;
       l->delay = -1;
       l->search_from_t = t;
+      l->oor_run_t = d >= 0 && l->run_active ? l->run_start_t : -1;
     }
   }
   m.ref_guard = m.ra_guard;
@@ -1559,6 +1565,7 @@ int sm_align(int64_t w, uint32_t align_reference, const uint32_t *link_status, u
       case 2:
         l->state = SM_LS_OUT_OF_RANGE;
         l->search_from_t = probe.t;
+        l->oor_run_t = l->run_active ? l->run_start_t : -1;
         break;
       default:
         l->state = SM_LS_SEARCH;

@@ -384,7 +384,7 @@ module sey_aligner_lane
       end else if (!current.known) begin
         // a new clean run searches again
         next.state = LinkMasked;
-      end else if (current.known) begin
+      end else if (current.state == LinkMasked) begin
         if (!auto_in_range) begin
           next.state = LinkOutOfRange;
           found_out_of_range = current.state != LinkOutOfRange;

@@ -27,6 +27,28 @@ module tb_sey_aligner;
   localparam int InjectRows = 5;
   localparam aligned_word_t InjectWord = '{status: StatusValid, stub: 32'hA5A5_0F0F};
   localparam int PrbsLink = 10;
+  // arrivals relative to link 0 for the out-of-range case: link 14 lies one crossing past the span
+  // of links 0 to 13, and its automatic delay of 1 is one the search would accept
+  localparam int RangeLink = 14;
+  localparam int RangeGuard = 2;
+  localparam int RangeArrival[NumLinks] = '{
+      0,
+      0,
+      5,
+      10,
+      15,
+      20,
+      25,
+      30,
+      35,
+      40,
+      45,
+      50,
+      55,
+      63,
+      64,
+      MisplacedDistance
+  };
 
   // arrival of each link relative to Base; links 8 and 9 are the two latest
   localparam int ArrivalOffset[NumLinks] = '{
@@ -1018,6 +1040,45 @@ module tb_sey_aligner;
           ));
     check(flag_errors == 0, $sformatf(
           "out-of-sync flags only on errored words (%0d bad)", flag_errors));
+
+    // a link that a realign-all reports out of range stays so while its clean run goes on
+    @(negedge clk);
+    for (int link = 0; link < NumLinks; link++) begin
+      if (link != MisplacedLink) link_phase[link] = link_phase[0] - RangeArrival[link];
+    end
+    cfg.guard = AlignGuardW'(RangeGuard);
+    tb_guard = RangeGuard;
+    cfg.realign = 1'b1;
+    @(negedge clk);
+    cfg.realign = 1'b0;
+    wait_crossings(4);
+    wait_aligned(3 * OddOrbit);
+    check(
+        stat.link_state[RangeLink] == 2'd2 && stat.masked[RangeLink] &&
+              stat.out_of_range[RangeLink],
+        "recorded outside the span: out of range at done");
+    readmit_before = int'(stat.counter[RangeLink][AlignCntReadmit]);
+    wait_crossings(4);
+    for (int link = 0; link < NumLinks; link++) measured_arrival[link] = int'(stat.arrival[link]);
+    compute_expected(measured_arrival, all_locked);
+    check(!expected_span[RangeLink] && expected_auto[RangeLink] <= AlignSkewMax + RangeGuard,
+          $sformatf(
+          "stimulus: link %0d outside the span with automatic delay %0d",
+          RangeLink,
+          expected_auto[RangeLink]
+          ));
+    wait_crossings(2 * OddOrbit);
+    check(
+        stat.link_state[RangeLink] == 2'd2 && stat.masked[RangeLink] &&
+              stat.out_of_range[RangeLink],
+        $sformatf(
+        "recorded outside the span: still out of range two orbits later (state %0d)",
+        stat.link_state[RangeLink]
+        ));
+    check(int'(stat.counter[RangeLink][AlignCntReadmit]) == readmit_before, $sformatf(
+          "recorded outside the span: %0d readmissions",
+          int'(stat.counter[RangeLink][AlignCntReadmit]) - readmit_before
+          ));
 
     $display("rows: %0d delay-0 latency checks, %0d corrected-error pulses, %0d discontinuities",
              latency_checks, ecc_single_pulses, discontinuity_rows);
