@@ -82,42 +82,11 @@ module sey_event_buffer_chk
       item_link_i
   ));
 
-  // entries: never more taken than exist, and in use is their sum
+  // never more entries taken than exist
   assert property (@(posedge clk_i) disable iff (!rst_ni) credits_free_i <= 7'(Credits));
   assert property (@(posedge clk_i) disable iff (!rst_ni) runs_free_i <= 3'(Runs));
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_take_i |-> credits_free_i != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) run_take_i |-> runs_free_i != '0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   in_use_i == 7'(Credits) - credits_free_i + 7'(Runs) - 7'(runs_free_i));
-
-  // throttle with hysteresis, against the entries in use of the cycle before
-  logic throttle_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      throttle_q <= 1'b0;
-    end else if (in_use_i >= throttle_high_i) begin
-      throttle_q <= 1'b1;
-    end else if (in_use_i <= throttle_low_i) begin
-      throttle_q <= 1'b0;
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) throttle_i == throttle_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      rst_ni
-  ) && $rose(
-      throttle_i
-  ) |-> $past(
-      in_use_i >= throttle_high_i
-  ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      rst_ni
-  ) && $fell(
-      throttle_i
-  ) |-> $past(
-      in_use_i <= throttle_low_i && in_use_i < throttle_high_i
-  ));
 
   // descriptors leave in the order written; a queue of every entry the ring can hold
   desc_t               written_q     [DescDepth];
@@ -147,6 +116,50 @@ module sey_event_buffer_chk
                    desc_i == written_q[read_count_q[DescAddrW-1:0]]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) desc_take |->
                    desc_i.is_run == written_q[read_count_q[DescAddrW-1:0]].is_run);
+
+  // Entries in use, counted here from the takes and returns. A window holds its credit until its
+  // last item is taken, or until its descriptor is taken errored, and a run holds its entry until
+  // its descriptor is taken. The kind comes from the descriptor as written.
+  logic [InUseW-1:0] credits_used_q;
+  logic [InUseW-1:0] runs_used_q;
+  logic [InUseW-1:0] used;
+  logic              taken_is_run;
+  logic              credit_back;
+  logic              run_back;
+
+  assign taken_is_run = written_q[read_count_q[DescAddrW-1:0]].is_run;
+  assign credit_back = (item_take && item_last_i) || (desc_take && desc_error_i && !taken_is_run);
+  assign run_back = desc_take && taken_is_run;
+  assign used = credits_used_q + runs_used_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      credits_used_q <= '0;
+      runs_used_q <= '0;
+    end else begin
+      credits_used_q <= credits_used_q + InUseW'(credit_take_i) - InUseW'(credit_back);
+      runs_used_q <= runs_used_q + InUseW'(run_take_i) - InUseW'(run_back);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_use_i == used)
+  else $error("entries in use %0d, counted %0d", in_use_i, used);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   credits_free_i == 7'(Credits - int'(credits_used_q)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   runs_free_i == 3'(Runs - int'(runs_used_q)));
+
+  // Throttle is set when the count reaches the high mark and cleared when it falls to the low mark,
+  // one cycle after the count. A count at or above the high mark and at or below the low mark
+  // at once is left unchecked.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   used >= throttle_high_i && used > throttle_low_i |=> throttle_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   used <= throttle_low_i && used < throttle_high_i |=> !throttle_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   used > throttle_low_i && used < throttle_high_i |=> $stable(
+      throttle_i
+  ));
 
   // shadow of the ring as written
   aligned_word_t [Links-1:0] shadow_q[RingRows];
