@@ -28,6 +28,7 @@ FORMAL_SIM_SOURCES := dv/lint/verilator.vlt dv/unit/formal_readout/tb_formal_rea
   formal/readout/RM_IHPSG13_1P_64x64_c2_bm_bist.sv formal/readout/RM_IHPSG13_1P_256x64_c2_bm_bist.sv \
   $(shell cat rtl/readout/trigger_matcher/trigger_matcher.f rtl/readout/event_buffer/event_buffer.f) \
   formal/readout/sey_readout_formal.sv formal/readout/sey_ebuf_formal.sv \
+  formal/readout/sey_matcher_formal.sv \
   dv/unit/formal_readout/tb_formal_readout.sv
 FORMAL_SIM_BINARIES := $(foreach credits,$(FORMAL_SIM_CREDITS),$(FORMAL_SIM_BUILD)/credits$(credits)/obj/sim)
 

@@ -9,6 +9,8 @@ module tb_formal_readout;
   localparam int MaxWindow = 2;
   localparam int ReadoutReaches = 12;
   localparam int EbufReaches = 6;
+  localparam int MatcherReaches = 5;
+  localparam int MatcherTrack = 16;
   localparam int QuietCrossings = 16;
 
   logic clk = 1'b0;
@@ -77,6 +79,29 @@ module tb_formal_readout;
       .throttle_low_seed (ebuf_throttle_low_seed)
   );
 
+  // matcher harness
+  logic               matcher_l1a;
+  logic               matcher_ecr;
+  logic               matcher_resync;
+  logic               matcher_credit_back;
+  logic               matcher_run_back;
+  logic [WindowW-1:0] matcher_window_seed;
+
+  sey_matcher_formal #(
+      .Credits  (Credits),
+      .Runs     (Credits == 1 ? 1 : 2),
+      .MaxWindow(MaxWindow),
+      .Track    (MatcherTrack)
+  ) u_matcher (
+      .clk_i         (clk),
+      .l1a_in        (matcher_l1a),
+      .ecr_in        (matcher_ecr),
+      .resync_in     (matcher_resync),
+      .credit_back_in(matcher_credit_back),
+      .run_back_in   (matcher_run_back),
+      .window_seed   (matcher_window_seed)
+  );
+
   // knobs, drawn once per seed
   int unsigned accept_percent;
   int unsigned command_percent;
@@ -89,6 +114,8 @@ module tb_formal_readout;
   int unsigned run_percent;
   int unsigned ebuf_desc_ready_percent;
   int unsigned ebuf_item_ready_percent;
+  int unsigned matcher_accept_percent;
+  int unsigned matcher_back_percent;
 
   function automatic logic chance(int unsigned percent);
     return $urandom_range(99) < percent;
@@ -104,6 +131,7 @@ module tb_formal_readout;
   // reach counts
   int unsigned readout_hits[ReadoutReaches];
   int unsigned ebuf_hits[EbufReaches];
+  int unsigned matcher_hits[MatcherReaches];
 
   always @(posedge clk) begin
     if (u_readout.rst_n) begin
@@ -114,6 +142,11 @@ module tb_formal_readout;
     if (u_ebuf.rst_n) begin
       for (int index = 0; index < EbufReaches; index++) begin
         if (u_ebuf.reach[index]) ebuf_hits[index] <= ebuf_hits[index] + 1;
+      end
+    end
+    if (u_matcher.rst_n) begin
+      for (int index = 0; index < MatcherReaches; index++) begin
+        if (u_matcher.reach[index]) matcher_hits[index] <= matcher_hits[index] + 1;
       end
     end
   end
@@ -156,6 +189,12 @@ module tb_formal_readout;
     ebuf_start = RingAddrW'($urandom());
     ebuf_desc_ready = chance(ebuf_desc_ready_percent);
     ebuf_item_ready = chance(ebuf_item_ready_percent);
+
+    matcher_l1a = chance(matcher_accept_percent) && u_matcher.outstanding < 8'(MatcherTrack - 3);
+    matcher_ecr = chance(command_percent + 2);
+    matcher_resync = chance(command_percent);
+    matcher_credit_back = chance(matcher_back_percent);
+    matcher_run_back = chance(matcher_back_percent);
   endtask
 
   initial begin
@@ -170,6 +209,8 @@ module tb_formal_readout;
     run_percent = $urandom_range(40);
     ebuf_desc_ready_percent = $urandom_range(100, 30);
     ebuf_item_ready_percent = $urandom_range(100, 30);
+    matcher_accept_percent = $urandom_range(90, 20);
+    matcher_back_percent = $urandom_range(40, 5);
 
     // the harnesses take these in their reset cycle
     window_seed = WindowW'($urandom());
@@ -180,6 +221,7 @@ module tb_formal_readout;
     target = watch_seed - 8'(MatchOffsetK) - 8'($urandom_range(1));
     ebuf_throttle_high_seed = 7'($urandom());
     ebuf_throttle_low_seed = 7'($urandom());
+    matcher_window_seed = WindowW'($urandom());
     drive();
 
     $display("credits %0d, accepts %0d%%, item ready %0d%%, window %0d, watch %0d", Credits,
@@ -192,6 +234,9 @@ module tb_formal_readout;
     for (int index = 0; index < EbufReaches; index++) begin
       $display("reach ebuf %0d hits 0", index);
     end
+    for (int index = 0; index < MatcherReaches; index++) begin
+      $display("reach matcher %0d hits 0", index);
+    end
     repeat (Cycles) begin
       @(negedge clk);
       drive();
@@ -202,6 +247,9 @@ module tb_formal_readout;
     end
     for (int index = 0; index < EbufReaches; index++) begin
       $display("reach ebuf %0d hits %0d", index, ebuf_hits[index]);
+    end
+    for (int index = 0; index < MatcherReaches; index++) begin
+      $display("reach matcher %0d hits %0d", index, matcher_hits[index]);
     end
     $display("run done, accepts %0d", u_readout.accepts_q);
     $finish;

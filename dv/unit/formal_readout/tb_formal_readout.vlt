@@ -22,3 +22,6 @@ lint_off -rule UNDRIVEN -file "*rtl/if/*"
 
 // the switch that leaves out memory upsets acts only in the formal flow
 lint_off -rule UNUSEDPARAM -file "*formal/readout/sey_readout_formal.sv" -match "*'Upsets'*"
+
+// with one run entry the matcher compares the free count against a one-bit fill
+lint_off -rule UNUSEDSIGNAL -file "*rtl/readout/trigger_matcher/sey_trigger_matcher_runs.sv" -match "Bits of signal are not used: 'runs_free_i'*"
