@@ -4,7 +4,9 @@ module sey_ebuf_formal
     parameter int Credits = 2,
     parameter int Runs = 1,
     parameter int MaxWindow = 2,
-    parameter bit Progress = 1'b1
+    parameter int Track = 8,
+    parameter bit Progress = 1'b1,
+    parameter bit FollowDesc = 1'b1
 ) (
     input logic                    clk_i,
     input logic                    row_write_in,
@@ -14,6 +16,7 @@ module sey_ebuf_formal
     input logic                    desc_run_in,
     input logic    [  WindowW-1:0] rows_in,
     input logic    [RingAddrW-1:0] start_in,
+    input desc_t                   desc_seed,
     input logic                    desc_ready_in,
     input logic                    item_ready_in,
     input logic    [          6:0] throttle_high_seed,
@@ -23,7 +26,6 @@ module sey_ebuf_formal
   localparam int Links = 2;
   localparam int RingRows = 256;
   localparam int CountW = 7;
-  localparam int Track = 8;
   localparam int TrackW = $clog2(Track);
 
   // A window's last item is taken within DrainLead + rows * (Links + 1) cycles in which the
@@ -58,8 +60,8 @@ module sey_ebuf_formal
   assign cfg.throttle_high = throttle_high_in;
   assign cfg.throttle_low  = throttle_low_in;
 
-  // Only the fields that steer the buffer are free, because the data path is proved in the readout
-  // harness and free data would only slow this one down.
+  // Only the fields that steer the buffer are free unless the descriptors are followed through the
+  // queue. The row data is proved in the readout harness.
   // The matcher side keeps to the matcher's rules: rows in the crossing cycle, descriptors and
   // credit takes in the other cycle, a window descriptor only for a credit already taken, a run
   // descriptor only with a free run entry.
@@ -93,12 +95,16 @@ module sey_ebuf_formal
   assign desc_write = window_write || run_write;
 
   always_comb begin
-    window = '0;
+    window = FollowDesc ? window_desc_t'(desc_seed.body) : '0;
     window.start = start_in;
     window.rows = rows_in;
-    desc = '0;
+    desc = FollowDesc ? desc_seed : '0;
     desc.is_run = desc_run_in;
-    desc.body = desc_run_in ? WindowDescW'(1) : window;
+    if (desc_run_in) begin
+      desc.body = FollowDesc ? desc_seed.body : WindowDescW'(1);
+    end else begin
+      desc.body = window;
+    end
   end
 
   always_comb begin
@@ -143,6 +149,7 @@ module sey_ebuf_formal
 
   // descriptors in write order
   logic                      written_run      [Track];
+  desc_t                     written_desc     [Track];
   logic         [TrackW-1:0] write_index_q;
   logic         [TrackW-1:0] read_index_q;
   count_t                    queued_q;
@@ -174,7 +181,8 @@ module sey_ebuf_formal
 
   always_ff @(posedge clk_i) begin
     if (desc_write) begin
-      written_run[write_index_q] <= desc.is_run;
+      written_run[write_index_q]  <= desc.is_run;
+      written_desc[write_index_q] <= desc;
     end
   end
 
@@ -235,6 +243,12 @@ module sey_ebuf_formal
       end
       if (desc_take) begin
         assert (ebuf.desc.is_run == written_run[read_index_q]);
+      end
+
+      // every descriptor leaves the queue as it was written, whatever single upsets its reads take
+      if (FollowDesc && desc_take) begin
+        assert (!ebuf.desc_error);
+        assert (ebuf.desc == written_desc[read_index_q]);
       end
 
       // items only inside a window
@@ -353,6 +367,92 @@ module sey_ebuf_formal
     end
   end
 
+  // Auxiliary invariants when the descriptors are followed. Every stored word is the code of its
+  // descriptor, and a word read out differs from it in at most one bit of each macro.
+  localparam int Copies = 2;
+  localparam int Tiles = 2;
+  localparam int TileW = DescHalfW;
+
+  typedef logic [Tiles*DescHalfDataW-1:0] desc_data_t;
+  typedef logic [Tiles*TileW-1:0] desc_code_t;
+
+  desc_data_t                    written_data    [Track];
+  desc_code_t                    written_code    [Track];
+  logic       [      TrackW-1:0] in_flight_index;
+  logic       [Copies*Tiles-1:0] stored_match;
+  logic       [Copies*Tiles-1:0] read_match;
+  logic       [Copies*Tiles-1:0] out_match;
+
+  assign in_flight_index = read_index_q + TrackW'(queue_out_valid);
+
+  for (genvar entry = 0; entry < Track; entry++) begin : gen_code
+    assign written_data[entry] = desc_data_t'(written_desc[entry]);
+    for (genvar tile = 0; tile < Tiles; tile++) begin : gen_tile
+      sey_secded_enc #(
+          .DataW (DescHalfDataW),
+          .CheckW(DescHalfCheckW)
+      ) u_enc (
+          .data_i(written_data[entry][tile*DescHalfDataW+:DescHalfDataW]),
+          .code_o(written_code[entry][tile*TileW+:TileW])
+      );
+    end
+  end
+
+  function automatic logic one_bit_at_most(logic [TileW-1:0] value);
+    return (value & (value - 1'b1)) == '0;
+  endfunction
+
+  // The memory checks stay in the formal flow, because names inside the macro wrapper do not
+  // resolve in Verilator.
+`ifdef SEY_FREE_RAM
+  assign stored_match = '1;
+  assign read_match   = '1;
+`elsif VERILATOR
+  assign stored_match = '1;
+  assign read_match   = '1;
+`else
+  for (genvar copy = 0; copy < Copies; copy++) begin : gen_copy_match
+    for (genvar tile = 0; tile < Tiles; tile++) begin : gen_tile_match
+      always_comb begin
+        stored_match[copy*Tiles+tile] = 1'b1;
+        for (int entry = 0; entry < Track; entry++) begin
+          if (pointer_t'(entry) < queue_fill &&
+              u_buffer.u_desc_queue.gen_copy[copy].u_ram.gen_tile[tile].gen_macro.u_macro.memory[
+                  u_buffer.u_desc_queue.queue_q.read_pointer[DescAddrW-1:0] + DescAddrW'(entry)] !=
+              written_code[kind_index+TrackW'(entry)][tile*TileW+:TileW]) begin
+            stored_match[copy*Tiles+tile] = 1'b0;
+          end
+        end
+      end
+      assign read_match[copy*Tiles+tile] = !queue_in_flight || one_bit_at_most(
+          u_buffer.u_desc_queue.gen_copy[copy].u_ram.gen_tile[tile].gen_macro.u_macro.rdata_q ^
+          written_code[in_flight_index][tile*TileW+:TileW]
+      );
+    end
+  end
+`endif
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : gen_copy_out
+    for (genvar tile = 0; tile < Tiles; tile++) begin : gen_tile_out
+      assign out_match[copy*Tiles+tile] = !queue_out_valid || one_bit_at_most(
+          u_buffer.u_desc_queue.out_code_q[copy][tile*TileW+:TileW] ^
+          written_code[read_index_q][tile*TileW+:TileW]
+      );
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_n && FollowDesc) begin
+      assert (&stored_match);
+      assert (&read_match);
+      assert (&out_match);
+      for (int entry = 0; entry < Track; entry++) begin
+        assert (count_t'(TrackW'(TrackW'(entry) - read_index_q)) >= queued_q ||
+                written_desc[entry].is_run == written_run[entry]);
+      end
+    end
+  end
+
 `ifdef VERILATOR
   // the same properties as concurrent assertions, for simulation
   window_rows :
@@ -371,6 +471,15 @@ module sey_ebuf_formal
   desc_kind_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       desc_take |-> ebuf.desc.is_run == written_run[read_index_q]);
+  if (FollowDesc) begin : gen_follow
+    desc_intact :
+    assert property (@(posedge clk_i) disable iff (!rst_n) desc_take |-> !ebuf.desc_error);
+    desc_as_written :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        desc_take |-> ebuf.desc == written_desc[read_index_q]);
+    desc_out :
+    assert property (@(posedge clk_i) disable iff (!rst_n) &out_match);
+  end
   item_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_n) ebuf.item_valid |-> open_q);
   if (Progress) begin : gen_progress

@@ -56,6 +56,7 @@ module tb_formal_readout;
   logic                    ebuf_desc_run;
   logic    [  WindowW-1:0] ebuf_rows;
   logic    [RingAddrW-1:0] ebuf_start;
+  desc_t                   ebuf_desc_seed;
   logic                    ebuf_desc_ready;
   logic                    ebuf_item_ready;
   logic    [          6:0] ebuf_throttle_high_seed;
@@ -73,6 +74,7 @@ module tb_formal_readout;
       .desc_run_in       (ebuf_desc_run),
       .rows_in           (ebuf_rows),
       .start_in          (ebuf_start),
+      .desc_seed         (ebuf_desc_seed),
       .desc_ready_in     (ebuf_desc_ready),
       .item_ready_in     (ebuf_item_ready),
       .throttle_high_seed(ebuf_throttle_high_seed),
@@ -187,6 +189,7 @@ module tb_formal_readout;
     ebuf_desc_run = chance(run_percent);
     ebuf_rows = WindowW'($urandom_range(MaxWindow, 1));
     ebuf_start = RingAddrW'($urandom());
+    ebuf_desc_seed = desc_t'({$urandom(), $urandom(), $urandom(), $urandom()});
     ebuf_desc_ready = chance(ebuf_desc_ready_percent);
     ebuf_item_ready = chance(ebuf_item_ready_percent);
 
