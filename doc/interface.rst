@@ -1447,8 +1447,8 @@ from the first cycle of the next crossing, or from the third cycle of a stretche
    * - ``LINK_ENABLE``
      - bit ``n`` cleared
      - Row of ``S + 1``: link ``n`` is masked. ``LINK_STATUS`` shows it disabled from crossing ``S``. The
-       row of ``S`` is delivered as before. From crossing ``S`` on the link takes no part in the lock test or the
-       arrivals of a realign-all.
+       row of ``S`` is delivered as before. From crossing ``S`` on the link takes no part in the lock test, the
+       arrivals of a realign-all or monitor event 30.
    * - ``LINK_ENABLE``
      - bit ``n`` set
      - Row of ``S + 1``: link ``n`` is masked and searching, and ``LINK_STATUS`` shows it masked from
@@ -1672,7 +1672,8 @@ clear in the same cycle as an increment wins. ``COMMAND`` bit 3 clears every cou
    * - 29
      - alignment timeouts
    * - 30
-     - crossings with any link receiver word not clean
+     - crossings with any link receiver word not clean, counting only the links whose ``LINK_ENABLE``
+       bit is set in that crossing
    * - 31
      - crossings in which a masked link is found out of range
    * - 32

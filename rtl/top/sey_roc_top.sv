@@ -390,7 +390,9 @@ module sey_roc_top
     mon.event_pulse[MonBc0Mismatch] = bc0_mismatch;
     mon.event_pulse[MonAlignTimeout] = align_timeout;
     mon.event_pulse[MonOutOfRange] = align_out_of_range;
-    mon.event_pulse[MonRxError] = |rx_mon.error_event;
+    // a disabled link takes no part, so an unused link left at loss of signal cannot hold the
+    // link error alarm
+    mon.event_pulse[MonRxError] = |(rx_mon.error_event & cfg.link_enable);
     mon.event_pulse[MonEccBase+2*MemSpy] = spy_ecc_single;
     mon.event_pulse[MonEccBase+2*MemSpy+1] = spy_ecc_double;
     mon.event_pulse[MonPrbsError] = prbs_error;
