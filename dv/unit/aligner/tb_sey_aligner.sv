@@ -470,6 +470,8 @@ module tb_sey_aligner;
   int errored_before[NumLinks];
   int latest;
   int range_before;
+  int slip_move;
+  int slip_delay;
   int total_declarations;
   int total_flags;
   logic [BxW-1:0] reference_bx_before;
@@ -1079,6 +1081,27 @@ module tb_sey_aligner;
           "recorded outside the span: %0d readmissions",
           int'(stat.counter[RangeLink][AlignCntReadmit]) - readmit_before
           ));
+
+    // a transmitter slip by four crossings keeps the clean run and moves the marker into range
+    @(negedge clk);
+    link_phase[RangeLink] = link_phase[RangeLink] + MarkerSlip;
+    wait_crossings(2 * OddOrbit);
+    slip_move  = modulo(int'(stat.arrival[RangeLink]) - measured_arrival[RangeLink]);
+    slip_delay = modulo(int'(stat.reference_arrival) - int'(stat.arrival[RangeLink]));
+    check(slip_move == modulo(-MarkerSlip) && slip_delay <= AlignSkewMax + RangeGuard, $sformatf(
+          "stimulus: slip moves link %0d by %0d to an automatic delay of %0d",
+          RangeLink,
+          slip_move,
+          slip_delay
+          ));
+    check(
+        stat.link_state[RangeLink] == 2'd2 && stat.masked[RangeLink] &&
+              int'(stat.counter[RangeLink][AlignCntReadmit]) == readmit_before,
+        $sformatf(
+        "slip by %0d into range: still out of range (state %0d)",
+        MarkerSlip,
+        stat.link_state[RangeLink]
+        ));
 
     $display("rows: %0d delay-0 latency checks, %0d corrected-error pulses, %0d discontinuities",
              latency_checks, ecc_single_pulses, discontinuity_rows);
