@@ -972,7 +972,8 @@ run entry is free it stays open, and its further accepts are counted as lost but
 next fragment after such a run has the event-mismatch flag set, unless a reset restarted the count.
 
 ``throttle_o`` is set when the number of descriptor entries in use (credits taken plus run entries
-taken) reaches ``throttle_high`` and cleared when it falls to ``throttle_low``.
+taken) reaches ``throttle_high`` and cleared when it falls to ``throttle_low``. With ``throttle_high`` at
+or below ``throttle_low``, a count that meets both marks sets it.
 
 Truncation
 ~~~~~~~~~~
