@@ -1,4 +1,8 @@
 # run from the repository root: make formal
+[tasks]
+ownership
+ownership_one
+
 [options]
 mode prove
 depth 8
@@ -8,7 +12,8 @@ smtbmc bitwuzla
 
 [script]
 # the macro reads are free, so this proof does not follow the data
-read_slang -D SEY_FREE_RAM sey_pkg.sv sey_cfg_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_ebuf_formal.sv --top sey_ebuf_formal -G Credits=4 -G Runs=2 -G Progress=0 -G FollowDesc=0
+ownership: read_slang -D SEY_FREE_RAM sey_pkg.sv sey_cfg_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_ebuf_formal.sv --top sey_ebuf_formal -G Credits=4 -G Runs=2 -G Progress=0 -G FollowDesc=0
+ownership_one: read_slang -D SEY_FREE_RAM sey_pkg.sv sey_cfg_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_ebuf_formal.sv --top sey_ebuf_formal -G Credits=1 -G Runs=1 -G Progress=0 -G FollowDesc=0
 setundef -anyseq
 prep -top sey_ebuf_formal
 
