@@ -26,6 +26,7 @@ module sey_pattern
   typedef struct packed {
     logic                    pending;
     logic                    active;
+    logic                    stopped;
     logic [PatternAddrW-1:0] address;
   } playback_t;
 
@@ -44,6 +45,7 @@ module sey_pattern
   access_state_t                    access_state_d;
   logic                             access_seu;
 
+  logic                             stop;
   logic                             start;
   logic                             playback_read;
   logic          [PatternAddrW-1:0] read_address;
@@ -95,13 +97,17 @@ module sey_pattern
   );
 
   // playback sequencer
-  assign start = cfg.pattern_start | (cfg.pattern_on_test_pulse & timing.test_pulse);
+  // A stop holds off every start to the end of its crossing, because a test pulse comes a
+  // cycle after a COMMAND stop of the same crossing.
+  assign stop = cfg.pattern_stop | (playback.stopped & ~timing.xing);
+  assign start = ~stop & (cfg.pattern_start | (cfg.pattern_on_test_pulse & timing.test_pulse));
   assign playback_read = timing.xing & (playback.pending | playback.active);
   assign read_address = playback.pending ? '0 : playback.address;
   assign last_reached = read_address >= cfg.pattern_last;
 
   always_comb begin
     playback_d = playback;
+    playback_d.stopped = stop;
     if (timing.xing) begin
       playback_d.pending = 1'b0;
       if (playback.pending || playback.active) begin

@@ -551,6 +551,38 @@ module tb_pattern;
     run(14);
     run_crossing(-1, -1, 0, 3);
     run(14);
+
+    // a stop and a start in one crossing, in either order and in any of its cycles, stop playback
+    run_crossing(-1, 0, 1);
+    run(4);
+    run_crossing(-1, -1, 1);
+    run(4);
+    run_crossing(-1, 0, 1);
+    run(4);
+    run_crossing(1, 0);
+    run(4);
+    run_crossing(-1, -1, 1);
+    run(4);
+    run_crossing(-1, 1, 0);
+    run(4);
+    run_crossing(0, 1);
+    run(4);
+    run_crossing(-1, 0, 2, 3);
+    run(4);
+    run_crossing(2, 1, -1, 3);
+    run(4);
+    run_crossing(-1, -1, 1);
+    run(4);
+    run_crossing(-1, 2, 1, 3);
+    run(4);
+
+    // a stop holds off a start in its own crossing only
+    run_crossing(-1, 1);
+    run_crossing(-1, -1, 1);
+    run(4);
+    run_crossing(-1, 2, -1, 3);
+    run_crossing(0);
+    run(14);
     cfg.pattern_on_test_pulse <= 1'b0;
     check_events("playback");
 
@@ -610,7 +642,7 @@ module tb_pattern;
     run(5);
     begin
       int seu_cycles;
-      logic [PatternAddrW+1:0] state;
+      logic [PatternAddrW+2:0] state;
       seu_cycles = 0;
       state = ~dut.playback;
       force dut.u_playback.copy_q[1] = state;
@@ -648,11 +680,14 @@ module tb_pattern;
         run_crossing(-1, $urandom_range(1));
       end else if (choice < 7) begin
         run_crossing(-1, -1, $urandom_range(2), 3);
-      end else if (choice < 9) begin
+      end else if (choice < 8) begin
+        if ($urandom_range(1)) run_crossing(-1, $urandom_range(2), $urandom_range(2), 3);
+        else run_crossing($urandom_range(1), $urandom_range(1), $urandom_range(1));
+      end else if (choice < 10) begin
         cfg.pattern_enable <= 16'($urandom());
         cfg.pattern_on_test_pulse <= $urandom_range(1);
         run(1);
-      end else if (choice < 10 && !playing) begin
+      end else if (choice < 11 && !playing) begin
         cfg.pattern_last <= 8'($urandom_range(Words - 1));
         cfg.pattern_loop <= $urandom_range(1);
         run_crossing(-1, 1);
