@@ -1,7 +1,7 @@
 bind sey_prbs_check sey_prbs_check_chk u_prbs_check_chk (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .xing_i     (xing_i),
+    .capture_i  (capture_i),
     .enable_i   (enable_i),
     .locked_i   (locked_o),
     .error_i    (error_o),

@@ -308,18 +308,16 @@ module sey_pattern
   assign ecc_single_o = ecc_single_q;
   assign ecc_double_o = ecc_double_q;
 
-  // PRBS checkers
+  // PRBS checkers, on the pair as the aligner takes it
   logic [NumLinks-1:0] prbs_error;
   logic [NumLinks-1:0] prbs_lock_loss;
   logic [NumLinks-1:0] prbs_seu;
-  logic                prbs_error_q;
-  logic                prbs_lock_loss_q;
 
   for (genvar link = 0; link < NumLinks; link++) begin : gen_prbs
     sey_prbs_check u_check (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
-        .xing_i           (timing.xing),
+        .capture_i        (after_xing),
         .enable_i         (cfg.prbs_enable[link]),
         .word_i           (rx.word[link]),
         .error_clear_i    (prbs.error_clear[link] | cfg.clear_counters),
@@ -333,18 +331,10 @@ module sey_pattern
     );
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      prbs_error_q     <= 1'b0;
-      prbs_lock_loss_q <= 1'b0;
-    end else begin
-      prbs_error_q     <= |prbs_error;
-      prbs_lock_loss_q <= |prbs_lock_loss;
-    end
-  end
-
-  assign prbs_error_o     = prbs_error_q;
-  assign prbs_lock_loss_o = prbs_lock_loss_q;
+  // A link read in phase 0 delivers its pair only in the last cycle of a crossing, so the
+  // events go out unregistered to be counted in that crossing.
+  assign prbs_error_o     = |prbs_error;
+  assign prbs_lock_loss_o = |prbs_lock_loss;
 
   // spy
   logic spy_seu;

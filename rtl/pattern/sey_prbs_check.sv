@@ -3,7 +3,7 @@ module sey_prbs_check
 (
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    input  logic                    xing_i,
+    input  logic                    capture_i,
     input  logic                    enable_i,
     // order markers are random in PRBS mode, and a restart or slip delivers no pair
     /* verilator lint_off UNUSEDSIGNAL */
@@ -60,7 +60,7 @@ module sey_prbs_check
     state_d = state;
     if (!enable_i) begin
       state_d = '0;
-    end else if (xing_i) begin
+    end else if (capture_i) begin
       state_d.primed = state.primed | delivered;
       if (!state.locked) begin
         if (errored_pair) begin
@@ -97,12 +97,12 @@ module sey_prbs_check
 
   // history of the last delivered pair
   always_ff @(posedge clk_i) begin
-    if (xing_i && delivered) begin
+    if (capture_i && delivered) begin
       history_q <= word_i.stub[HistoryW-1:0];
     end
   end
 
-  assign count_error = enable_i && xing_i && state.locked && errored_pair;
+  assign count_error = enable_i && capture_i && state.locked && errored_pair;
   assign lose_lock   = count_error && state.run == RunW'(PrbsLossPairs - 1);
 
   // counters
@@ -124,7 +124,8 @@ module sey_prbs_check
     end
   end
 
-  assign locked_o          = state.locked;
+  // the new lock state shows in the capture cycle, the second of the crossing
+  assign locked_o          = state_d.locked;
   assign error_o           = count_error;
   assign lock_loss_o       = lose_lock;
   assign error_count_o     = error_count_q;

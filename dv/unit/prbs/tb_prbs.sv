@@ -124,10 +124,50 @@ module tb_prbs;
     clear_all = 1'b0;
   endfunction
 
-  // one crossing of two cycles: the pair is delivered in the strobe cycle and held
-  task automatic run_crossing();
+  // Each link's word register takes its pair at the link's read phase: at the end of the strobe
+  // cycle for phase 0, or at the end of the cycle after it in the crossing before for phase 1. The
+  // pair delivered in a crossing is the one in the register in the cycle after the strobe.
+  logic [NumLinks-1:0] read_phase;
+  rx_stub_t [NumLinks-1:0] word_row;
+  logic [NumLinks-1:0] locked_seen;
+
+  task automatic check_state(string cycle_name, logic [NumLinks-1:0] expected_locked);
+    for (int link = 0; link < NumLinks; link++) begin
+      check(prbs.locked[link] == expected_locked[link], $sformatf(
+            "link %0d locked %b in the %s cycle, expected %b",
+            link,
+            prbs.locked[link],
+            cycle_name,
+            expected_locked[link]
+            ));
+      check(
+          int'(prbs.error_count[link]) == model[link].errors && int'(prbs.lock_loss_count[link])
+            == model[link].losses,
+          $sformatf(
+          "link %0d counters %0d/%0d in the %s cycle, expected %0d/%0d",
+          link,
+          prbs.error_count[link],
+          prbs.lock_loss_count[link],
+          cycle_name,
+          model[link].errors,
+          model[link].losses
+          ));
+    end
+  endtask
+
+  function automatic logic [NumLinks-1:0] model_locked();
+    logic [NumLinks-1:0] locked;
+    for (int link = 0; link < NumLinks; link++) begin
+      locked[link] = model[link].enabled && model[link].locked;
+    end
+    return locked;
+  endfunction
+
+  // One crossing of two or three cycles. The counters and the lock state must show the pairs of
+  // the crossings before in the strobe cycle, the monitor pulses and the lock state the pair of
+  // this crossing in the cycle after it, and the counters that pair from the next cycle on.
+  task automatic run_crossing(int cycles = 2);
     rx_stub_t words[NumLinks];
-    rx_stub_t [NumLinks-1:0] next_row;
     logic [NumLinks-1:0] error_pulse;
     logic [NumLinks-1:0] loss_pulse;
     for (int link = 0; link < NumLinks; link++) begin
@@ -152,30 +192,39 @@ module tb_prbs;
         BadParity: words[link].parity_error = 1'b1;
         default:   ;
       endcase
-      next_row[link] = words[link];
+    end
+
+    // Strobe cycle. The counter port holds a clear through the cycle after it, and the clears
+    // are written once per crossing, because Verilator 5.052 can lose the second of two
+    // nonblocking writes to an interface signal made in one time step.
+    for (int link = 0; link < NumLinks; link++) begin
+      if (read_phase[link]) word_row[link] = words[link];
     end
     // one write of the whole row, because with --coverage-line Verilator 5.052 drops a nonblocking
     // write to one element of the interface's packed row made in this task.
-    rx.word <= next_row;
+    rx.word <= word_row;
     timing.xing <= 1'b1;
     timing.phase <= 1'b0;
-    prbs.error_clear <= clear_errors;
-    prbs.lock_loss_clear <= clear_losses;
+    prbs.error_clear <= clear_errors | {NumLinks{clear_all}};
+    prbs.lock_loss_clear <= clear_losses | {NumLinks{clear_all}};
     cfg.clear_counters <= clear_all;
-    @(posedge clk);
     crossing++;
+    @(negedge clk);
+    check(!prbs_error && !prbs_lock_loss, "monitor pulse in the strobe cycle");
+    check_state("strobe", model_locked());
+    @(posedge clk);
 
-    // reference at the strobe edge; a clear in the strobe cycle wins over the count
+    // cycle after the strobe, in which every link's pair of this crossing is delivered
     for (int link = 0; link < NumLinks; link++) begin
-      model_pair(link, words[link], error_pulse[link], loss_pulse[link]);
-      if (clear_all || clear_errors[link]) model[link].errors = 0;
-      if (clear_all || clear_losses[link]) model[link].losses = 0;
+      if (!read_phase[link]) word_row[link] = words[link];
     end
+    rx.word <= word_row;
     timing.xing <= 1'b0;
     timing.phase <= 1'b1;
-    prbs.error_clear <= '0;
-    prbs.lock_loss_clear <= '0;
     cfg.clear_counters <= 1'b0;
+    for (int link = 0; link < NumLinks; link++) begin
+      model_pair(link, words[link], error_pulse[link], loss_pulse[link]);
+    end
     @(negedge clk);
     check(prbs_error == |error_pulse && prbs_lock_loss == |loss_pulse, $sformatf(
           "monitor pulses %b/%b, expected %b/%b",
@@ -184,22 +233,24 @@ module tb_prbs;
           |error_pulse,
           |loss_pulse
           ));
-    for (int link = 0; link < NumLinks; link++) begin
-      check(prbs.locked[link] == model[link].locked, $sformatf(
-            "link %0d locked %b, expected %b", link, prbs.locked[link], model[link].locked));
-      check(
-          int'(prbs.error_count[link]) == model[link].errors && int'(prbs.lock_loss_count[link])
-            == model[link].losses,
-          $sformatf(
-          "link %0d counters %0d/%0d, expected %0d/%0d",
-          link,
-          prbs.error_count[link],
-          prbs.lock_loss_count[link],
-          model[link].errors,
-          model[link].losses
-          ));
-    end
+    locked_seen = prbs.locked;
+    check(prbs.locked == model_locked(), $sformatf(
+          "lock state %h in the cycle after the strobe, expected %h", prbs.locked, model_locked()));
     @(posedge clk);
+
+    // a clear in the crossing of an increment wins
+    for (int link = 0; link < NumLinks; link++) begin
+      if (clear_all || clear_errors[link]) model[link].errors = 0;
+      if (clear_all || clear_losses[link]) model[link].losses = 0;
+    end
+    for (int index = 2; index < cycles; index++) begin
+      prbs.error_clear <= '0;
+      prbs.lock_loss_clear <= '0;
+      @(negedge clk);
+      check(!prbs_error && !prbs_lock_loss, "monitor pulse in the third cycle");
+      check_state("third", model_locked());
+      @(posedge clk);
+    end
     clean_crossing();
   endtask
 
@@ -295,19 +346,23 @@ module tb_prbs;
       model_reset(link);
       seed_link(link, link);
     end
+    read_phase = '0;
+    word_row = '0;
+    locked_seen = '0;
     clean_crossing();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     run(3);
 
-    // every pairing phase: offsets 0 to 15, then 16 to 31
-    for (int pass = 0; pass < 2; pass++) begin
-      for (int link = 0; link < NumLinks; link++) seed_link(link, link + NumLinks * pass);
+    // every pairing phase, offsets 0 to 15 and then 16 to 31, at either read phase
+    for (int pass = 0; pass < 4; pass++) begin
+      for (int link = 0; link < NumLinks; link++) seed_link(link, link + NumLinks * (pass % 2));
+      read_phase = (pass < 2) ? 16'h5555 : 16'hAAAA;
       set_enable('1);
       run(40);
       for (int link = 0; link < NumLinks; link++) begin
         check(model[link].locked, $sformatf(
-              "link %0d at offset %0d never locked", link, link + NumLinks * pass));
+              "link %0d at offset %0d never locked", link, link + NumLinks * (pass % 2)));
       end
 
       // single bit errors, isolated, at every bit of the pair on some link
@@ -361,7 +416,58 @@ module tb_prbs;
       end
     end
 
-    // random faults on every link
+    // The first pair checked is the one delivered in the crossing S of the enable, so a lock takes
+    // exactly the pairs of S to S + 16. Links 0 to 7 get a wrong pair in S - 1, which is not
+    // checked, and links 8 to 15 a wrong pair in S, which leaves the pair of S + 1 mispredicted.
+    for (int phase = 0; phase < 2; phase++) begin
+      read_phase = phase ? '1 : '0;
+      set_enable('0);
+      run(3);
+      for (int link = 0; link < 8; link++) begin
+        fault[link] = FlipBits;
+        flip_mask[link] = stub_t'(1);
+      end
+      run_crossing();
+      set_enable('1);
+      for (int link = 8; link < NumLinks; link++) begin
+        fault[link] = FlipBits;
+        flip_mask[link] = stub_t'(1);
+      end
+      run(PrbsLockPairs);
+      check(locked_seen == '0, "locked before the pair of S + 16");
+      run_crossing();
+      check(locked_seen == 16'h00FF, $sformatf(
+            "lock state %h with the pair of S + 16, expected 00ff", locked_seen));
+      run_crossing();
+      check(locked_seen == '1, $sformatf(
+            "lock state %h with the pair of S + 17, expected ffff", locked_seen));
+
+      // The last pair checked is the one delivered in S - 1 for a clear taking effect in S. Links
+      // 0 to 7 get an errored pair in S - 1, counted, and links 8 to 15 one in S, not counted.
+      run(4);
+      clear_all = 1'b1;
+      run_crossing();
+      for (int link = 0; link < 8; link++) fault[link] = BadStatus;
+      run_crossing();
+      for (int link = 8; link < NumLinks; link++) fault[link] = BadStatus;
+      set_enable('0);
+      run_crossing();
+      check(locked_seen == '0, "checker locked in the crossing of its clear");
+      run_crossing();
+      for (int link = 0; link < NumLinks; link++) begin
+        check(prbs.error_count[link] == CounterW'(link < 8) && prbs.lock_loss_count[link] == '0,
+              $sformatf(
+              "link %0d counters %0d/%0d around the clear of PRBS_ENABLE, expected %0d/0",
+              link,
+              prbs.error_count[link],
+              prbs.lock_loss_count[link],
+              link < 8
+              ));
+      end
+    end
+
+    // random faults on every link, at random read phases, with stretched crossings
+    read_phase = 16'($urandom());
     set_enable('1);
     for (int step = 0; step < 20000; step++) begin
       for (int link = 0; link < NumLinks; link++) begin
@@ -384,8 +490,9 @@ module tb_prbs;
         logic [NumLinks-1:0] enable;
         enable = 16'($urandom()) | 16'h00FF;
         set_enable(enable);
+        read_phase = 16'($urandom());
       end
-      run_crossing();
+      run_crossing(($urandom_range(29) == 0) ? 3 : 2);
     end
 
     // a clear in the crossing of an increment wins
