@@ -26,6 +26,7 @@ module sey_pattern
   typedef struct packed {
     logic                    pending;
     logic                    active;
+    logic                    stopped;
     logic [PatternAddrW-1:0] address;
   } playback_t;
 
@@ -44,6 +45,7 @@ module sey_pattern
   access_state_t                    access_state_d;
   logic                             access_seu;
 
+  logic                             stop;
   logic                             start;
   logic                             playback_read;
   logic          [PatternAddrW-1:0] read_address;
@@ -95,13 +97,17 @@ module sey_pattern
   );
 
   // playback sequencer
-  assign start = cfg.pattern_start | (cfg.pattern_on_test_pulse & timing.test_pulse);
+  // A stop holds off every start to the end of its crossing, because a test pulse comes a
+  // cycle after a COMMAND stop of the same crossing.
+  assign stop = cfg.pattern_stop | (playback.stopped & ~timing.xing);
+  assign start = ~stop & (cfg.pattern_start | (cfg.pattern_on_test_pulse & timing.test_pulse));
   assign playback_read = timing.xing & (playback.pending | playback.active);
   assign read_address = playback.pending ? '0 : playback.address;
   assign last_reached = read_address >= cfg.pattern_last;
 
   always_comb begin
     playback_d = playback;
+    playback_d.stopped = stop;
     if (timing.xing) begin
       playback_d.pending = 1'b0;
       if (playback.pending || playback.active) begin
@@ -302,18 +308,16 @@ module sey_pattern
   assign ecc_single_o = ecc_single_q;
   assign ecc_double_o = ecc_double_q;
 
-  // PRBS checkers
+  // PRBS checkers, on the pair as the aligner takes it
   logic [NumLinks-1:0] prbs_error;
   logic [NumLinks-1:0] prbs_lock_loss;
   logic [NumLinks-1:0] prbs_seu;
-  logic                prbs_error_q;
-  logic                prbs_lock_loss_q;
 
   for (genvar link = 0; link < NumLinks; link++) begin : gen_prbs
     sey_prbs_check u_check (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
-        .xing_i           (timing.xing),
+        .capture_i        (after_xing),
         .enable_i         (cfg.prbs_enable[link]),
         .word_i           (rx.word[link]),
         .error_clear_i    (prbs.error_clear[link] | cfg.clear_counters),
@@ -327,18 +331,10 @@ module sey_pattern
     );
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      prbs_error_q     <= 1'b0;
-      prbs_lock_loss_q <= 1'b0;
-    end else begin
-      prbs_error_q     <= |prbs_error;
-      prbs_lock_loss_q <= |prbs_lock_loss;
-    end
-  end
-
-  assign prbs_error_o     = prbs_error_q;
-  assign prbs_lock_loss_o = prbs_lock_loss_q;
+  // A link read in phase 0 delivers its pair only in the last cycle of a crossing, so the
+  // events go out unregistered to be counted in that crossing.
+  assign prbs_error_o     = |prbs_error;
+  assign prbs_lock_loss_o = |prbs_lock_loss;
 
   // spy
   logic spy_seu;
