@@ -29,6 +29,11 @@ module sey_matcher_formal
 
   typedef logic [CountW-1:0] count_t;
 
+  // the history is indexed by the low bits of the accept count
+  if (Track != 1 << TrackW) begin : gen_track_check
+    $error("Track must be a power of two");
+  end
+
   sey_timing_if timing ();
   sey_cfg_if cfg ();
   sey_row_if latency_row ();
