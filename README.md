@@ -187,12 +187,12 @@ receive clock jitter in one case.
     failures on SRAM macro inputs are repaired only after clock-tree synthesis.
 - The gate-level runs used the stock IHP cell models in Icarus and the cells' Liberty functions in
   Verilator, with no timing annotation.
-- `make formal` proves the matcher's descriptors with at most 6 accepts outstanding, and `make formal_deep`
-  with at most 14 (4 credits, 2 run entries). The order at the builder port is proved unbounded only in two parts (the matcher writes
-  in order, the queue delivers what was written), and the readout harness checks it end to end to depth
-  18 only. The data of a watched row is proved to bounded depths. With 4 credits the general bounded
-  proofs reach depth 21 (23 without upsets), short of the drain of four windows at step 32, which only the
-  steered proof to depth 33 passes (`make formal_deep`).
+- `make formal` proves the matcher's descriptors with at most 6 accepts outstanding, and `make
+  formal_deep` with at most 14 (4 credits, 2 run entries). The order at the builder port is proved
+  unbounded only in two parts (the matcher writes in order, the queue delivers what was written), and the
+  readout harness checks it end to end to depth 18 only. The data of a watched row is proved to bounded
+  depths. With 4 credits the general bounded proofs reach depth 21 (23 without upsets), short of the drain
+  of four windows at step 32, which only the steered proof to depth 33 passes (`make formal_deep`).
 - The unbounded event buffer proof leaves every macro read free. It holds whatever the memories return, but
   says nothing about the data, which only the readout harness checks. The drain and offer bounds are not
   inductive without a measure of the ring's remaining work, so they stay bounded.
