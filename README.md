@@ -187,8 +187,8 @@ receive clock jitter in one case.
     failures on SRAM macro inputs are repaired only after clock-tree synthesis.
 - The gate-level runs used the stock IHP cell models in Icarus and the cells' Liberty functions in
   Verilator, with no timing annotation.
-- `make formal` proves the matcher's descriptors with at most 6 accepts outstanding, and `make
-  formal_deep` with at most 14 (4 credits, 2 run entries). The order at the builder port is proved
+- `make formal` proves the matcher's descriptors with at most 6 accepts outstanding, and
+  `make formal_deep` with at most 14 (4 credits, 2 run entries). The order at the builder port is proved
   unbounded only in two parts (the matcher writes in order, the queue delivers what was written), and the
   readout harness checks it end to end to depth 18 only. The data of a watched row is proved to bounded
   depths. With 4 credits the general bounded proofs reach depth 21 (23 without upsets), short of the drain
