@@ -387,7 +387,7 @@ module sey_aligner_lane
       end else if (current.state == LinkMasked) begin
         if (!auto_in_range) begin
           next.state = LinkOutOfRange;
-          found_out_of_range = current.state != LinkOutOfRange;
+          found_out_of_range = 1'b1;
         end else begin
           // the delay follows the arrival while the link is masked and must
           // have settled one tick before the link is admitted, so the read
