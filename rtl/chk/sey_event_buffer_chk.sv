@@ -150,10 +150,8 @@ module sey_event_buffer_chk
                    runs_free_i == 3'(Runs - int'(runs_used_q)));
 
   // Throttle is set when the count reaches the high mark and cleared when it falls to the low mark,
-  // one cycle after the count. A count at or above the high mark and at or below the low mark
-  // at once is left unchecked.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   used >= throttle_high_i && used > throttle_low_i |=> throttle_i);
+  // one cycle after the count. A count that meets both marks sets it.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) used >= throttle_high_i |=> throttle_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    used <= throttle_low_i && used < throttle_high_i |=> !throttle_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
