@@ -44,7 +44,7 @@ export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
 # units whose macros are placed by hand (below)
-SEY_MACRO_UNITS = latency_buffer event_buffer
+SEY_MACRO_UNITS = latency_buffer event_buffer aligner
 
 # the control wrapper brings every link, aligner and monitor counter out to a
 # port (about 3,600 pins), so its die is sized by the pins at two tracks
@@ -74,4 +74,9 @@ endif
 ifeq ($(UNIT),event_buffer)
 export DIE_AREA = 0 0 1724.64 2177.28
 export CORE_AREA = 17.76 18.9 1706.88 2158.38
+endif
+# the reduced aligner of four links, two columns and one channel of about 500 um
+ifeq ($(UNIT),aligner)
+export DIE_AREA = 0 0 1336.32 858.06
+export CORE_AREA = 17.76 18.9 1318.56 839.16
 endif

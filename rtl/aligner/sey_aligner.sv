@@ -1,6 +1,8 @@
 module sey_aligner
   import sey_pkg::*;
-(
+#(
+    parameter int Links = NumLinks
+) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
            sey_timing_if.unit        timing,
@@ -18,9 +20,10 @@ module sey_aligner
     output logic                     seu_o
 );
 
+  localparam int LinkW = $clog2(Links);
   localparam int TimerW = 16;
-  localparam int IndexW = LinkIdxW + 1;
-  localparam int CountW = LinkIdxW + 1;
+  localparam int IndexW = LinkW + 1;
+  localparam int CountW = LinkW + 1;
   localparam int ExtentW = $clog2(AlignSpan);
   localparam int FillW = 7;
   // the dwell lets a restart request drop rx.locked before lock is judged
@@ -44,7 +47,7 @@ module sey_aligner
     logic [TimerW-1:0]        timer;
     logic [IndexW-1:0]        index;
     logic [CountW-1:0]        best_count;
-    logic [LinkIdxW-1:0]      best_link;
+    logic [LinkW-1:0]         best_link;
     logic [ExtentW-1:0]       best_extent;
     logic [BxW-1:0]           anchor;
     logic [BxW-1:0]           arrival_count;
@@ -60,7 +63,7 @@ module sey_aligner
     logic                     orbit_changed;
     logic                     discontinuity;
     logic                     started;
-    logic [NumLinks-1:0]      participating;
+    logic [Links-1:0]         participating;
   } control_t;
 
   typedef struct packed {
@@ -146,32 +149,46 @@ module sey_aligner
   // active configuration
   logic [       BxW-1:0] orbit_active;
   logic                  orbit_changed;
-  logic [ThresholdW-1:0] err_consecutive;
-  logic [ThresholdW-1:0] err_in_span;
+  logic [ThresholdW-1:0] err_consecutive_q;
+  logic [ThresholdW-1:0] err_in_span_q;
+  logic [    TimerW-1:0] align_timeout_q;
 
-  assign orbit_active = (cfg.orbit < BxW'(OrbitMin)) ? BxW'(OrbitMin) : cfg.orbit;
+  assign orbit_active  = (cfg.orbit < BxW'(OrbitMin)) ? BxW'(OrbitMin) : cfg.orbit;
   assign orbit_changed = orbit_active != control.orbit;
-  assign err_consecutive = (cfg.err_consecutive == '0) ? ThresholdW'(1) : cfg.err_consecutive;
-  assign err_in_span = (cfg.err_in_span == '0) ? ThresholdW'(1) : cfg.err_in_span;
+
+  // The thresholds and the timeout are registered to keep the configuration port
+  // off the event pulse paths. A write takes effect in the first cycle of a
+  // crossing and they are read only in its tick, so the copy is never stale there.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      err_consecutive_q <= ThresholdW'(1);
+      err_in_span_q     <= ThresholdW'(1);
+      align_timeout_q   <= '0;
+    end else begin
+      err_consecutive_q <= (cfg.err_consecutive == '0) ? ThresholdW'(1) : cfg.err_consecutive;
+      err_in_span_q     <= (cfg.err_in_span == '0) ? ThresholdW'(1) : cfg.err_in_span;
+      align_timeout_q   <= cfg.align_timeout;
+    end
+  end
 
   // lanes
-  logic [NumLinks-1:0]          lane_known;
-  logic [NumLinks-1:0][    1:0] lane_state;
-  logic [NumLinks-1:0][BxW-1:0] lane_arrival;
-  logic [NumLinks-1:0]          lane_errored;
-  logic [NumLinks-1:0]          lane_ecc_single;
-  logic [NumLinks-1:0]          lane_ecc_double;
-  logic [NumLinks-1:0]          lane_out_of_sync;
-  logic [NumLinks-1:0]          lane_out_of_range;
-  logic [NumLinks-1:0]          lane_enable;
-  logic [NumLinks-1:0]          lane_seu;
-  logic [NumLinks-1:0]          span;
-  logic                         realign_start;
-  logic                         measure_start;
-  logic                         freeze;
-  logic                         running;
-  logic                         apply;
-  logic                         admit;
+  logic [Links-1:0]          lane_known;
+  logic [Links-1:0][    1:0] lane_state;
+  logic [Links-1:0][BxW-1:0] lane_arrival;
+  logic [Links-1:0]          lane_errored;
+  logic [Links-1:0]          lane_ecc_single;
+  logic [Links-1:0]          lane_ecc_double;
+  logic [Links-1:0]          lane_sync_loss;
+  logic [Links-1:0]          lane_range_found;
+  logic [Links-1:0]          lane_enable;
+  logic [Links-1:0]          lane_seu;
+  logic [Links-1:0]          span;
+  logic                      realign_start;
+  logic                      measure_start;
+  logic                      freeze;
+  logic                      running;
+  logic                      apply;
+  logic                      admit;
 
   assign running = control.fsm == AlignRunning;
   assign freeze = (control.fsm == AlignScan) | (control.fsm == AlignReference) |
@@ -180,9 +197,9 @@ module sey_aligner
   assign admit = (control.fsm == AlignAdmit) & ~realign_start;
 
   // a link in PRBS mode is handled like a disabled link
-  assign lane_enable = cfg.link_enable & ~cfg.prbs_enable;
+  assign lane_enable = cfg.link_enable[Links-1:0] & ~cfg.prbs_enable[Links-1:0];
 
-  for (genvar link = 0; link < NumLinks; link++) begin : g_link
+  for (genvar link = 0; link < Links; link++) begin : g_link
     sey_aligner_lane u_lane (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
@@ -208,8 +225,8 @@ module sey_aligner
         .apply_i          (apply),
         .admit_i          (admit),
         .resync_i         (resync_request),
-        .err_consecutive_i(err_consecutive),
-        .err_in_span_i    (err_in_span),
+        .err_consecutive_i(err_consecutive_q),
+        .err_in_span_i    (err_in_span_q),
         .counter_clear_i  (stat.counter_clear[link] | {AlignCountersPerLink{cfg.clear_counters}}),
         .word_o           (aligned.row[link]),
         .state_o          (lane_state[link]),
@@ -219,25 +236,26 @@ module sey_aligner
         .errored_o        (lane_errored[link]),
         .ecc_single_o     (lane_ecc_single[link]),
         .ecc_double_o     (lane_ecc_double[link]),
-        .out_of_sync_o    (lane_out_of_sync[link]),
-        .out_of_range_o   (lane_out_of_range[link]),
+        .sync_loss_o      (lane_sync_loss[link]),
+        .range_found_o    (lane_range_found[link]),
         .counter_o        (stat.counter[link]),
         .seu_o            (lane_seu[link])
     );
   end
 
   // reference search over the recorded arrivals
-  logic                load_span;
-  logic [LinkIdxW-1:0] span_link;
-  logic [  CountW-1:0] span_count;
-  logic [ ExtentW-1:0] span_extent;
+  logic               load_span;
+  logic [  LinkW-1:0] span_link;
+  logic [ CountW-1:0] span_count;
+  logic [ExtentW-1:0] span_extent;
 
-  assign load_span = tick & (((control.fsm == AlignScan) & ~control.index[LinkIdxW]) |
+  assign load_span = tick & (((control.fsm == AlignScan) & ~control.index[LinkW]) |
       (control.fsm == AlignReference));
-  assign span_link = (control.fsm == AlignReference) ? control.best_link :
-      control.index[LinkIdxW-1:0];
+  assign span_link = (control.fsm == AlignReference) ? control.best_link : control.index[LinkW-1:0];
 
-  sey_aligner_span u_span (
+  sey_aligner_span #(
+      .Links(Links)
+  ) u_span (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .load_i         (load_span),
@@ -278,16 +296,16 @@ module sey_aligner
       BxW'(reference_raw - {1'b0, control.orbit}) : reference_raw[BxW-1:0];
 
   // sequencer
-  logic [NumLinks-1:0] all_locked;
-  logic [NumLinks-1:0] pending;
-  logic [NumLinks-1:0] recorded;
-  logic                timeout_event;
-  logic [LinkIdxW-1:0] scanned_link;
+  logic [Links-1:0] all_locked;
+  logic [Links-1:0] pending;
+  logic [Links-1:0] recorded;
+  logic             timeout_event;
+  logic [LinkW-1:0] scanned_link;
 
-  assign all_locked = rx.locked | ~lane_enable;
+  assign all_locked = rx.locked[Links-1:0] | ~lane_enable;
   assign pending = control.participating & lane_enable & ~lane_known;
   assign recorded = control.participating & lane_enable & lane_known;
-  assign scanned_link = control.index[LinkIdxW-1:0] - LinkIdxW'(1);
+  assign scanned_link = control.index[LinkW-1:0] - LinkW'(1);
 
   // a new orbit length invalidates every arrival, so it starts a realign-all
   assign realign_start = tick & (realign_request | orbit_changed);
@@ -328,10 +346,10 @@ module sey_aligner
             next.timer = control.timer + TimerW'(1);
           end
           if (control.timer >= TimerW'(LockDwell) &&
-              ((&all_locked) || control.timer >= cfg.align_timeout)) begin
+              ((&all_locked) || control.timer >= align_timeout_q)) begin
             next.fsm           = AlignMeasure;
             next.timer         = '0;
-            next.participating = rx.locked & lane_enable;
+            next.participating = rx.locked[Links-1:0] & lane_enable;
             next.timeout       = ~&all_locked;
             timeout_event      = ~&all_locked;
             measure_start      = 1'b1;
@@ -361,7 +379,7 @@ module sey_aligner
             next.best_link   = scanned_link;
             next.best_extent = span_extent;
           end
-          if (control.index[LinkIdxW]) begin
+          if (control.index[LinkW]) begin
             next.fsm = AlignReference;
           end
         end
@@ -424,9 +442,9 @@ module sey_aligner
       BxW'(reference_bx_raw + {1'b0, control.orbit}) : reference_bx_raw[BxW-1:0];
 
   // row markers travel with the row registered in the same tick
-  logic [NumLinks-1:0] row_out_of_sync_q;
-  logic [     BxW-1:0] bx_q;
-  logic [     BxW-1:0] reference_bx_q;
+  logic [Links-1:0] row_out_of_sync_q;
+  logic [  BxW-1:0] bx_q;
+  logic [  BxW-1:0] reference_bx_q;
 
   // the mapping is taken from every row from the admitting tick on, so a
   // crossing-counter reset or an offset change shows with its first row
@@ -436,7 +454,7 @@ module sey_aligner
       bx_q              <= '0;
       reference_bx_q    <= '0;
     end else if (tick) begin
-      row_out_of_sync_q <= lane_out_of_sync;
+      row_out_of_sync_q <= lane_sync_loss & ~{Links{realign_start}};
       bx_q              <= bx_xing_q;
       if (running || admit) begin
         reference_bx_q <= reference_bx_next;
@@ -447,7 +465,7 @@ module sey_aligner
   assign aligned.strobe = strobe;
   assign aligned.bx = bx_q;
   assign aligned.discontinuity = strobe & pulse_q.discontinuity;
-  assign aligned.out_of_sync = row_out_of_sync_q;
+  assign aligned.out_of_sync[Links-1:0] = row_out_of_sync_q;
 
   assign rx.restart_req = {NumLinks{pulse_q.restart}};
 
@@ -464,20 +482,37 @@ module sey_aligner
   assign stat.done = control.done;
   assign stat.reference_arrival = control.anchor;
   assign stat.reference_bx = reference_bx_q;
-  assign stat.arrival = lane_arrival;
-  assign stat.link_state = lane_state;
 
-  for (genvar link = 0; link < NumLinks; link++) begin : g_status
+  for (genvar link = 0; link < Links; link++) begin : g_status
+    assign stat.arrival[link]      = lane_arrival[link];
+    assign stat.link_state[link]   = lane_state[link];
     assign stat.masked[link]       = lane_state[link] != StateAligned;
     assign stat.out_of_range[link] = lane_state[link] == StateOutOfRange;
+  end
+
+  // links left out of a reduced instance
+  for (genvar link = Links; link < NumLinks; link++) begin : g_unused
+    assign aligned.row[link]         = '{status: StatusMasked, stub: '0};
+    assign aligned.out_of_sync[link] = 1'b0;
+    assign stat.delay[link]          = '0;
+    assign stat.arrival[link]        = '0;
+    assign stat.link_state[link]     = '0;
+    assign stat.masked[link]         = 1'b1;
+    assign stat.out_of_range[link]   = 1'b0;
+    assign stat.counter[link]        = '0;
+  end
+
+  // the link scan and the tree of maxima need a power of two
+  if (Links != 2 ** LinkW) begin : g_links_check
+    $error("sey_aligner: Links must be a power of two");
   end
 
   // event pulses, in the tick of the row they belong to
   assign ecc_single_o   = |lane_ecc_single;
   assign ecc_double_o   = |lane_ecc_double;
-  assign link_error_o   = |lane_errored;
-  assign out_of_sync_o  = |lane_out_of_sync;
-  assign out_of_range_o = |lane_out_of_range;
+  assign out_of_sync_o  = (|lane_sync_loss) & ~realign_start;
+  assign link_error_o   = (|lane_errored) | out_of_sync_o;
+  assign out_of_range_o = (|lane_range_found) & ~realign_start;
   assign timeout_o      = tick & timeout_event & ~realign_start;
 
   always_ff @(posedge clk_i) begin

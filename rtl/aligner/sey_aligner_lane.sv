@@ -36,8 +36,8 @@ module sey_aligner_lane
     output logic                                                   errored_o,
     output logic                                                   ecc_single_o,
     output logic                                                   ecc_double_o,
-    output logic                                                   out_of_sync_o,
-    output logic                                                   out_of_range_o,
+    output logic                                                   sync_loss_o,
+    output logic                                                   range_found_o,
     output logic          [AlignCountersPerLink-1:0][CounterW-1:0] counter_o,
     output logic                                                   seu_o
 );
@@ -237,6 +237,7 @@ module sey_aligner_lane
   logic                    block_hit;
   logic                    marker_hit;
   logic                    input_loss;
+  logic                    sync_loss;
   logic                    out_of_sync;
   logic                    errored_out;
 
@@ -280,7 +281,9 @@ module sey_aligner_lane
   assign block_hit = errored & block_reach;
   assign marker_hit = at_end & current.missing_zero & marker_reach;
   assign input_loss = word_i.restart | word_i.slip;
-  assign out_of_sync = checking & (input_loss | consecutive_hit | block_hit | marker_hit);
+  assign sync_loss = aligned_now & running_i &
+      (input_loss | consecutive_hit | block_hit | marker_hit);
+  assign out_of_sync = sync_loss & ~realign_i;
 
   // the word that takes the link out of sync is delivered errored
   assign errored_out = errored | out_of_sync;
@@ -322,21 +325,19 @@ module sey_aligner_lane
   logic searching;
   logic readmit;
   logic admitted;
-  logic found_out_of_range;
 
   assign searching = (current.state == LinkMasked) | (current.state == LinkOutOfRange);
 
   always_comb begin
-    next               = current;
-    readmit            = 1'b0;
-    admitted           = 1'b0;
-    found_out_of_range = 1'b0;
+    next          = current;
+    readmit       = 1'b0;
+    admitted      = 1'b0;
 
     // the output of the next tick uses the delay this tick's read was made with
-    next.selected      = total_delay;
+    next.selected = total_delay;
 
     // arrival of the marker at the delay-line input
-    next.run           = run_next;
+    next.run      = run_next;
     if (clean_in && stub_bc0(word_i.stub) && !freeze_i) begin
       next.arrival = arrival_count_i;
       next.known   = 1'b1;
@@ -387,7 +388,6 @@ module sey_aligner_lane
       end else if (current.known) begin
         if (!auto_in_range) begin
           next.state = LinkOutOfRange;
-          found_out_of_range = current.state != LinkOutOfRange;
         end else begin
           // the delay follows the arrival while the link is masked and must
           // have settled one tick before the link is admitted, so the read
@@ -478,16 +478,25 @@ module sey_aligner_lane
     assign counter_o[index] = count_q;
   end
 
+  // The event pulses leave the lane without the realign term, which the aligner
+  // applies once after their OR to keep the realign start off the port paths. A
+  // running sequencer excludes apply and admit, so realign_i is the only term of
+  // the state update that the out-of-range pulse leaves out.
+  logic range_found;
+
+  assign range_found = enable_i & running_i & searching & ~resync_i & current.known &
+      ~auto_in_range & (current.state != LinkOutOfRange);
+
   // outputs
   assign word_o = word_q;
   assign state_o = current.state;
   assign delay_o = total_delay;
   assign arrival_o = current.arrival;
   assign known_o = current.known;
-  assign errored_o = tick_i & aligned_now & errored_out;
+  assign errored_o = tick_i & aligned_now & errored;
   assign ecc_single_o = tick_i & aligned_now & from_ram & stored_single;
   assign ecc_double_o = tick_i & aligned_now & from_ram & stored_double;
-  assign out_of_sync_o = tick_i & out_of_sync;
-  assign out_of_range_o = tick_i & found_out_of_range;
+  assign sync_loss_o = tick_i & sync_loss;
+  assign range_found_o = tick_i & range_found;
 
 endmodule

@@ -1,6 +1,8 @@
 module sey_aligner_wrap
   import sey_pkg::*, sey_wrap_pkg::*;
-(
+#(
+    parameter int Links = 4
+) (
     input logic clk_i,
     input logic rst_ni,
     input cfg_t cfg_i,
@@ -8,28 +10,28 @@ module sey_aligner_wrap
     input logic [BxW-1:0] bx_i,
     input logic resync_i,
     input logic rephase_i,
-    input rx_stub_t [NumLinks-1:0] word_i,
-    input logic [NumLinks-1:0] locked_i,
-    input aligned_row_t inject_row_i,
-    input logic [NumLinks-1:0] inject_replace_i,
-    output logic [NumLinks-1:0] restart_req_o,
-    output aligned_row_t row_o,
+    input rx_stub_t [Links-1:0] word_i,
+    input logic [Links-1:0] locked_i,
+    input aligned_word_t [Links-1:0] inject_row_i,
+    input logic [Links-1:0] inject_replace_i,
+    output logic [Links-1:0] restart_req_o,
+    output aligned_word_t [Links-1:0] row_o,
     output logic strobe_o,
     output logic [BxW-1:0] bx_o,
     output logic discontinuity_o,
-    output logic [NumLinks-1:0] row_out_of_sync_o,
+    output logic [Links-1:0] row_out_of_sync_o,
     output logic [1:0] state_o,
     output logic timeout_o,
     output logic done_o,
     output logic [BxW-1:0] reference_arrival_o,
     output logic [BxW-1:0] reference_bx_o,
-    output logic [NumLinks-1:0] masked_o,
-    output logic [NumLinks-1:0] out_of_range_o,
-    output logic [NumLinks-1:0][DelayW-1:0] delay_o,
-    output logic [NumLinks-1:0][1:0] link_state_o,
-    output logic [NumLinks-1:0][BxW-1:0] arrival_o,
-    output logic [NumLinks-1:0][AlignCountersPerLink-1:0][CounterW-1:0] counter_o,
-    input logic [NumLinks-1:0][AlignCountersPerLink-1:0] counter_clear_i,
+    output logic [Links-1:0] masked_o,
+    output logic [Links-1:0] out_of_range_o,
+    output logic [Links-1:0][DelayW-1:0] delay_o,
+    output logic [Links-1:0][1:0] link_state_o,
+    output logic [Links-1:0][BxW-1:0] arrival_o,
+    output logic [Links-1:0][AlignCountersPerLink-1:0][CounterW-1:0] counter_o,
+    input logic [Links-1:0][AlignCountersPerLink-1:0] counter_clear_i,
     output logic ecc_single_o,
     output logic ecc_double_o,
     output logic link_error_o,
@@ -68,32 +70,43 @@ module sey_aligner_wrap
     timing.quiet        = 1'b0;
   end
 
-  assign rx.word             = word_i;
-  assign rx.locked           = locked_i;
-  assign restart_req_o       = rx.restart_req;
+  // the links past Links are left out and idle
+  always_comb begin
+    rx.word                       = '0;
+    rx.locked                     = '0;
+    inject.row                    = '0;
+    inject.replace                = '0;
+    stat.counter_clear            = '0;
+    rx.word[Links-1:0]            = word_i;
+    rx.locked[Links-1:0]          = locked_i;
+    inject.row[Links-1:0]         = inject_row_i;
+    inject.replace[Links-1:0]     = inject_replace_i;
+    stat.counter_clear[Links-1:0] = counter_clear_i;
+  end
 
-  assign row_o               = aligned.row;
+  assign restart_req_o       = rx.restart_req[Links-1:0];
+
+  assign row_o               = aligned.row[Links-1:0];
   assign strobe_o            = aligned.strobe;
   assign bx_o                = aligned.bx;
   assign discontinuity_o     = aligned.discontinuity;
-  assign row_out_of_sync_o   = aligned.out_of_sync;
-  assign inject.row          = inject_row_i;
-  assign inject.replace      = inject_replace_i;
+  assign row_out_of_sync_o   = aligned.out_of_sync[Links-1:0];
 
   assign state_o             = stat.state;
   assign timeout_o           = stat.timeout;
   assign done_o              = stat.done;
   assign reference_arrival_o = stat.reference_arrival;
   assign reference_bx_o      = stat.reference_bx;
-  assign masked_o            = stat.masked;
-  assign out_of_range_o      = stat.out_of_range;
-  assign delay_o             = stat.delay;
-  assign link_state_o        = stat.link_state;
-  assign arrival_o           = stat.arrival;
-  assign counter_o           = stat.counter;
-  assign stat.counter_clear  = counter_clear_i;
+  assign masked_o            = stat.masked[Links-1:0];
+  assign out_of_range_o      = stat.out_of_range[Links-1:0];
+  assign delay_o             = stat.delay[Links-1:0];
+  assign link_state_o        = stat.link_state[Links-1:0];
+  assign arrival_o           = stat.arrival[Links-1:0];
+  assign counter_o           = stat.counter[Links-1:0];
 
-  sey_aligner u_aligner (
+  sey_aligner #(
+      .Links(Links)
+  ) u_aligner (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .timing        (timing),
