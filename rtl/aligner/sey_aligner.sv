@@ -183,6 +183,7 @@ module sey_aligner
   logic [Links-1:0]          lane_enable;
   logic [Links-1:0]          lane_seu;
   logic [Links-1:0]          span;
+  logic [  BxW-1:0]          orbit_last_q;
   logic                      realign_start;
   logic                      measure_start;
   logic                      freeze;
@@ -212,6 +213,7 @@ module sey_aligner
         .participating_i  (control.participating[link]),
         .span_i           (span[link]),
         .orbit_i          (control.orbit),
+        .orbit_last_i     (orbit_last_q),
         .arrival_count_i  (control.arrival_count),
         .aligned_count_i  (control.aligned_count),
         .reference_i      (control.anchor),
@@ -420,6 +422,17 @@ module sey_aligner
       .q_o       (control),
       .mismatch_o(mismatch[1])
   );
+
+  // The last crossing of the orbit is registered to take the decrement off the
+  // lanes' check paths. The orbit changes only at a tick and is read at the
+  // next one, at least two cycles later.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      orbit_last_q <= BxW'(OrbitDefault - 1);
+    end else begin
+      orbit_last_q <= control.orbit - BxW'(1);
+    end
+  end
 
   // crossing counter of the row that holds aligned crossing 0
   logic [  BxW:0] reference_bx_raw;

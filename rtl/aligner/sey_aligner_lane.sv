@@ -12,6 +12,7 @@ module sey_aligner_lane
     input  logic                                                   participating_i,
     input  logic                                                   span_i,
     input  logic          [                 BxW-1:0]               orbit_i,
+    input  logic          [                 BxW-1:0]               orbit_last_i,
     input  logic          [                 BxW-1:0]               arrival_count_i,
     input  logic          [                 BxW-1:0]               aligned_count_i,
     input  logic          [                 BxW-1:0]               reference_i,
@@ -203,7 +204,7 @@ module sey_aligner_lane
   logic errored;
 
   assign at_zero          = aligned_count_i == '0;
-  assign at_end           = aligned_count_i == orbit_i - BxW'(1);
+  assign at_end           = aligned_count_i == orbit_last_i;
   assign marker           = stub_bc0(delayed.stub);
   assign marker_wrong     = marker != at_zero;
   assign marker_misplaced = marker & ~at_zero;
