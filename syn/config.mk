@@ -75,8 +75,8 @@ ifeq ($(UNIT),event_buffer)
 export DIE_AREA = 0 0 1724.64 2177.28
 export CORE_AREA = 17.76 18.9 1706.88 2158.38
 endif
-# the reduced aligner of four links, two columns and one channel of about 500 um
+# the reduced aligner of four links, two columns and one channel of about 420 um
 ifeq ($(UNIT),aligner)
-export DIE_AREA = 0 0 1336.32 858.06
-export CORE_AREA = 17.76 18.9 1318.56 839.16
+export DIE_AREA = 0 0 1336.32 778.68
+export CORE_AREA = 17.76 18.9 1318.56 759.78
 endif
