@@ -75,3 +75,23 @@ ifeq ($(UNIT),event_buffer)
 export DIE_AREA = 0 0 1724.64 2177.28
 export CORE_AREA = 17.76 18.9 1706.88 2158.38
 endif
+# ten pattern tiles and the spy tile in two columns. The wrapper has about
+# 2,600 ports, more than the sides can hold beside the channels, so the outer
+# rows face channels on the core edge and the ports use all four edges. The
+# side margins and the column gap of 100 um carry the nets between channels.
+ifeq ($(UNIT),pattern)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 1904.64 1617.84
+export CORE_AREA = 17.76 18.9 1886.88 1598.94
+export MACRO_PLACEMENT_TCL = $(SEY_ROOT)/syn/macro_place.tcl
+export SEY_MACRO_MARGIN = 100
+export SEY_MACRO_BACK_GAP = 40
+export SEY_MACRO_EDGE_CHANNELS = 1
+# The repair after global routing is skipped because the incremental global
+# route aborts in it (GRT-0183, heap underflow in 3D maze routing). The
+# placement repair keeps a fifth of the slew and load limits in hand instead,
+# for the detours of the routed nets.
+export SKIP_INCREMENTAL_REPAIR = 1
+export CAP_MARGIN = 20
+export SLEW_MARGIN = 20
+endif

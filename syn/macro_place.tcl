@@ -2,6 +2,9 @@
 # mirrored so that both pin edges face the channel between the rows, and the
 # backs of two pairs face each other. The channel height is what the core
 # height leaves after the macro rows.
+#
+# A unit with edge channels shifts the pairing by one row, so the bottom and
+# top rows face channels on the core edge and the ports can use every side.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -10,9 +13,17 @@ set core_y [expr { [$core yMin] / double($dbu) }]
 set core_width [expr { [$core dx] / double($dbu) }]
 set core_height [expr { [$core dy] / double($dbu) }]
 
+proc unit_setting { name default } {
+  if { [info exists ::env($name)] && $::env($name) ne "" } {
+    return $::env($name)
+  }
+  return $default
+}
+
 # room for the pins and the ring to the core edge, and between the backs
-set margin 40.0
-set back_gap 20.0
+set margin [unit_setting SEY_MACRO_MARGIN 40.0]
+set back_gap [unit_setting SEY_MACRO_BACK_GAP 20.0]
+set edge_channels [unit_setting SEY_MACRO_EDGE_CHANNELS 0]
 set column_gap_min 20.0
 
 set macros {}
@@ -36,31 +47,60 @@ set columns [expr { int(($core_width - 2 * $margin + $column_gap_min) / ($macro_
 set column_gap [expr { ($core_width - 2 * $margin - $columns * $macro_width) / max($columns - 1, 1) }]
 set pairs [expr { ([llength $macros] + 2 * $columns - 1) / (2 * $columns) }]
 
-# slot of each macro: down a column pair by pair, lower row first
+# rows facing each channel, lower row first
+set channel_rows {}
+if { $edge_channels } {
+  lappend channel_rows 0
+  for { set row 1 } { $row < 2 * $pairs - 1 } { incr row 2 } {
+    lappend channel_rows [list $row [expr { $row + 1 }]]
+  }
+  lappend channel_rows [expr { 2 * $pairs - 1 }]
+} else {
+  for { set row 0 } { $row < 2 * $pairs } { incr row 2 } {
+    lappend channel_rows [list $row [expr { $row + 1 }]]
+  }
+}
+
+# slot of each macro: channel by channel, down a column before the next
 set row_height [lrepeat [expr { 2 * $pairs }] 0.0]
 set slots {}
-foreach inst $macros {
-  set index [llength $slots]
-  set pair [expr { $index / (2 * $columns) }]
-  set column [expr { ($index % (2 * $columns)) / 2 }]
-  set row [expr { 2 * $pair + $index % 2 }]
-  lappend slots [list $inst $row $column]
-  set height [expr { [[$inst getMaster] getHeight] / double($dbu) }]
-  lset row_height $row [expr { max([lindex $row_height $row], $height) }]
+set queue $macros
+foreach rows $channel_rows {
+  for { set column 0 } { $column < $columns } { incr column } {
+    foreach row $rows {
+      if { [llength $queue] == 0 } {
+        break
+      }
+      set queue [lassign $queue inst]
+      lappend slots [list $inst $row $column]
+      set height [expr { [[$inst getMaster] getHeight] / double($dbu) }]
+      lset row_height $row [expr { max([lindex $row_height $row], $height) }]
+    }
+  }
 }
 
 set rows_total [tcl::mathop::+ {*}$row_height]
-set channel [expr { ($core_height - 2 * $margin - $rows_total - ($pairs - 1) * $back_gap) / $pairs }]
+if { $edge_channels } {
+  set channels [expr { $pairs + 1 }]
+  set channel [expr { ($core_height - $rows_total - $pairs * $back_gap) / $channels }]
+} else {
+  set channels $pairs
+  set channel [expr { ($core_height - 2 * $margin - $rows_total - ($pairs - 1) * $back_gap) / $pairs }]
+}
 if { $columns < 1 || $channel < 50.0 } {
   error "macro_place: the core ($core_width x $core_height um) leaves no channel for [llength $macros] macros"
 }
-puts "macro_place: $columns columns, $pairs channels of [format %.1f $channel] um"
+puts "macro_place: $columns columns, $channels channels of [format %.1f $channel] um"
 
+# a row faces up when the channel above it is its own
 set row_y {}
-set y [expr { $core_y + $margin }]
+set faces_up {}
+set y [expr { $core_y + ($edge_channels ? $channel : $margin) }]
 for { set row 0 } { $row < 2 * $pairs } { incr row } {
   lappend row_y $y
-  set y [expr { $y + [lindex $row_height $row] + ($row % 2 == 0 ? $channel : $back_gap) }]
+  set up [expr { ($row % 2 == 0) != $edge_channels }]
+  lappend faces_up $up
+  set y [expr { $y + [lindex $row_height $row] + ($up ? $channel : $back_gap) }]
 }
 
 # a macro pin is reached only where a track of its layer crosses it, and
@@ -89,8 +129,8 @@ foreach slot $slots {
   }
 
   set x [expr { round(($core_x + $margin + $column * ($macro_width + $column_gap)) * $dbu) }]
-  # lower rows sit on their channel, upper rows start at it
-  if { $row % 2 == 0 } {
+  # a row facing up sits on its channel, a row facing down starts at it
+  if { [lindex $faces_up $row] } {
     set y [expr { round(([lindex $row_y $row] + [lindex $row_height $row]) * $dbu) - $height }]
     set orientation MX
     set pin_middle [expr { $y + $height - ($pin_low + $pin_high) / 2 }]
