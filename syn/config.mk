@@ -87,11 +87,10 @@ export MACRO_PLACEMENT_TCL = $(SEY_ROOT)/syn/macro_place.tcl
 export SEY_MACRO_MARGIN = 100
 export SEY_MACRO_BACK_GAP = 40
 export SEY_MACRO_EDGE_CHANNELS = 1
-# The repair after global routing is skipped because the incremental global
-# route aborts in it (GRT-0183, heap underflow in 3D maze routing). The
-# placement repair keeps a fifth of the slew and load limits in hand instead,
-# for the detours of the routed nets.
-export SKIP_INCREMENTAL_REPAIR = 1
+# Nets between channels detour around the macro rows, so the placement
+# repair keeps a fifth of the slew and load limits in hand.
 export CAP_MARGIN = 20
 export SLEW_MARGIN = 20
+export PRE_GLOBAL_ROUTE_TCL = $(SEY_ROOT)/syn/macro_nets.tcl
+export POST_GLOBAL_ROUTE_TCL = $(SEY_ROOT)/syn/macro_nets.tcl
 endif
