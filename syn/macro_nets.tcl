@@ -22,4 +22,4 @@ if { $hold } {
 } else {
   unset ::macro_nets_held
 }
-puts "macro_nets: [expr { $hold ? "held" : "freed" }] $count macro pin nets"
+puts "macro_nets: [expr { $hold ? "held" : "freed" }] the nets on $count macro pins"
