@@ -80,3 +80,22 @@ ifeq ($(UNIT),aligner)
 export DIE_AREA = 0 0 1336.32 778.68
 export CORE_AREA = 17.76 18.9 1318.56 759.78
 endif
+# ten pattern tiles and the spy tile in two columns. The wrapper has about
+# 2,600 ports, more than the sides can hold beside the channels, so the outer
+# rows face channels on the core edge and the ports use all four edges. The
+# side margins and the column gap of 100 um carry the nets between channels.
+ifeq ($(UNIT),pattern)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 1904.64 1617.84
+export CORE_AREA = 17.76 18.9 1886.88 1598.94
+export MACRO_PLACEMENT_TCL = $(SEY_ROOT)/syn/macro_place.tcl
+export SEY_MACRO_MARGIN = 100
+export SEY_MACRO_BACK_GAP = 40
+export SEY_MACRO_EDGE_CHANNELS = 1
+# Nets between channels detour around the macro rows, so the placement
+# repair keeps a fifth of the slew and load limits in hand.
+export CAP_MARGIN = 20
+export SLEW_MARGIN = 20
+export PRE_GLOBAL_ROUTE_TCL = $(SEY_ROOT)/syn/macro_nets.tcl
+export POST_GLOBAL_ROUTE_TCL = $(SEY_ROOT)/syn/macro_nets.tcl
+endif
