@@ -4,14 +4,15 @@ TOP_TESTS := top_smoke top_throughput top_latency top_word_errors top_consecutiv
   top_backpressure top_overload top_truncation top_shadow top_mask_readmit top_orbit_wrap top_bc0_off \
   top_frozen top_reset_core top_reset_rx top_rephase top_rephase_write top_pattern top_trunc_change \
   top_lost_window top_ring_error top_near_edge top_relock_latest top_late_slip top_guard top_reg_midrun \
-  top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy top_phase_restart
+  top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy top_phase_restart \
+  top_soak
 # the SEU tests run on a build of their own with an upset tap bound into every voted register, because
 # the taps slow every other test several times over
 TOP_SEU_TESTS := top_seu top_seu_double_copy
 # run again at seeds 2 and 3 by make test, each as top_<test>_seed2 and top_<test>_seed3
 # top_ring_error upsets a valid ring word at odd seeds and an empty one at even seeds
 TOP_SEEDED_TESTS := top_reg_midrun top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy \
-  top_seu top_phase_restart top_ring_error
+  top_seu top_phase_restart top_ring_error top_soak
 TOP_EXTRA_SEEDS := 2 3
 TESTS += top_model $(TOP_TESTS) $(TOP_SEU_TESTS) \
   $(foreach test,$(TOP_SEEDED_TESTS),$(foreach seed,$(TOP_EXTRA_SEEDS),$(test)_seed$(seed)))
@@ -25,6 +26,8 @@ TOP_JOBS ?= 8
 # the longest runs (top_seu, top_spy, top_near_edge) take up to four minutes of CPU, and about three
 # times that in wall time on a machine running eight of them at once
 TOP_TIMEOUT ?= 1500
+# extra plusargs of one test; SOAK_ROUNDS sets the length of top_soak for a long run outside CI
+TOP_ARGS_soak = $(if $(SOAK_ROUNDS),+soak_rounds=$(SOAK_ROUNDS))
 TOP_TB := dv/seu/tb_seu_pkg.sv dv/seu/tb_seu_tmr_tap.sv dv/seu/tb_seu_bind.sv dv/top/tb_top_pkg.sv \
   dv/top/tb_link_driver.sv dv/top/tb_fcmd_driver.sv dv/top/tb_i2c_master.sv dv/top/tb_axis_sink.sv \
   dv/top/tb_trig_monitor.sv dv/top/tb_top.sv
@@ -38,7 +41,7 @@ TOP_DEPS := $(wildcard $(shell cat $(FILELIST) $(CHKLIST) 2>/dev/null)) $(MODEL_
   dv/model/sey_model.h dv/model/sey_model_pattern.h dv/model/sey_model_rx.h dv/model/sey_model_prbs.h \
   dv/model/sey_model_spy.h dv/model/sey_model_seu.h dv/top/tb_top_pattern.svh dv/top/tb_top_stretch.svh \
   dv/top/tb_top_latency.svh dv/top/tb_top_phase_restart.svh dv/top/tb_top_reg.svh dv/top/tb_top_prbs.svh dv/top/tb_top_spy.svh \
-  dv/top/tb_top_seu.svh \
+  dv/top/tb_top_seu.svh dv/top/tb_top_soak.svh \
   sw/sey_roc_regs.h \
   dv/top/tb_top.vlt $(FILELIST) $(CHKLIST)
 
@@ -70,7 +73,7 @@ define top_test
 top_$(1):
 	@mkdir -p $$(call top_run,$(1),$(2))
 	@flock $(2)/build.lock $$(MAKE) --no-print-directory $(3)
-	@cd $$(call top_run,$(1),$(2)) && status=0 && { SEY_ROOT=$$(ROOT) timeout $$(TOP_TIMEOUT) ../obj/sim +test=$(1) \
+	@cd $$(call top_run,$(1),$(2)) && status=0 && { SEY_ROOT=$$(ROOT) timeout $$(TOP_TIMEOUT) ../obj/sim +test=$(1) $$(TOP_ARGS_$(1)) \
 	  +seed=$$(TOP_SEED) +verilator+seed+$$(TOP_SEED) +verilator+rand+reset+2 > run.log 2>&1 || status=$$$$?; } \
 	  && cat run.log && grep -qE '^[0-9]+ passed, 0 failed' run.log && [ $$$$status -eq 0 ]
 endef

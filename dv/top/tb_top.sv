@@ -1229,6 +1229,7 @@ module tb_top;
   `include "tb_top_prbs.svh"
   `include "tb_top_spy.svh"
   `include "tb_top_seu.svh"
+  `include "tb_top_soak.svh"
 
   // the design is reset from the first core edge with the reset pin low, and undefined before it
   initial begin
@@ -1303,6 +1304,7 @@ module tb_top;
       "spy": test_spy();
       "seu": test_seu();
       "seu_double_copy": test_seu_double_copy();
+      "soak": test_soak();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     finish_test();
