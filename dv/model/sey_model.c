@@ -1398,12 +1398,22 @@ void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
           m.evt = 0;
           m.armed = 1;
           /* a Resync restarts the search of every masked link, so a late one is found again */
-          for (int n = 0; n < SM_LINKS; n++)
-            if (L(n)->state == SM_LS_OUT_OF_RANGE) {
-              L(n)->state = SM_LS_SEARCH;
-              L(n)->search_from_t = t_ps;
-              L(n)->oor_run_t = -1;
+          for (int n = 0; n < SM_LINKS; n++) {
+            link_t *l = L(n);
+            if (l->state == SM_LS_OUT_OF_RANGE) {
+              l->state = SM_LS_SEARCH;
+              l->search_from_t = t_ps;
+              l->oor_run_t = -1;
+            } else if (l->state == SM_LS_SEARCH) {
+              /* the search starts again as after a LINK_ENABLE set taking effect in the next crossing */
+              l->search_from_t = t_ps + CROSSING_PS;
+              l->admit_from = w + 2 + m.orbit;
+              if (l->enable_s >= 0) {
+                l->enable_s = w + 1;
+                l->enable_b = -1;
+              }
             }
+          }
           break;
         default:
           break;

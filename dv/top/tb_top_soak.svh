@@ -45,6 +45,29 @@ function automatic void soak_windows_over(input longint first, input longint las
   for (longint t = first + lead; t <= last + lead; t += 2) soak_accept_at(t);
 endfunction
 
+// The enabled link comes back in the row of S + orbit + 1, S being the crossing the LINK_ENABLE set
+// takes effect in, or the one after a later Resync that restarts its search. Every row around it gets
+// a window.
+longint soak_off_search = -1;
+
+function automatic void soak_search_start(input longint s);
+  longint lead, row;
+  soak_off_search = s;
+  lead = longint'(sm_active(ActDepth) - MatchOffsetK);
+  row = s + longint'(sm_active(ActOrbit)) + 1;
+  for (longint t = row - 2 + lead; t <= row + 2 + lead; t++) soak_accept_at(t);
+  $display("[tb] soak: link %0d searching from crossing %0d, expected back in row %0d",
+           soak_off_link, s, row);
+endfunction
+
+function automatic void soak_resync_at(input longint r, input int l1a);
+  at(r, l1a, CmdResyncCode);
+  soak_resyncs++;
+  soak_disturbed = r;
+  if (soak_off_search >= 0 && r <= soak_off_search + longint'(sm_active(ActOrbit)))
+    soak_search_start(r + 1);
+endfunction
+
 // eight roles on distinct links, drawn from the seed
 task automatic soak_roles();
   int order[NumLinks];
@@ -111,7 +134,19 @@ task automatic soak_link_enable();
   wait_x(100 + soak_pick(200));
   reg_phase();
   wr_accepts_around(RegLinkEnable, 32'hFFFF, -1, 2);
+  soak_search_start(reg_crossing_of_write());
   soak_disturbed = w_now;
+endtask
+
+// the throttle steps count the fragments outstanding, so no accept scheduled earlier may fall into them
+task automatic soak_throttle();
+  longint last;
+  do begin
+    last = -1;
+    foreach (sched_cmd[w]) if (w >= w_now && w <= w_now + 4000 && sched_cmd[w][3]) last = w;
+    if (last >= 0) wait_until(last + 10);
+  end while (last >= 0);
+  midrun_throttle();
 endtask
 
 // consecutive accepts, from a run of eight overlapping windows to one past the credits with the
@@ -150,10 +185,8 @@ task automatic soak_stall();
   $display("[tb] soak: event-counter reset in crossing %0d with the output stalled", w_now + 3);
   wait_x(200 + soak_pick(400));
   if (soak_pick(2) == 0) begin
-    at(w_now + 3, 1, CmdResyncCode);
-    soak_resyncs++;
     $display("[tb] soak: Resync in crossing %0d with the output stalled", w_now + 3);
-    soak_disturbed = w_now;
+    soak_resync_at(w_now + 3, 1);
   end
   wait_x(100 + soak_pick(200));
   tready_stall = 0;
@@ -191,11 +224,9 @@ task automatic soak_window();
   wr(RegWindowSize, 32'(window));
   r = w_now + 12;
   for (int i = -4; i <= 4; i++) begin
-    if (i == 0) at(r, soak_pick(2), CmdResyncCode);
+    if (i == 0) soak_resync_at(r, soak_pick(2));
     else soak_accept_at(r + i);
   end
-  soak_resyncs++;
-  soak_disturbed = r;
   $display("[tb] soak: Resync in crossing %0d applies window size %0d", r, window);
   wait_until(r + 40);
   check(sm_active(ActWindow) == window, $sformatf(
@@ -247,6 +278,7 @@ task automatic soak_readmitted();
         links[i],
         u_monitor.run_start[links[i]]
     );
+  soak_off_search = -1;
   for (int n = 0; n < NumLinks; n++)
     check(sm_link_state(n) == LsAligned, $sformatf(
           "model: link %0d aligned within two orbits of crossing %0d (state %0d)",
@@ -289,7 +321,7 @@ task automatic soak_round(input int round);
       2: soak_ecr();
       3: soak_trunc();
       4: soak_window();
-      5: if (round == 0 || soak_pick(4) == 0) midrun_throttle();
+      5: if (round == 0 || soak_pick(4) == 0) soak_throttle();
       6: if (round == 0 || soak_pick(4) == 0) midrun_pattern(soak_pattern_a, soak_pattern_b);
       default: soak_burst();
     endcase
@@ -390,8 +422,9 @@ task automatic test_soak();
   thr_tolerance = 2 * (soak_throttle_rises - rises0) + 2;
   rd_counter(CounterBaseMonitor + MonThrottle, v);
   check(
-      longint'(v[15:0]) >= thr_model - thr_tolerance && longint'(v[15:0]) <= thr_model +
-        thr_tolerance,
+      longint'(v[15:0]) >= thr_model - thr_tolerance &&
+        longint'(v[15:0]) <= thr_model + thr_tolerance ||
+        thr_model - thr_tolerance >= CounterMax && v[15:0] == 16'(CounterMax),
       $sformatf(
       "crossings with throttle set counted %0d, model %0d, within %0d",
       v[15:0],
