@@ -849,12 +849,12 @@ between 0 and ``63 + g``, with the guard of the last realign-all, and the run ha
 happens within two orbits of the start of clean data. A link whose new delay is out of range stays
 masked, reports it in ``LINK_OUT_OF_RANGE`` and ``LINK_STATUS``, and is counted by monitor event 31 in
 the crossing in which it is found. It stays so until a realign-all, a Resync or a new clean run restarts
-its search, and a search that finds it out of range again counts again. A Resync restarts the search on
-every masked link. A Resync in crossing ``R`` restarts the search of every masked link as a
-``LINK_ENABLE`` set that takes effect in crossing ``R + 1`` does (see `Configuration timing`_). The run
-and the arrival found before are dropped, the clean run starts with the word that enters the delay line
-in ``R + 1``, and only a marker entering in ``R + 1`` or later gives the arrival. A disabled link is masked and takes no part in alignment. A link in PRBS mode is
-masked in the same way and shows state 3 in ``LINK_STATUS`` (see `PRBS mode`_).
+its search, and a search that finds it out of range again counts again. A Resync in crossing ``R``
+restarts the search of every masked link as a ``LINK_ENABLE`` set that takes effect in crossing
+``R + 2`` does (see `Configuration timing`_). The run and the arrival found before are dropped, the
+clean run starts with the word that enters the delay line in ``R + 2``, and only a marker entering in
+``R + 2`` or later gives the arrival. A disabled link is masked and takes no part in alignment. A link
+in PRBS mode is masked in the same way and shows state 3 in ``LINK_STATUS`` (see `PRBS mode`_).
 
 The following details complete the rules above.
 
