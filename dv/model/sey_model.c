@@ -1405,11 +1405,11 @@ void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
               l->search_from_t = t_ps;
               l->oor_run_t = -1;
             } else if (l->state == SM_LS_SEARCH) {
-              /* the search starts again as after a LINK_ENABLE set taking effect in the next crossing */
-              l->search_from_t = t_ps + CROSSING_PS;
-              l->admit_from = w + 2 + m.orbit;
+              /* the search starts again as after a LINK_ENABLE set taking effect two crossings later */
+              l->search_from_t = t_ps + 2 * CROSSING_PS;
+              l->admit_from = w + 3 + m.orbit;
               if (l->enable_s >= 0) {
-                l->enable_s = w + 1;
+                l->enable_s = w + 2;
                 l->enable_b = -1;
               }
             }

@@ -46,7 +46,7 @@ function automatic void soak_windows_over(input longint first, input longint las
 endfunction
 
 // The enabled link comes back in the row of S + orbit + 1, S being the crossing the LINK_ENABLE set
-// takes effect in, or the one after a later Resync that restarts its search. Every row around it gets
+// takes effect in, or two after a later Resync that restarts its search. Every row around it gets
 // a window.
 longint soak_off_search = -1;
 
@@ -65,7 +65,7 @@ function automatic void soak_resync_at(input longint r, input int l1a);
   soak_resyncs++;
   soak_disturbed = r;
   if (soak_off_search >= 0 && r <= soak_off_search + longint'(sm_active(ActOrbit)))
-    soak_search_start(r + 1);
+    soak_search_start(r + 2);
 endfunction
 
 // eight roles on distinct links, drawn from the seed
