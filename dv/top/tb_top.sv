@@ -1230,6 +1230,7 @@ module tb_top;
   `include "tb_top_spy.svh"
   `include "tb_top_seu.svh"
   `include "tb_top_link_disabled.svh"
+  `include "tb_top_soak.svh"
 
   // the design is reset from the first core edge with the reset pin low, and undefined before it
   initial begin
@@ -1305,6 +1306,7 @@ module tb_top;
       "seu": test_seu();
       "seu_double_copy": test_seu_double_copy();
       "link_disabled": test_link_disabled();
+      "soak": test_soak();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     finish_test();
