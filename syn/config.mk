@@ -92,5 +92,4 @@ export SEY_MACRO_EDGE_CHANNELS = 1
 export CAP_MARGIN = 20
 export SLEW_MARGIN = 20
 export PRE_GLOBAL_ROUTE_TCL = $(SEY_ROOT)/syn/macro_nets.tcl
-export POST_GLOBAL_ROUTE_TCL = $(SEY_ROOT)/syn/macro_nets.tcl
 endif
