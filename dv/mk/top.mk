@@ -89,6 +89,13 @@ endef
 
 $(foreach test,$(TOP_SEEDED_TESTS),$(foreach seed,$(TOP_EXTRA_SEEDS),$(eval $(call top_seeded_test,$(test),$(seed)))))
 
+# long soak runs of eight rounds at seeds 4 and 5
+TOP_SOAK_LONG := top_soak_long_seed4 top_soak_long_seed5
+TESTS += $(TOP_SOAK_LONG)
+.PHONY: $(TOP_SOAK_LONG)
+$(TOP_SOAK_LONG): top_soak_long_seed%:
+	@$(MAKE) --no-print-directory top_soak TOP_SEED=$* SOAK_ROUNDS=8 TOP_TIMEOUT=4000
+
 # the reference model's own unit test, against a bitwise CRC and hand-built fragments
 .PHONY: top_model
 top_model:

@@ -222,9 +222,9 @@ receive clock jitter in one case.
 - The model allows a lost event only while 60 or more fragments are outstanding, and it does not carry a
   run's event count through a reset that finds no run entry free. The specification allows both (an
   accept joins an open run even after a credit frees, and such a run continues its count through the
-  reset). Long soak runs reach both cases and fail on them: `make top_soak TOP_SEED=4 SOAK_ROUNDS=8` and
-  `make top_soak TOP_SEED=5 SOAK_ROUNDS=8`. Seeds 1 to 3 of three rounds, which `make test` runs, do not
-  reach them.
+  reset). The soak runs of eight rounds at seeds 4 and 5 reach these cases and fail on them
+  (`make top_soak_long_seed4`, `make top_soak_long_seed5`, known issues). The three-round runs at seeds 1
+  to 3 do not reach them.
 - The latency-buffer checker compares sampled rows by an 8-bit tag per link and skips words that a double
   error made errored. The fast-command checker stops checking the crossing counter after a lost crossing
   until the next crossing-counter reset.
