@@ -1172,6 +1172,10 @@ stops the block.
      - one word of one link in one row
    * - span registers of the aligner during a realign-all
      - a wrong reference, as an upset of two copies of the reference
+   * - aligner copies of the error thresholds, the alignment timeout and the last crossing of the orbit,
+       loaded from the configuration in every cycle
+     - the out-of-sync checks of one crossing judged against a wrong value, so a link can be masked and
+       then readmitted, or the wait of a realign-all ended by a timeout
    * - selector output
      - one trigger frame, or ``trig_strobe_o`` missing or added in one crossing
    * - latency buffer, matcher, ring and builder data registers
