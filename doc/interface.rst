@@ -1172,8 +1172,8 @@ stops the block.
      - one word of one link in one row
    * - span registers of the aligner during a realign-all
      - a wrong reference, as an upset of two copies of the reference
-   * - aligner copies of the error thresholds, the alignment timeout and the last crossing of the orbit,
-       loaded from the configuration in every cycle
+   * - aligner copies of the error thresholds, the alignment timeout and the last crossing of the
+       active orbit, loaded again in every cycle
      - the out-of-sync checks of one crossing judged against a wrong value, so a link can be masked and
        then readmitted, or the wait of a realign-all ended by a timeout
    * - selector output
