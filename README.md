@@ -128,7 +128,7 @@ routed and no DRC violation.
 | latency_buffer (11 macros) | 17,369 | +0.30 / +5.22 ns | +0.45 / +0.10 ns | 0 | 0 |
 | event_buffer (15 macros) | 25,373 | +0.44 / +2.85 ns | +0.47 / +0.09 ns | 0 | 0 |
 | control (slow control and monitor) | 20,018 | +3.18 / +6.34 ns | +0.49 / +0.20 ns | 0 | 0 |
-| link_rx, one instance | 4,280 | +3.65 / +4.17 ns | +0.44 / +0.18 ns | 0 | 0 |
+| link_rx, one instance | 4,449 | +3.66 / +4.17 ns | +0.47 / +0.19 ns | 0 | 0 |
 | trigger_matcher | 17,394 | +2.68 / +3.79 ns | +0.46 / +0.19 ns | 0 | 0 |
 | selector | 7,186 | +1.19 / +5.67 ns | +0.50 / +0.21 ns | 0 | 0 |
 | fast_cmd | 1,232 | +3.26 / +4.02 ns | +0.73 / +0.30 ns | 0 | 0 |
