@@ -151,10 +151,10 @@ receive clock jitter in one case.
 - A receiver start keeps the link's read point only when its pointer samples saw both phases and give
   the early phase of the last choice, and any other start chooses afresh. A kept read point can lie two cycles after an early phase 1, and the
   trigger latency, measured from the nominal receive clock edge, then exceeds the specification's four
-  crossings by less than the jitter. `make top_phase_restart` moves 15 links through receive clock phases
+  crossings by up to the jitter. `make top_phase_restart` moves 15 links through receive clock phases
   near the row edge, near the mid-crossing edge and far from both, each restarted by loss of signal and an
-  rx reset, and fails at seeds 1 to 3 on 5 to 9 link steps over the bound by 1 to 19 ps with 20 ps of
-  jitter.
+  rx reset, and fails at seeds 1 to 3 on 5, 5 and 8 link steps over the bound, by at most 0.0008
+  crossings (4.0008 crossings, about 20 ps) with 20 ps of jitter.
 - A start whose last read point was chosen at the row edge samples on past eight entries, up to 32,
   while every entry shows in one phase, and a start whose samples show a new early phase chooses afresh.
   The words of a link whose receive clock has not moved can still move by a row when all 32 entries show
