@@ -130,7 +130,7 @@ routed and no DRC violation.
 | control (slow control and monitor) | 20,018 | +3.18 / +6.34 ns | +0.49 / +0.20 ns | 0 | 0 |
 | link_rx, one instance | 4,449 | +3.66 / +4.17 ns | +0.47 / +0.19 ns | 0 | 0 |
 | trigger_matcher | 17,394 | +2.68 / +3.79 ns | +0.46 / +0.19 ns | 0 | 0 |
-| selector | 7,186 | +1.19 / +5.67 ns | +0.50 / +0.21 ns | 0 | 0 |
+| selector | 7,441 | +1.15 / +5.70 ns | +0.51 / +0.21 ns | 0 | 0 |
 | fast_cmd | 1,232 | +3.26 / +4.02 ns | +0.73 / +0.30 ns | 0 | 0 |
 | event_builder | 4,177 | +1.47 / +3.98 ns | +0.46 / +0.19 ns | 0 | 0 |
 
