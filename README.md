@@ -133,20 +133,26 @@ routed and no DRC violation.
 | selector | 7,441 | +1.15 / +5.70 ns | +0.51 / +0.21 ns | 0 | 0 |
 | fast_cmd | 1,232 | +3.26 / +4.02 ns | +0.73 / +0.30 ns | 0 | 0 |
 | event_builder | 4,177 | +1.47 / +3.98 ns | +0.46 / +0.19 ns | 0 | 0 |
+| aligner, reduced to 4 of 16 links (4 macros) | 19,486 | +0.16 / +2.82 ns | +0.05 / +0.06 ns | 0 | 0 |
 
 The full top (about 184,000 cells after buffering, 53 SRAM macros) is past the 40,000-cell limit and is
-laid out unit by unit. The latency buffer, event buffer, control and link receiver rows are from this
-release's RTL and wrappers, which bring every configuration field to a port, and no antenna violation
-remained in them. The two buffers place their macros by hand (`syn/macro_place.tcl`) in pairs of rows whose pin
-edges face a shared channel. The other rows were laid out before this release, with the earlier
-wrappers, and the fast-command unit before it gained the next-state and stretch outputs of the strobe
-copies.
+laid out unit by unit, from one config (`syn/config.mk`) and SDC (`syn/constraint.sdc`). The aligner
+(about 96,000 cells with 16 links) is laid out at a reduced size: the same RTL with its `Links` parameter
+at 4 (`syn/wrap/sey_aligner_wrap.sv`), so every per-link path is there and the trees across links are
+narrower. No antenna violation remained in any row. The latency buffer, event buffer and aligner place
+their macros by hand (`syn/macro_place.tcl`) in pairs of rows whose pin edges face a shared channel.
+
+Every row is from this release's wrappers and RTL, with these exceptions. The link receiver row is from
+the final RTL. The other rows were laid out before the last changes of this release, which touched the
+laid-out units only as follows: field names in the event builder and the event buffer ports, one unused
+configuration bit removed from the control unit, and in the aligner one line of the searching branch
+(an out-of-range link stays out of range). The pattern unit is not in the table (known issues).
 
 ## Known issues
 
 Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons. This is not release 1.0:
-the layouts below do not all meet the target, and the receiver misses the latency bound by up to the
-receive clock jitter in one case.
+the pattern unit's layout does not meet the target, and the receiver misses the latency bound by up to
+the receive clock jitter in one case.
 
 - A receiver start keeps the link's read point only when its pointer samples saw both phases and give
   the early phase of the last choice, and any other start chooses afresh. A kept read point can lie two cycles after an early phase 1, and the
@@ -171,19 +177,25 @@ receive clock jitter in one case.
   queue pointers, ring read state, builder state) and of the per-unit strobe copies can lose, duplicate or
   merge fragments or stop the readout until a core reset, as the specification states, and are left out
   of the test.
-- Layout covers the units in the table above. The others miss the target or have not been laid out
-  since this release's changes.
-  - The pattern unit (ten pattern macros and the spy macro) misses the target after two attempts. With
-    automatic macro placement 252 macro pins lay off the routing grid, and the first detailed-routing pass
-    left 22,338 violations, where the run was stopped. A hand floorplan like the latency buffer's did not
-    converge in global routing (overflow 420 to 835 at the macro side edges and between the backs of two
-    rows, many of them port nets). The best figure is its layout before the PRBS checkers and the spy,
-    with 48 router DRC violations at one mirrored macro corner.
-  - The aligner (about 96,000 cells with its wrapper) has never been laid out. An estimate of its lane
-    alone (slow corner, no wires) puts its worst path at 8.7 ns, from the voted delay select through the
-    34-bit output multiplexer to the errored flag. Its event pulses go from the decode of the registered
-    code word through a 16-way OR into the monitor in one cycle, because the specification counts them in
-    the crossing of their row. That path has not been timed.
+- Layout covers the units in the table above. The pattern unit (ten pattern macros and the spy macro)
+  misses the target after three attempts. With automatic macro placement 252 macro pins lay off the
+  routing grid, and the first detailed-routing pass left 22,338 violations. A hand floorplan with ports on
+  the sides did not converge in global routing (overflow 420 to 835). The third floorplan, with the outer
+  macro rows facing channels on the core edge, 100 um side margins and ports on all four edges, routes
+  globally with 0 overflow, and its estimate at global route has setup +0.04 ns and hold +0.16 ns.
+  Detailed routing was stopped in its fifth pass with 1,997 violations left (22,386, 11,316, 10,267 and
+  2,464 after the first four), mostly Metal2 shorts and spacing under the top edge, where the pin placer
+  put 1,585 of the 2,623 ports above a strip of port buffers. Its global-route stage and the ones after it
+  were resumed from the clock-tree result after a change of `syn/macro_nets.tcl`, which keeps nets on
+  macro pins out of the repair after global routing because OpenROAD aborts on them (GRT-0183). It left 44
+  load and 161 slew violations on macro outputs that detour around a macro row. That layout is of the
+  pattern unit before its PRBS checkers took the pair in the aligner's cycle, which made the PRBS error,
+  lock-loss and lock outputs combinational from the link words (an XOR and OR tree in the unit), so no
+  layout has timed those paths. The best figure remains the layout before the PRBS checkers and the spy,
+  with 48 router DRC violations at one mirrored macro corner.
+  - The full 16-link aligner has not been laid out. Its slowest path in the reduced layout runs from a
+    lane's state register through its word checks to the link error output, and its hold margin after
+    extraction is +0.05 ns.
   - Paths between units are timed only in the synthesis estimate, which has no wires, and its hold
     failures on SRAM macro inputs are repaired only after clock-tree synthesis.
 - The gate-level runs used the stock IHP cell models in Icarus and the cells' Liberty functions in
