@@ -75,8 +75,9 @@ make formal coverage mutants
 ```
 
 `.ci/run` runs the second line's three targets side by side. From a clean clone with an empty HOME on
-this 8-core machine, with unit layouts running beside it, the whole run took 73 minutes: 31 for the first
-line and 42 for the sign-off targets, `make coverage` the longest.
+this 8-core machine, with three unit layouts and other simulations running beside it, the whole run took
+105 minutes: 66 for the first line and 39 for the sign-off targets, `make coverage` the longest. That run
+came before the two long soak runs joined `make test`.
 
 | target | what it runs |
 | --- | --- |
@@ -111,7 +112,7 @@ specification's.
 | readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | item framing of the readout (each window delivers its row count of crossing words in order, each followed by exactly the stub words it announces, lowest link first, with the last mark on its final item; no item outside a window, no descriptor while one is open) proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1, windows up to 2 rows, with free macro reads and 19 auxiliary invariants; event buffer credit and run ownership, descriptor order and items only inside a window proved unbounded at 4 credits and 2 run entries with free macro reads and 26 auxiliary invariants, its progress bounded to depth 30; the trigger matcher's descriptors proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1, windows up to 2 rows and at most 6 accepts outstanding (each written in accept order, covering only accepts not yet written, with the event counter and restart mark of its first accept and the configured row count), with 18 auxiliary invariants over ghost state of each window slot's first accept and the event buffer replaced by its proved credit and run accounting; descriptor order after the queue, row count and the data of a watched row bounded to depth 18 with 4 and 1 credits; covers to depth 22 with 1 credit and to 14 with 4; event buffer ownership also at 1 credit with 1 run entry; 13 of 13 tasks pass in 847 s with 2 jobs in a clean-clone `.ci/run` | `make formal` |
 | the readout proofs deeper, with every window drained | proved | bounded to depth 21 with 4 credits and upsets, 23 with 4 credits and no upsets, 22 with 1 credit, and 33 with 4 credits, one-row empty windows, the builder always ready and no commands, stale rows or upsets; a steered cover writes a run at step 19 and drains all four windows at step 32; four windows waiting (step 12), a reset or Resync with events queued (step 5) and the drain of every window with 1 credit (step 17) are covered in `make formal`. The depth-21 task with upsets has not been run together with the other four. Every descriptor leaves the event buffer's queue as it was written, in write order and without an error, whatever single upset each macro read takes, proved unbounded at 4 credits and 2 run entries in 655 s with 1 job (`ebuf_queue_deep.sby`, run alone); the matcher's descriptor proof with up to 14 accepts outstanding at 4 credits and 2 run entries in 496 s with 1 job (`matcher_deep.sby`, run alone); the whole target has not been run in one go | `make formal_deep` |
 | the same properties as concurrent SVA in Verilator, 32 random runs | pass, every cover hit | pass, 18 of 18 reach conditions hit | `make formal_readout_sim` |
-| line / branch coverage, each source point once | 90% per unit | every unit at or above 95.2% of lines and branches (the aligner's branches the lowest), 43 of 43 cover points hit (coverage data of every seed-1 test of a clean-clone `.ci/run`) | `make coverage` |
+| line / branch coverage, each source point once | 90% per unit | every unit at or above 96.3% of lines and branches (the aligner's branches the lowest), 50 of 50 cover points hit (coverage data of every seed-1 test of a clean-clone `.ci/run`) | `make coverage` |
 | mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 29 killed, 1 waived (m27), no survivor, in a clean-clone `.ci/run` | `make mutants` |
 | synthesis of the full design | none set | 349,992 cells (184,543 after the resizer's buffering), 11.25 mm2 with the SRAM macros, 53 macros, all 346 triplicated registers keep three copies | `make synth` |
 | timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +4.30 / +6.94 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold path ends on an SRAM macro input, and hold is repaired only after clock-tree synthesis | `make synth` |
