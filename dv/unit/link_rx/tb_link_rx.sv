@@ -517,11 +517,8 @@ module tb_link_rx;
     if (int'(dut.read_q.state) == 1 && dut.read_q.samples >= 8) long_seen = 1'b1;
   end
 
-  // restart at a new phase with a fresh choice of read point, with every sample of
-  // the start on the forced side
-  task automatic start_fresh(int phase, int side);
-    check_locked = 1'b0;
-    rx_force = side;
+  // receive clock stopped and started at a new phase, then a restart requested
+  task automatic restart_at_phase(int phase);
     rx_clock_stop();
     crossings_wait(4);
     rx_clock_start(phase);
@@ -529,6 +526,14 @@ module tb_link_rx;
     restart_req = 1'b1;
     @(negedge clk);
     restart_req = 1'b0;
+  endtask
+
+  // restart at a new phase with a fresh choice of read point, with every sample of
+  // the start on the forced side
+  task automatic start_fresh(int phase, int side);
+    check_locked = 1'b0;
+    rx_force = side;
+    restart_at_phase(phase);
     while (int'(dut.read_q.state) != 1) @(posedge clk);
     while (int'(dut.read_q.state) == 1) @(posedge clk);
     rx_force = 0;
@@ -1295,13 +1300,7 @@ module tb_link_rx;
       straddles = (phase < JitterMax) || (phase > Period - JitterMax);
       label = $sformatf("phase %0d ps, jitter %0d ps", phase, JitterMax);
       check_locked = 1'b0;
-      rx_clock_stop();
-      crossings_wait(4);
-      rx_clock_start(phase);
-      @(negedge clk);
-      restart_req = 1'b1;
-      @(negedge clk);
-      restart_req = 1'b0;
+      restart_at_phase(phase);
       wait_running(60, "near-edge start");
       check_locked = 1'b1;
       reference = -1;
