@@ -23,6 +23,13 @@
 #define ACCEPTS 16384
 #define MAX_ORBIT 4096
 #define NEVER INT64_MAX
+#define RUN_ENTRIES 4
+#define HELD 256
+#define RESETS 256
+/* The return of a credit or run entry is tied to no output event, so it is taken to lie between the
+   first word of its fragment on the output and the last word taken, widened by this many crossings
+   on either side. */
+#define RETURN_SLACK 4
 /* a realign-all admits its links this many crossings after its measurement ends */
 #define REALIGN_ADMIT 20
 /* the lock test of a realign-all starts with a wait count of 8 */
@@ -108,7 +115,6 @@ typedef struct {
   int N;
   int D;
   int trunc;
-  int lost_allowed;
   int64_t rows[8];
   int row_stale[8];
   int nrows;
@@ -122,6 +128,12 @@ typedef struct {
   uint32_t value;
   int64_t w_lo, w_hi;
 } regw_t;
+
+/* a credit or run entry in use: taken in end_lo to end_hi, returned in ret_lo to ret_hi */
+typedef struct {
+  int64_t end_lo, end_hi;
+  int64_t ret_lo, ret_hi;
+} held_t;
 
 typedef struct {
   int addr;
@@ -189,8 +201,21 @@ static struct {
   int64_t acc_head, acc_tail, acc_open;
   int64_t accepts_since_reset;
   int64_t completed_since_reset;
-  int64_t t_done[ACCEPTS];
-  int64_t done_counted;
+  /* credits and runs, judged in accept order as the fragments arrive */
+  held_t windows[HELD];
+  int nwindows;
+  held_t runs[HELD];
+  int nruns;
+  int run_open;
+  int run_unknown; /* after an undecodable descriptor the next accept is taken as seen */
+  uint32_t run_next;
+  int64_t run_first_close, run_first_head, run_last_done;
+  int64_t judged_T;
+  int64_t resets[RESETS];
+  int64_t resets_head, resets_tail;
+  int64_t head_w; /* crossing in which the first word of the fragment in progress appeared */
+  int head_seen;
+  int presented;
   uint32_t frag[SM_MAX_FRAGMENT + 8];
   int frag_len;
   int frag_overrun;
@@ -228,6 +253,7 @@ static link_t *L(int n) { return &m.links[n]; }
 static row_t *row_at(int64_t w) { return &m.rows[((w % ROWS) + ROWS) % ROWS]; }
 static void realign_start(int64_t w);
 static int realign_row(row_t *r, int n);
+static void runs_clear(void);
 
 void sm_set_verbose(int level) { m.verbose = level; }
 
@@ -451,7 +477,7 @@ void sm_core_reset(int64_t w, int64_t t_ps) {
   m.acc_open = m.acc_tail;
   m.accepts_since_reset = 0;
   m.completed_since_reset = 0;
-  m.done_counted = 0;
+  runs_clear();
   m.frag_len = 0;
   m.frag_overrun = 0;
   m.nwrites = 0;
@@ -1227,17 +1253,11 @@ int64_t sm_expected_shadow_apply(void) { return m.apply_at; }
 
 static int row_stale(int64_t rw);
 
-static int64_t completed_before(int64_t t) {
-  while (m.done_counted < m.completed_since_reset && m.t_done[m.done_counted % ACCEPTS] <= t) m.done_counted++;
-  return m.done_counted;
-}
-
 static void do_accept(int64_t T, int64_t t) {
   if (m.acc_tail - m.acc_head >= ACCEPTS - 1) {
     sm_fail("model accept queue overflow");
     return;
   }
-  int64_t outstanding = m.accepts_since_reset - completed_before(t - 4 * CROSSING_PS);
   accept_t *a = &m.acc[m.acc_tail % ACCEPTS];
   memset(a, 0, sizeof *a);
   a->T = T;
@@ -1247,7 +1267,6 @@ static void do_accept(int64_t T, int64_t t) {
   a->N = m.window;
   a->D = m.depth;
   a->trunc = m.trunc;
-  a->lost_allowed = outstanding >= SM_CREDITS;
   m.acc_tail++;
   m.accepts_since_reset++;
   m.evt = (m.evt + 1) & 0xFFFFFF;
@@ -1270,6 +1289,156 @@ static void do_reads(int64_t w) {
       if (i == m.acc_open) m.acc_open++;
     }
   }
+}
+
+/* credits and runs */
+
+static void runs_clear(void) {
+  m.nwindows = 0;
+  m.nruns = 0;
+  m.run_open = 0;
+  m.run_unknown = 0;
+  m.judged_T = -1;
+  m.resets_head = m.resets_tail = 0;
+  m.head_seen = 0;
+  m.presented = 0;
+}
+
+/* an event-counter reset or Resync, kept until the accepts around it are judged */
+static void note_reset(int64_t w) {
+  if (m.resets_tail - m.resets_head >= RESETS) m.resets_head++;
+  m.resets[m.resets_tail++ % RESETS] = w;
+}
+
+/* credits free in crossing c, at least and at most */
+static int credits_min(int64_t c) {
+  int held = 0;
+  for (int i = 0; i < m.nwindows; i++) held += m.windows[i].ret_hi > c;
+  return SM_CREDITS - held;
+}
+
+static int credits_max(int64_t c) {
+  int held = 0;
+  for (int i = 0; i < m.nwindows; i++) held += m.windows[i].ret_lo > c;
+  return SM_CREDITS - held;
+}
+
+/* run entries free in crossing c, counting those owed to ended runs not yet written */
+static int entries_min(int64_t c) {
+  int held = 0;
+  for (int i = 0; i < m.nruns; i++) held += m.runs[i].end_lo <= c && m.runs[i].ret_hi > c;
+  return RUN_ENTRIES - held;
+}
+
+static int entries_max(int64_t c) {
+  int held = 0;
+  for (int i = 0; i < m.nruns; i++) held += m.runs[i].end_hi <= c && m.runs[i].ret_lo > c;
+  return RUN_ENTRIES - held;
+}
+
+static void held_add(held_t *list, int *count, held_t h) {
+  if (*count >= HELD) {
+    sm_fail("model list of credits or run entries in use full");
+    return;
+  }
+  list[(*count)++] = h;
+}
+
+static void held_prune(held_t *list, int *count, int64_t c) {
+  int k = 0;
+  for (int i = 0; i < *count; i++)
+    if (list[i].ret_hi > c) list[k++] = list[i];
+  *count = k;
+}
+
+enum { OUT_WINDOW = 1, OUT_LOST_NEW = 2, OUT_LOST_RUN = 4 };
+
+/* outcomes allowed for an accept, given the accepts before it as seen */
+/* Between two accepts credits and run entries are only returned, so an open run has ended by crossing
+   c exactly when a credit and two run entries are free in c, unless a reset ended it before. */
+static int run_outcomes(const accept_t *a, int64_t *first_reset, int64_t *last_reset) {
+  int64_t T = a->T;
+  int out = 0;
+  *first_reset = *last_reset = NEVER;
+  if (m.run_unknown) return OUT_WINDOW | OUT_LOST_NEW | OUT_LOST_RUN;
+  if (!m.run_open) {
+    if (credits_max(T) >= 1) out |= OUT_WINDOW;
+    if (credits_min(T) <= 0) out |= OUT_LOST_NEW;
+    return out;
+  }
+  int open = 1, by_credit = 0, by_reset = 0;
+  for (int64_t i = m.resets_head; i < m.resets_tail; i++) {
+    int64_t r = m.resets[i % RESETS];
+    if (r <= m.judged_T || r > T) continue;
+
+    /* ended by a credit in a crossing before the reset */
+    if (open && r - 1 > m.judged_T && credits_max(r - 1) >= 1 && entries_max(r - 1) >= 2) {
+      by_credit = 1;
+      if (credits_min(r - 1) >= 1 && entries_min(r - 1) >= 2) open = 0;
+    }
+
+    /* a reset that finds no run entry free leaves the run open */
+    if (open && entries_max(r) >= 1) {
+      by_reset = 1;
+      if (*first_reset == NEVER) *first_reset = r;
+      *last_reset = r;
+      if (entries_min(r) >= 1) open = 0;
+    }
+  }
+  if (open) {
+    int may_end = credits_max(T) >= 1 && entries_max(T) >= 2;
+    int must_end = credits_min(T) >= 1 && entries_min(T) >= 2;
+    if (may_end) out |= OUT_WINDOW;
+    if (!must_end) out |= OUT_LOST_RUN;
+  }
+  if (by_credit) out |= OUT_WINDOW;
+  if (by_reset) {
+    if (credits_max(T) >= 1) out |= OUT_WINDOW;
+    if (credits_min(T) <= 0) out |= OUT_LOST_NEW;
+  }
+  return out;
+}
+
+/* the run state after the accept, from the outcome seen */
+static void run_commit(const accept_t *a, int seen, uint32_t evt, int64_t first_reset, int64_t last_reset,
+                       int64_t head_w, int64_t done_w) {
+  int64_t close = a->T + SM_K + a->N - 1;
+  if (m.run_open && seen != OUT_LOST_RUN) {
+    /* entry of the ended run, which a new run follows only after a reset */
+    held_t h;
+    h.end_lo = m.judged_T + 1;
+    h.end_hi = a->T;
+    if (seen == OUT_LOST_NEW && first_reset != NEVER) {
+      h.end_lo = first_reset;
+      h.end_hi = last_reset;
+    }
+    h.ret_lo = h.end_lo;
+    if (h.ret_lo < m.run_first_close) h.ret_lo = m.run_first_close;
+    if (h.ret_lo < m.run_first_head - RETURN_SLACK) h.ret_lo = m.run_first_head - RETURN_SLACK;
+    h.ret_hi = m.run_last_done + RETURN_SLACK;
+    held_add(m.runs, &m.nruns, h);
+  }
+  if (seen == OUT_WINDOW) {
+    held_t h;
+    h.end_lo = h.end_hi = a->T;
+    h.ret_lo = close > head_w - RETURN_SLACK ? close : head_w - RETURN_SLACK;
+    h.ret_hi = done_w + RETURN_SLACK;
+    held_add(m.windows, &m.nwindows, h);
+    m.run_open = 0;
+    m.run_unknown = 0;
+  } else {
+    if (seen == OUT_LOST_NEW || !m.run_open) {
+      m.run_first_close = close;
+      m.run_first_head = head_w;
+    }
+    m.run_open = 1;
+    m.run_next = (evt + 1) & 0xFFFFFF;
+    m.run_last_done = done_w;
+  }
+  m.judged_T = a->T;
+  while (m.resets_head < m.resets_tail && m.resets[m.resets_head % RESETS] <= a->T) m.resets_head++;
+  held_prune(m.windows, &m.nwindows, a->T);
+  held_prune(m.runs, &m.nruns, a->T);
 }
 
 /* crossing phase */
@@ -1399,9 +1568,11 @@ void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
           break;
         case 3:
           m.evt = 0;
+          note_reset(w);
           break;
         case 4:
           m.evt = 0;
+          note_reset(w);
           m.armed = 1;
           /* a Resync restarts the search of every masked link, so a late one is found again */
           for (int n = 0; n < SM_LINKS; n++) {
@@ -1946,8 +2117,8 @@ static int build_exact(const accept_t *a, uint32_t *out, int *exact) {
   return len;
 }
 
-static int build_lost(const accept_t *a, uint32_t *out) {
-  out[0] = (0xAu << 28) | ((uint32_t)a->N << 24) | a->evt;
+static int build_lost(const accept_t *a, uint32_t evt, uint32_t *out) {
+  out[0] = (0xAu << 28) | ((uint32_t)a->N << 24) | evt;
   out[1] = 0xFFF;
   out[2] = 0x02u << 8;
   out[3] = (0xEu << 28) | (0x02u << 20) | 5u;
@@ -2103,6 +2274,33 @@ static int check_loose(const accept_t *a, const uint32_t *f, int n) {
   return fails;
 }
 
+/* an outcome not allowed, with the credits and run entries known */
+static int run_fail(const accept_t *a, int outcomes, int lost, uint32_t got) {
+  int64_t T = a->T;
+  char allowed[96] = "";
+  if (outcomes & OUT_WINDOW) strcat(allowed, " window");
+  if (outcomes & OUT_LOST_NEW) snprintf(allowed + strlen(allowed), 40, " lost as evt %u", a->evt);
+  if (outcomes & OUT_LOST_RUN) snprintf(allowed + strlen(allowed), 40, " lost in the run as evt %u", m.run_next);
+  return failf("accept of crossing %lld (evt %u) seen as %s evt %u, allowed:%s (credits free %d to %d, run entries %d to "
+               "%d, run %s)",
+               (long long)T, a->evt, lost ? "lost" : "window", got, allowed, credits_min(T), credits_max(T),
+               entries_min(T), entries_max(T), m.run_open ? "open" : "closed");
+}
+
+/* a fragment the model cannot place in the run rules, so the next accept is taken as seen */
+static void run_skip(const accept_t *a, int64_t head_w) {
+  held_t h;
+  h.end_lo = h.end_hi = a->T;
+  h.ret_lo = a->T + SM_K + a->N - 1;
+  if (h.ret_lo < head_w - RETURN_SLACK) h.ret_lo = head_w - RETURN_SLACK;
+  h.ret_hi = m.w_last + RETURN_SLACK;
+  held_add(m.windows, &m.nwindows, h);
+  m.run_unknown = 1;
+  m.run_open = 0;
+  m.judged_T = a->T;
+  while (m.resets_head < m.resets_tail && m.resets[m.resets_head % RESETS] <= a->T) m.resets_head++;
+}
+
 static void dump_words(const char *tag, const uint32_t *f, int n) {
   if (m.verbose < 0) return;
   printf("[model] %s (%d words):", tag, n);
@@ -2124,17 +2322,22 @@ static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
   if (m.acc_head >= m.acc_tail) return failf("fragment with no accept outstanding (evt %u)", f[0] & 0xFFFFFF);
   accept_t *a = &m.acc[m.acc_head % ACCEPTS];
   m.acc_head++;
-  m.t_done[m.completed_since_reset % ACCEPTS] = t_ps;
   m.completed_since_reset++;
+  (void)t_ps;
+  int64_t head_w = m.head_seen ? m.head_w : m.w_last;
 
   /* form */
-  if (n < 5) return failf("evt %u: fragment of %d words", a->evt, n);
+  if (n < 5) {
+    run_skip(a, head_w);
+    return failf("evt %u: fragment of %d words", a->evt, n);
+  }
   if ((f[0] >> 28) != 0xA) fails += failf("evt %u: header tag %x", a->evt, f[0] >> 28);
   if ((f[n - 2] >> 28) != 0xE) fails += failf("evt %u: trailer tag %x", a->evt, f[n - 2] >> 28);
   if ((int)(f[n - 2] & 0xFFF) != n) fails += failf("evt %u: word count %u, %d words sent", a->evt, f[n - 2] & 0xFFF, n);
   uint32_t crc = sm_crc32_words(f, n - 1);
   if (crc != f[n - 1]) fails += failf("evt %u: CRC %08x, zlib gives %08x", a->evt, f[n - 1], crc);
   if (sm_seu_relaxed()) {
+    run_skip(a, head_w);
     sm_seu_relaxed_fragment(a->evt, f, n);
     if (!fails) sm_pass();
     return fails;
@@ -2146,6 +2349,7 @@ static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
   if (!(tail_flags & FLAG_RING) != !ring_expected(a))
     fails += failf("evt %u: ring-error flag %d in trailer 0, model %d", a->evt, (tail_flags >> 5) & 1, ring_expected(a));
   if (a->descriptor_error) {
+    run_skip(a, head_w);
     uint32_t exp[5];
     build_descriptor_error(a, exp);
     if (n != 5 || memcmp(exp, f, sizeof exp) != 0) {
@@ -2158,18 +2362,41 @@ static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
   }
   if (f[1] & 0xF000) fails += failf("evt %u: header 1 bits 15:12 set", a->evt);
   if (f[n - 2] & 0xFF000) fails += failf("evt %u: trailer bits 19:12 set", a->evt);
-  if ((f[0] & 0xFFFFFF) != a->evt) fails += failf("fragment evt %u, expected %u", f[0] & 0xFFFFFF, a->evt);
+  if (!(head_flags & 0x02) && (f[0] & 0xFFFFFF) != a->evt)
+    fails += failf("fragment evt %u, expected %u", f[0] & 0xFFFFFF, a->evt);
   if ((int)((f[0] >> 24) & 0xF) != a->N) fails += failf("evt %u: N %u, expected %d", a->evt, (f[0] >> 24) & 0xF, a->N);
   if (!a->closed) fails += failf("evt %u: fragment complete before its window closed", a->evt);
   uint32_t flags = head_flags;
   if ((head_flags | tail_flags) & (FLAG_DESCRIPTOR | FLAG_MISMATCH | FLAGS_RESERVED))
     fails += failf("evt %u: flags %02x %02x (descriptor, mismatch or reserved)", a->evt, head_flags, tail_flags);
 
+  /* window or lost event, against the credits and runs */
+  int64_t first_reset, last_reset;
+  int outcomes = run_outcomes(a, &first_reset, &last_reset);
+  int seen = OUT_WINDOW;
+  uint32_t evt = a->evt;
+  if (flags & 0x02) {
+    uint32_t got = f[0] & 0xFFFFFF;
+    if ((outcomes & OUT_LOST_RUN) && got == m.run_next) {
+      seen = OUT_LOST_RUN;
+      evt = got;
+    } else if ((outcomes & OUT_LOST_NEW) && got == a->evt) {
+      seen = OUT_LOST_NEW;
+    } else {
+      seen = m.run_open && !(outcomes & OUT_LOST_NEW) ? OUT_LOST_RUN : OUT_LOST_NEW;
+      evt = got;
+      fails += run_fail(a, outcomes, 1, got);
+    }
+  } else if (!(outcomes & OUT_WINDOW)) {
+    fails += run_fail(a, outcomes, 0, f[0] & 0xFFFFFF);
+  }
+  m.stat[(outcomes & (outcomes - 1)) ? SM_STAT_RUN_OPEN : SM_STAT_RUN_EXACT]++;
+  run_commit(a, seen, evt, first_reset, last_reset, head_w, m.w_last);
+
   if (flags & 0x02) {
     m.stat[SM_STAT_LOST]++;
     uint32_t exp[8];
-    build_lost(a, exp);
-    if (!a->lost_allowed) fails += failf("evt %u lost although fewer than %d fragments were outstanding", a->evt, SM_CREDITS);
+    build_lost(a, evt, exp);
     if (n != 5 || memcmp(exp, f, sizeof(uint32_t) * 5) != 0) {
       fails += failf("evt %u lost-event fragment differs", a->evt);
       dump_words("lost observed", f, n);
@@ -2213,8 +2440,21 @@ static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
   return fails;
 }
 
+/* a word appears on the output, before or in the cycle it is taken */
+void sm_axis_present(int last) {
+  if (m.presented == 0 && !m.head_seen) {
+    m.head_w = m.w_last;
+    m.head_seen = 1;
+  }
+  m.presented = last ? 0 : m.presented + 1;
+}
+
 int sm_axis_word(uint32_t data, int last, int64_t t_ps) {
   m.stat[SM_STAT_WORDS_OUT]++;
+  if (m.frag_len == 0 && !m.head_seen) {
+    m.head_w = m.w_last;
+    m.head_seen = 1;
+  }
   if (m.frag_len < SM_MAX_FRAGMENT + 8)
     m.frag[m.frag_len++] = data;
   else
@@ -2223,7 +2463,7 @@ int sm_axis_word(uint32_t data, int last, int64_t t_ps) {
   int fails = 0;
   if (m.frag_overrun) {
     fails += failf("fragment longer than %d words", SM_MAX_FRAGMENT);
-    if (m.acc_head < m.acc_tail) m.acc_head++;
+    if (m.acc_head < m.acc_tail) run_skip(&m.acc[m.acc_head++ % ACCEPTS], m.head_seen ? m.head_w : m.w_last);
   } else {
     fail_kind = 1;
     fails += check_fragment(m.frag, m.frag_len, t_ps);
@@ -2231,12 +2471,15 @@ int sm_axis_word(uint32_t data, int last, int64_t t_ps) {
   }
   m.frag_len = 0;
   m.frag_overrun = 0;
+  m.head_seen = 0;
   return fails;
 }
 
 void sm_axis_abort(void) {
   m.frag_len = 0;
   m.frag_overrun = 0;
+  m.head_seen = 0;
+  m.presented = 0;
 }
 
 int sm_throttle(int64_t w, int throttle) {
@@ -2339,6 +2582,8 @@ void sm_report(void) {
   printf("[model] crossings %ld, accepts %ld, fragments %ld (%ld exact, %ld lost, %ld truncated, %ld stale)\n",
          m.stat[SM_STAT_CROSSINGS], m.stat[SM_STAT_ACCEPTS], m.stat[SM_STAT_FRAGMENTS], m.stat[SM_STAT_FRAGMENTS_EXACT],
          m.stat[SM_STAT_LOST], m.stat[SM_STAT_TRUNCATED], m.stat[SM_STAT_STALE]);
+  printf("[model] accepts judged against the credits and runs: %ld with one outcome allowed, %ld with more\n",
+         m.stat[SM_STAT_RUN_EXACT], m.stat[SM_STAT_RUN_OPEN]);
   printf("[model] frames %ld (%ld fully predicted, %ld link words settled by the frame), errored words %ld, "
          "out of sync %ld, readmissions %ld\n",
          m.stat[SM_STAT_FRAMES], m.stat[SM_STAT_FRAMES_EXACT], m.stat[SM_STAT_RESOLVED], m.stat[SM_STAT_ERRORED_WORDS],

@@ -77,6 +77,7 @@ void sm_frame_relax(int64_t w_from, int64_t w_to);
 void sm_set_learn_reference(int on);
 void sm_latency_reset(void);
 int64_t sm_link_first_seen(int link);
+void sm_axis_present(int last);
 int sm_axis_word(uint32_t data, int last, int64_t t_ps);
 void sm_axis_abort(void);
 int sm_throttle(int64_t w, int throttle);
@@ -131,6 +132,8 @@ enum {
   SM_STAT_TRUNC_AT,
   SM_STAT_TRUNC_ABOVE,
   SM_STAT_OUT_OF_RANGE,
+  SM_STAT_RUN_EXACT,
+  SM_STAT_RUN_OPEN,
   SM_STAT_COUNT
 };
 

@@ -1175,6 +1175,139 @@ static void test_seu(void) {
   expect(feed_quiet(f, 5), "a lost-event form in place of a descriptor error is reported");
 }
 
+/* credits and runs, with the output stalled and fragments fed later in accept order */
+
+typedef struct {
+  int64_t T;
+  int bx;
+  uint32_t evt;
+  int lost;
+} sent_t;
+
+static sent_t sent[128];
+static int nsent, nfed;
+
+static void send_accept(int code, int lost, uint32_t evt) {
+  sent_t *s = &sent[nsent++];
+  s->T = w_now;
+  s->bx = (int)((w_now - bcr_w) % ORBIT);
+  s->evt = evt;
+  s->lost = lost;
+  step(1, code);
+}
+
+static int build_lost(uint32_t evt, uint32_t *f) {
+  f[0] = 0xA0000000u | (3u << 24) | evt;
+  f[1] = 0xFFF;
+  f[2] = 0x02u << 8;
+  f[3] = 0xE0000000u | (0x02u << 20) | 5u;
+  f[4] = crc_bitwise(f, 4);
+  return 5;
+}
+
+/* fragments up to the given count, one of them of the other kind or, with a delta, another event counter */
+static void feed_sent(int upto, int flip, int evt_delta) {
+  uint32_t f[300];
+  for (; nfed < upto; nfed++) {
+    const sent_t *s = &sent[nfed];
+    int lost = s->lost ^ (nfed == flip && !evt_delta);
+    uint32_t evt = s->evt + (uint32_t)(nfed == flip ? evt_delta : 0);
+    int n = lost ? build_lost(evt, f) : build_fragment(evt, s->bx, s->T + SM_K - 128, 3, 128, 0, f);
+    feed(f, n);
+  }
+}
+
+static void quiet(int crossings) {
+  for (int i = 0; i < crossings; i++) step(0, 0);
+}
+
+static void runs_start(void) {
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  global_offset = 0;
+  start_system();
+  quiet(200);
+  nsent = nfed = 0;
+}
+
+/* Four resets while every credit is taken: each of the first four ends its run and takes a run entry,
+   the fifth finds none free, so the run goes on and its events continue its count. A credit freed
+   while no two run entries are free leaves the run open, and the first accept after the run carries
+   the restarted count. */
+static int runs_through_reset(int flip, int evt_delta) {
+  runs_start();
+  int before = sm_failed();
+  uint32_t counter = 0;
+  for (int i = 0; i < 60; i++) send_accept(0, 0, counter++);
+  quiet(2);
+  send_accept(0, 1, counter++);
+  for (int r = 0; r < 4; r++) {
+    quiet(2);
+    step(0, 3);
+    counter = 0;
+    quiet(2);
+    send_accept(0, 1, counter++);
+  }
+  quiet(2);
+  step(0, 3);
+  counter = 0;
+  uint32_t run = sent[nsent - 1].evt;
+  quiet(2);
+  send_accept(0, 1, ++run);
+  counter++;
+  send_accept(0, 1, ++run);
+  counter++;
+
+  /* ten credits back, no run entry */
+  quiet(SM_K + 3);
+  feed_sent(10, flip, evt_delta);
+  quiet(10);
+  send_accept(0, 1, ++run);
+  counter++;
+
+  /* every credit and run entry back */
+  quiet(SM_K + 3);
+  feed_sent(nsent, flip, evt_delta);
+  quiet(10);
+  send_accept(0, 0, counter++);
+  quiet(SM_K + 3);
+  feed_sent(nsent, flip, evt_delta);
+  return sm_failed() - before;
+}
+
+/* a run ends once a credit frees while two run entries are free */
+static int runs_plain(int flip) {
+  runs_start();
+  int before = sm_failed();
+  uint32_t counter = 0;
+  for (int i = 0; i < 60; i++) send_accept(0, 0, counter++);
+  send_accept(0, 1, counter++);
+  send_accept(0, 1, counter++);
+  quiet(SM_K + 3);
+  feed_sent(1, flip, 0);
+  quiet(10);
+  send_accept(0, 0, counter++);
+  send_accept(0, 1, counter++);
+  quiet(SM_K + 3);
+  feed_sent(nsent, flip, 0);
+  return sm_failed() - before;
+}
+
+static void test_runs(void) {
+  expect(runs_plain(-1) == 0, "61st accept of a stall lost, the first after a credit frees gets a window");
+  expect(runs_through_reset(-1, 0) == 0,
+         "a run continues its count through a reset with no run entry free and joins accepts after a credit frees");
+  sm_set_verbose(-1);
+  expect(runs_plain(60) > 0, "a window for the 61st accept of a stall is reported");
+  expect(runs_plain(62) > 0, "a lost event after a credit freed with every run entry free is reported");
+  expect(runs_plain(63) > 0, "a window while every credit is taken is reported");
+  expect(runs_through_reset(65, -1) > 0, "a restarted count in a run that went on through a reset is reported");
+  expect(runs_through_reset(64, 1) > 0, "a run count carried through a reset that ended the run is reported");
+  expect(runs_through_reset(67, 0) > 0, "a window while a credit is free but no two run entries are is reported");
+  expect(runs_through_reset(68, 0) > 0, "a lost event after the run ended is reported");
+  sm_set_verbose(0);
+}
+
 int main(void) {
   test_prbs_predictor();
   test_prbs_checker();
@@ -1189,6 +1322,7 @@ int main(void) {
   test_order_slip();
   test_spy();
   test_seu();
+  test_runs();
   sm_report();
   printf("%d passed, %d failed\n", passed, failed + 0);
   return failed ? 1 : 0;

@@ -39,6 +39,8 @@ module tb_axis_sink
         if (tvalid_i)
           check(tdata_i == held_data && tlast_i == held_last,
                 "m_axis data and last held until ready");
+      end else if (tvalid_i) begin
+        sm_axis_present(int'(tlast_i));
       end
       ready = !tready_stall && (xorshift(rng) % 100) >= tready_low_pct;
       tready_o = ready;

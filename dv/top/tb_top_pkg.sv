@@ -42,6 +42,8 @@ package tb_top_pkg;
   localparam int StatTruncAt = 16;
   localparam int StatTruncAbove = 17;
   localparam int StatOutOfRange = 18;
+  localparam int StatRunExact = 19;
+  localparam int StatRunOpen = 20;
 
   localparam int ActDepth = 0;
   localparam int ActWindow = 1;
@@ -113,6 +115,7 @@ package tb_top_pkg;
     input int unsigned w3,
     input int unsigned w4
   );
+  import "DPI-C" function void sm_axis_present(input int last);
   import "DPI-C" function int sm_axis_word(
     input int unsigned data,
     input int last,
