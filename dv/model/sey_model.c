@@ -2380,6 +2380,8 @@ static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
     if ((outcomes & OUT_LOST_RUN) && got == m.run_next) {
       seen = OUT_LOST_RUN;
       evt = got;
+      if (credits_min(a->T) >= 1) m.stat[SM_STAT_RUN_JOINED]++;
+      if (got != a->evt) m.stat[SM_STAT_RUN_CARRIED]++;
     } else if ((outcomes & OUT_LOST_NEW) && got == a->evt) {
       seen = OUT_LOST_NEW;
     } else {
@@ -2582,8 +2584,9 @@ void sm_report(void) {
   printf("[model] crossings %ld, accepts %ld, fragments %ld (%ld exact, %ld lost, %ld truncated, %ld stale)\n",
          m.stat[SM_STAT_CROSSINGS], m.stat[SM_STAT_ACCEPTS], m.stat[SM_STAT_FRAGMENTS], m.stat[SM_STAT_FRAGMENTS_EXACT],
          m.stat[SM_STAT_LOST], m.stat[SM_STAT_TRUNCATED], m.stat[SM_STAT_STALE]);
-  printf("[model] accepts judged against the credits and runs: %ld with one outcome allowed, %ld with more\n",
-         m.stat[SM_STAT_RUN_EXACT], m.stat[SM_STAT_RUN_OPEN]);
+  printf("[model] accepts judged against the credits and runs: %ld with one outcome allowed, %ld with more; lost "
+         "events joining a run with a credit free %ld, carrying a run's count past a reset %ld\n",
+         m.stat[SM_STAT_RUN_EXACT], m.stat[SM_STAT_RUN_OPEN], m.stat[SM_STAT_RUN_JOINED], m.stat[SM_STAT_RUN_CARRIED]);
   printf("[model] frames %ld (%ld fully predicted, %ld link words settled by the frame), errored words %ld, "
          "out of sync %ld, readmissions %ld\n",
          m.stat[SM_STAT_FRAMES], m.stat[SM_STAT_FRAMES_EXACT], m.stat[SM_STAT_RESOLVED], m.stat[SM_STAT_ERRORED_WORDS],

@@ -44,6 +44,8 @@ package tb_top_pkg;
   localparam int StatOutOfRange = 18;
   localparam int StatRunExact = 19;
   localparam int StatRunOpen = 20;
+  localparam int StatRunJoined = 21;
+  localparam int StatRunCarried = 22;
 
   localparam int ActDepth = 0;
   localparam int ActWindow = 1;
