@@ -106,7 +106,7 @@ specification's.
 | crossings with `throttle_o` set in that run | under 1% | 0.000% | `make top_throughput` |
 | trigger latency, guard and offset 0, from the rx edge of a stub's second word to its frame: latest link, and every other link less its skew; every rx phase, 10 ps steps within 100 ps of each core edge, 20 ps jitter | constant, at most 4 crossings | constant per link; latest link 3.0012 to 3.4972 crossings (75.0 to 87.4 ns), other links 2.9996 to 3.9992 crossings (75.0 to 100.0 ns) | `make top_latency` |
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
-| randomized soak, three rounds of word errors on three links, a lock loss, a slip, a link disabled and enabled, accept bursts of 8 to 64 with the output stalled, credits run out with an event-counter reset and a Resync queued, a truncation limit and a window size change, pattern playback, random backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model, readout drained | 340,995 checks passed, 0 failed (295,363 and 291,792 at seeds 2 and 3) | `make top_soak` |
+| randomized soak, three rounds of word errors on three links, a lock loss, a slip, a link disabled and enabled, accept bursts of 8 to 64 with the output stalled, credits run out with an event-counter reset and a Resync queued, a truncation limit and a window size change, pattern playback, random backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model, readout drained | 340,995 checks passed, 0 failed (295,363 and 291,792 at seeds 2 and 3); eight rounds: 498,004 passed, 0 failed at seed 4 and 567,689 passed, 0 failed at seed 5 | `make top_soak`, `make top_soak_long_seed4`, `make top_soak_long_seed5` |
 | top-level tests at seeds 2 and 3 | pass | the register-timing, orbit-change, PRBS, spy, SEU, ring-error, phase-restart and soak tests run at seeds 2 and 3 in `make test`; all pass except `top_phase_restart` (known issues) | `make top_<test>_seed2`, `make top_<test>_seed3` |
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met, slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
 | readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | item framing of the readout (each window delivers its row count of crossing words in order, each followed by exactly the stub words it announces, lowest link first, with the last mark on its final item; no item outside a window, no descriptor while one is open) proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1, windows up to 2 rows, with free macro reads and 19 auxiliary invariants; event buffer credit and run ownership, descriptor order and items only inside a window proved unbounded at 4 credits and 2 run entries with free macro reads and 26 auxiliary invariants, its progress bounded to depth 30; the trigger matcher's descriptors proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1, windows up to 2 rows and at most 6 accepts outstanding (each written in accept order, covering only accepts not yet written, with the event counter and restart mark of its first accept and the configured row count), with 18 auxiliary invariants over ghost state of each window slot's first accept and the event buffer replaced by its proved credit and run accounting; descriptor order after the queue, row count and the data of a watched row bounded to depth 18 with 4 and 1 credits; covers to depth 22 with 1 credit and to 14 with 4; event buffer ownership also at 1 credit with 1 run entry; 13 of 13 tasks pass in 847 s with 2 jobs in a clean-clone `.ci/run` | `make formal` |
@@ -232,12 +232,15 @@ the receive clock jitter in one case.
 - A ring double error that pushes a word past the truncation limit is checked in the model's own test
   only, and a run whose count fills is tested by forcing the count near its limit. No test reaches the
   overflow path of the receiver FIFO. Only single-bit upsets of the row ring's held code word are tested.
-- The model allows a lost event only while 60 or more fragments are outstanding, and it does not carry a
-  run's event count through a reset that finds no run entry free. The specification allows both (an
-  accept joins an open run even after a credit frees, and such a run continues its count through the
-  reset). The soak runs of eight rounds at seeds 4 and 5 reach these cases and fail on them
-  (`make top_soak_long_seed4`, `make top_soak_long_seed5`, known issues). The three-round runs at seeds 1
-  to 3 do not reach them.
+- The specification ties the return of a credit or run entry to no event at the pins. The model takes
+  each return to lie between the crossing in which the first word of its fragment appears on the
+  output and the one in which its last word is taken, widened by four crossings on either side, and
+  allows both outcomes of an accept only while such a span leaves a credit or run entry undecided.
+  Every other accept is predicted as a window, a new run or an event of the open run, with its event
+  counter. In the eight-round soak runs 4,114 of 4,584 accepts had one outcome allowed at seed 4 and
+  6,250 of 6,631 at seed 5, with 347 and 174 lost events joining a run while a credit was free and 0
+  and 36 carrying a run's count past a reset that found no run entry free (`make top_soak_long_seed4`,
+  `make top_soak_long_seed5`). A run that reaches 16,777,215 events is not modelled.
 - The latency-buffer checker compares sampled rows by an 8-bit tag per link and skips words that a double
   error made errored. The fast-command checker stops checking the crossing counter after a lost crossing
   until the next crossing-counter reset.
