@@ -27,6 +27,8 @@ bind sey_link_rx sey_link_rx_chk #(
     .rx_clk_i      (rx_clk_i),
     .rx_rst_ni     (rx_rst_ni),
     .rx_rst_n      (rx_rst_n),
+    .rx_data       (rx_data_i),
+    .wr_second_word(u_fifo.wr_data_i[LinkWordW-1:0]),
     .wr_write      (u_fifo.wr_write),
     .wr_ptr        (u_fifo.wr_ptr_q),
     .wr_gray       (u_fifo.wr_gray_q),

@@ -29,14 +29,16 @@ module sey_link_rx_chk
     input logic     [     2:0] wr_state_sync,
 
     // receive side
-    input logic            rx_clk_i,
-    input logic            rx_rst_ni,
-    input logic            rx_rst_n,
-    input logic            wr_write,
-    input logic [PtrW-1:0] wr_ptr,
-    input logic [PtrW-1:0] wr_gray,
-    input logic [     2:0] wr_state,
-    input logic            flush_req_sync
+    input logic                 rx_clk_i,
+    input logic                 rx_rst_ni,
+    input logic                 rx_rst_n,
+    input logic [LinkWordW-1:0] rx_data,
+    input logic [LinkWordW-1:0] wr_second_word,
+    input logic                 wr_write,
+    input logic [     PtrW-1:0] wr_ptr,
+    input logic [     PtrW-1:0] wr_gray,
+    input logic [          2:0] wr_state,
+    input logic                 flush_req_sync
 );
 
   localparam logic [2:0] WrIdle = 3'b000;
@@ -184,6 +186,11 @@ module sey_link_rx_chk
   assert property (@(posedge rx_clk_i) disable iff (!rx_active || !rst_ni)
       wr_write && (rd_state == RdOpen) |-> occupancy < PtrW'(Depth))
   else $error("link %0d: write to a full entry", LinkIndex);
+
+  // the second word of a pair goes into the FIFO at the edge that samples it
+  write_at_sampling_edge_a :
+  assert property (@(posedge rx_clk_i) disable iff (!rx_active) wr_write |-> wr_second_word == rx_data)
+  else $error("link %0d: entry not written at the sampling edge", LinkIndex);
 
   write_running_a :
   assert property (@(posedge rx_clk_i) disable iff (!rx_active) wr_write |-> wr_state == WrRun)

@@ -66,6 +66,7 @@ module sey_link_rx
   logic [OrderSlipW-1:0] rx_order_slip_sync;
   logic [OrderSlipW-1:0] rx_order_slip_last_q;
   logic [OrderSlipW-1:0] rx_order_slip;
+  logic [OrderSlipW-1:0] rx_order_slip_next;
   logic                  rx_order_slip_seu;
 
   sey_reset_sync u_rx_reset_sync (
@@ -106,10 +107,17 @@ module sey_link_rx
       .mismatch_o(rx_order_slip_seu)
   );
 
+  // The pairing judges a word before the edge that samples it, so it takes the value
+  // the register loads at that edge. This keeps a word sampled one cycle after the
+  // load on the new value.
+  assign rx_order_slip_next = (rx_order_slip_sync == rx_order_slip_last_q) ? rx_order_slip_sync :
+      rx_order_slip;
+
   // PRBS mode, taken like the threshold
   logic rx_prbs_sync;
   logic rx_prbs_last_q;
   logic rx_prbs;
+  logic rx_prbs_next;
   logic rx_prbs_seu;
 
   sey_sync #(
@@ -140,7 +148,10 @@ module sey_link_rx
       .mismatch_o(rx_prbs_seu)
   );
 
-  // status decode and word pairing
+  assign rx_prbs_next = (rx_prbs_sync == rx_prbs_last_q) ? rx_prbs_sync : rx_prbs;
+
+  // status decode and word pairing from the pins, so the second word of a pair is
+  // written at the edge that samples it
   logic                                   rx_entry_valid;
   entry_t                                 rx_entry;
   logic                                   rx_rephase;
@@ -159,8 +170,8 @@ module sey_link_rx
       .dv_i           (rx_dv_i),
       .er_i           (rx_er_i),
       .sd_i           (rx_sd_i),
-      .order_slip_i   (rx_order_slip),
-      .prbs_i         (rx_prbs),
+      .order_slip_i   (rx_order_slip_next),
+      .prbs_i         (rx_prbs_next),
       .seu_i          (fifo_wr_seu || rx_order_slip_seu || rx_prbs_seu),
       .entry_valid_o  (rx_entry_valid),
       .stub_o         (rx_entry.stub),

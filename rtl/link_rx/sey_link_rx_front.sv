@@ -36,36 +36,23 @@ module sey_link_rx_front
     return binary ^ (binary >> 1);
   endfunction
 
-  // input register
-  logic [LinkWordW-1:0] word_q;
-  logic                 sd_q;
-  logic                 dv_q;
-  logic                 er_q;
-
-  always_ff @(posedge clk_i) begin
-    word_q <= data_i;
-    sd_q   <= sd_i;
-    dv_q   <= dv_i;
-    er_q   <= er_i;
-  end
-
   // status decode
   rx_status_e status;
   logic       normal;
   logic       non_data;
 
   always_comb begin
-    if (!sd_q) begin
+    if (!sd_i) begin
       status = RxLossOfSignal;
-    end else if (!dv_q) begin
-      status = er_q ? RxCarrierExtend : RxIdle;
+    end else if (!dv_i) begin
+      status = er_i ? RxCarrierExtend : RxIdle;
     end else begin
-      status = er_q ? RxErrorProp : RxNormal;
+      status = er_i ? RxErrorProp : RxNormal;
     end
   end
 
   assign normal   = status == RxNormal;
-  assign non_data = !dv_q || !sd_q;
+  assign non_data = !dv_i || !sd_i;
 
   // word pairing
   logic                        second_q;
@@ -88,7 +75,7 @@ module sey_link_rx_front
   logic       [           2:0] mismatch;
 
   // a PRBS word carries no order marker, so the word phase is neither set nor moved
-  assign marker = word_q[MarkerBit];
+  assign marker = data_i[MarkerBit];
   assign phase_set = normal && after_gap_q && !prbs_i;
   assign second = phase_set ? !marker : second_q;
   assign slip_threshold = (order_slip_i == '0) ? OrderSlipW'(1) : order_slip_i;
@@ -155,24 +142,27 @@ module sey_link_rx_front
       first_word_q   <= '0;
       first_status_q <= RxLossOfSignal;
     end else if (keep_as_first) begin
-      first_word_q   <= word_q;
+      first_word_q   <= data_i;
       first_status_q <= status;
     end
   end
 
   assign entry_valid_o   = rst_ni && second;
-  assign stub_o          = {first_word_q, word_q};
+  assign stub_o          = {first_word_q, data_i};
   assign status_first_o  = first_status_q;
   assign status_second_o = status;
   assign order_error_o   = first_wrong || second_wrong;
   assign rephase_o       = rst_ni && (slip_hit || (phase_set && (second != second_q)));
 
   // event counts, Gray coded for the core domain
-  // the counts are cleared only from the second reset cycle on, after alive has
-  // fallen, so the core side always sees alive low before a count jumps
+  // The hits are registered, which counts a word one receive clock after the edge that
+  // samples it and keeps the counter and latched status timing against the pins.
+  // The counts are cleared only from the second reset cycle on, after alive has
+  // fallen, so the core side always sees alive low before a count jumps.
   logic                                 alive_q;
   logic                                 count_en;
   logic [RxCntFifoSlip-1:0]             event_hit;
+  logic [RxCntFifoSlip-1:0]             event_hit_q;
   logic [RxCntFifoSlip-1:0][EventW-1:0] event_gray_q;
   logic [       EventW-1:0]             seu_gray_q;
 
@@ -192,12 +182,20 @@ module sey_link_rx_front
   end
 
   always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      event_hit_q <= '0;
+    end else begin
+      event_hit_q <= event_hit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (!rst_ni && !alive_q) begin
       event_gray_q <= '0;
       seu_gray_q   <= '0;
     end else if (count_en) begin
       for (int index = 0; index < RxCntFifoSlip; index++) begin
-        if (event_hit[index]) event_gray_q[index] <= gray_increment(event_gray_q[index]);
+        if (event_hit_q[index]) event_gray_q[index] <= gray_increment(event_gray_q[index]);
       end
       if (|mismatch || seu_i) seu_gray_q <= gray_increment(seu_gray_q);
     end

@@ -8,8 +8,8 @@ module tb_link_rx;
   localparam int JitterMax = 20;
   // from the nominal time of the sampling rx edge; a sample taken early by the jitter
   // can set the read point, so the bounds widen by the jitter
-  localparam longint LatencyMin = 5 * Period - longint'(JitterMax);
-  localparam longint LatencyMax = 7 * Period + longint'(JitterMax);
+  localparam longint LatencyMin = 4 * Period - longint'(JitterMax);
+  localparam longint LatencyMax = 6 * Period + longint'(JitterMax);
   localparam int QueueLimit = 64;
   localparam longint unsigned WatchdogCycles = 3_000_000;
 
@@ -124,12 +124,13 @@ module tb_link_rx;
     forever begin
       wait (rx_enable);
       // start from the edge that ends a xing cycle, so a restart keeps the phase
-      // against the crossings as well as against the core clock
+      // against the crossings as well as against the core clock; at phase 0 the FIFO
+      // write lands on the core edge whose early phase is 1, the row edge
       @(negedge clk);
       while (!xing) @(negedge clk);
       @(posedge clk);
       /* verilator lint_off ZERODLY */
-      #(rx_phase + Period - JitterMax);
+      #(rx_phase + 2 * Period - JitterMax);
       /* verilator lint_on ZERODLY */
       rx_running = 1'b1;
       rx_cycles  = 0;
@@ -936,8 +937,13 @@ module tb_link_rx;
       spec_q.push_back(spec);
       queue_normal(20);
     end
+    // the pairing works on the pins, so look once the transmitter has driven the next word
     @(negedge rx_clk);
-    while (!(dut.u_front.second && dut.u_front.both_wrong)) @(negedge rx_clk);
+    #1;
+    while (!(dut.u_front.second && dut.u_front.both_wrong)) begin
+      @(negedge rx_clk);
+      #1;
+    end
     force dut.u_order_slip_sync.q_o = '0;
     @(posedge rx_clk);
     #1;
