@@ -532,25 +532,28 @@ The trigger latency of the latest link, the link whose arrival sets the referenc
 of that stub is presented. For every other link only its skew to the latest link is taken off: its
 latency is measured in the same way, less its automatic delay minus the guard, in crossings. With the
 guard and the global offset at 0 the latency is constant while the link stays aligned and is at most
-eight core cycles (100 ns) at every receive clock phase. The guard and the global offset add to it, a
-crossing each. A read point kept over a receiver start (see `Link receiver`_) can lie one cycle later than
-the budget below, and so can one chosen afresh from samples that all landed late. Either puts a link
-whose receive clock edge lies within the jitter of a core edge over the bound by up to that jitter.
+eight core cycles (100 ns, four crossings) at every receive clock phase, for every read point the
+receiver can choose, with the receive clock jitter included. The guard and the global offset add to
+it, a crossing each.
 
 The budget below counts core cycles from the sampling receive clock edge for a link with a total delay
 of 0. The receive clock phase is the time from the FIFO write to the next core edge, more than 0 and up
 to one cycle. The read point and the wait for the row edge are fixed for each link when its FIFO starts
 (see `Link receiver`_), so only the sum of the phase and the wait varies between links, and the total
-lies above 6 and at most 8 cycles.
+lies above 5 and at most 7 cycles. A read point kept over a receiver start, or one chosen afresh from
+samples that all landed late, can lie one cycle later than the budget. That happens only to a link
+whose receive clock edge lies within the jitter before a core edge, and the budget of such a link ends
+no more than the jitter after 6 cycles. Its latency therefore stays within 7 cycles plus the jitter,
+inside the bound of 8 cycles.
 
 .. list-table:: Latency budget (core cycles from the sampling receive clock edge)
    :header-rows: 1
 
    * - Stage
      - Cycles
-   * - input register and word pairing, the entry is written into the FIFO at the next receive clock
-       edge
-     - 1
+   * - status decode and word pairing from the pins, the entry is written into the FIFO at the
+       sampling edge
+     - 0
    * - receive clock phase, up to the first synchronizer flop of the write pointer
      - 0 to 1
    * - second synchronizer flop, after which the entry is seen written
@@ -567,11 +570,11 @@ lies above 6 and at most 8 cycles.
 
 ``make link_rx`` measures the receiver's part, from the nominal sampling edge to the edge that loads
 the row, at random phases and at every 10 ps within 100 ps either side of a core edge with 20 ps of
-jitter on every receive clock edge. It lies between 5 and 7 cycles, widened by up to the jitter where an
-early sample set the read point, and stays constant through receive resets and clock stops, except in
-the two cases of `Link receiver`_ in which a start moves it by one crossing. The test also holds the
-samples of restarts at the row edge on one side of the core edge, for twelve entries, which must keep
-the latency, and for a whole start, which must choose afresh.
+jitter on every receive clock edge. It lies between 4 and 6 cycles, widened by up to the jitter where a
+sample moved by the jitter set the read point, and stays constant through receive resets and clock
+stops, except in the two cases of `Link receiver`_ in which a start moves it by one crossing. The test
+also holds the samples of restarts at the row edge on one side of the core edge, for twelve entries,
+which must keep the latency, and for a whole start, which must choose afresh.
 
 Pattern injection
 ~~~~~~~~~~~~~~~~~
@@ -719,8 +722,11 @@ consecutive crossings in which both order markers are wrong. A single wrong mark
 as an order error.
 
 Each stub is written with its two word statuses, its order check and a parity bit into an 8-entry
-asynchronous FIFO. Every start of the FIFO (core reset, rx reset, overflow, underflow, a re-phase) goes
-through a flush request from the core and an acknowledge from the receive side. From the flush request
+asynchronous FIFO. Status decode and pairing work on the pins, and a stub is written at the receive
+clock edge that samples its second word, with the first word held from an earlier edge. The status and
+order error events of a word are counted one receive clock cycle after the edge that samples it. Every
+start of the FIFO (core reset, rx reset, overflow, underflow, a re-phase) goes through a flush request
+from the core and an acknowledge from the receive side. From the flush request
 until the first entry is read, the link's words are delivered errored with the restart flag.
 Entries already read from the FIFO before the flush request still travel through the delay line, so the
 words sampled at the pins up to the end of the crossing in which a restart begins can reach the rows as
