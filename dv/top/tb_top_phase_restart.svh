@@ -6,12 +6,12 @@ localparam int PhaseJitterPs = 20;
 localparam int PhaseLosCrossings = 120;
 localparam int PhaseResetCycles = 40;
 localparam int PhaseTraffic = 400;
-// the budget puts every read point a cycle after the early phase, so no link is under six cycles
-localparam real PhaseLeastCrossings = 3.0;
+// the budget puts every read point a cycle after the early phase, so no link is under five cycles
+localparam real PhaseLeastCrossings = 2.5;
 // latency in picoseconds at the core edge that ends a crossing's frame budget, and at the edge
 // between, so that a target is the distance of the sampling edge before one of them
-localparam longint PhaseRowEdgePs = 8 * CorePeriodPs;
-localparam longint PhaseMidEdgePs = 7 * CorePeriodPs;
+localparam longint PhaseRowEdgePs = 7 * CorePeriodPs;
+localparam longint PhaseMidEdgePs = 6 * CorePeriodPs;
 
 // targets per chain and step, as latency from the nominal sampling edge; a row of targets walks one
 // link across a core edge with jitter and on from there
