@@ -219,3 +219,21 @@ the guard is latency that the chip adds, so the budget counts it (R2-3 stands).
        that starts a stretch arrives in the stretch cycle itself. A bound checker compares every copy with
        the flywheel in every cycle, and every copy's voter reports to the SEU counter.
      - ``top_seu`` (every copy upset, seeds 1 to 3); the copy checker in every top-level test
+   * - DR-17
+     - The latency budget reached exactly 8 core cycles at its worst receive clock phase, which left no
+       margin. A read point kept over a receiver start, or one chosen from pointer samples that all
+       landed late, lies a cycle after the budget, and put the latest link over four crossings by up to
+       the receive clock jitter.
+     - high
+     - The receiver decodes and pairs the words at the pins and writes a stub into its FIFO at the edge
+       that samples the second word, without an input register. The budget now ends at 7 cycles, one
+       short of the bound, so every read point the receiver can choose stays within 8 cycles with the
+       jitter.
+     - ``top_phase_restart`` (seeds 1 to 3); ``top_latency``; ``link_rx``
+   * - DR-18
+     - A re-phase stretches a crossing while the FIFO takes up the extra core cycle, so the latency
+       could grow by a cycle with each re-phase.
+     - low
+     - None needed. Every FIFO restarts and a realign-all runs after a re-phase, so each read point is
+       chosen afresh.
+     - ``top_rephase`` (latency measured after each re-phase)
