@@ -542,7 +542,7 @@ to one cycle. The read point and the wait for the row edge are fixed for each li
 (see `Link receiver`_), so only the sum of the phase and the wait varies between links, and the total
 lies above 5 and at most 7 cycles. A read point kept over a receiver start, or one chosen afresh from
 samples that all landed late, can lie one cycle later than the budget. That happens only to a link
-whose receive clock edge lies within the jitter before a core edge, and the budget of such a link ends
+whose receive clock edge lies within the jitter of a core edge, and the budget of such a link ends
 no more than the jitter after 6 cycles. Its latency therefore stays within 7 cycles plus the jitter,
 inside the bound of 8 cycles.
 
