@@ -108,7 +108,7 @@ specification's.
 | trigger latency after receiver restarts, 15 links moved in five steps to receive clock phases near the budget's row edge, near the mid-crossing edge and far from both, 20 ps jitter | at most 4 crossings | 0 link steps over; latest link 3.2500 crossings, other links less their skew 2.4996 to 3.5008 crossings (62.5 to 87.5 ns) | `make top_phase_restart` |
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
 | randomized soak, three rounds of word errors on three links, a lock loss, a slip, a link disabled and enabled, accept bursts of 8 to 64 with the output stalled, credits run out with an event-counter reset and a Resync queued, a truncation limit and a window size change, pattern playback, random backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model, readout drained | 340,995 checks passed, 0 failed (295,363 and 291,792 at seeds 2 and 3) | `make top_soak` |
-| top-level tests at seeds 2 and 3 | pass | the register-timing, orbit-change, PRBS, spy, SEU, ring-error, phase-restart and soak tests run at seeds 2 and 3 in `make test`; all passed at the last full run, and `top_phase_restart` passes at seeds 2 and 3 with this release's receiver (0 link steps over, other links less their skew 2.4996 to 3.5004 and 2.4992 to 3.5005 crossings) | `make top_<test>_seed2`, `make top_<test>_seed3` |
+| top-level tests at seeds 2 and 3 | pass | the register-timing, orbit-change, PRBS, spy, SEU, ring-error, phase-restart and soak tests run at seeds 2 and 3 in `make test`; the others passed at the last full run, and `top_phase_restart` passes at seeds 2 and 3 with this release's receiver (0 link steps over, other links less their skew 2.4996 to 3.5004 and 2.4992 to 3.5005 crossings) | `make top_<test>_seed2`, `make top_<test>_seed3` |
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met, slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
 | readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | item framing of the readout (each window delivers its row count of crossing words in order, each followed by exactly the stub words it announces, lowest link first, with the last mark on its final item; no item outside a window, no descriptor while one is open) proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1, windows up to 2 rows, with free macro reads and 19 auxiliary invariants; event buffer credit and run ownership, descriptor order and items only inside a window proved unbounded at 4 credits and 2 run entries with free macro reads and 26 auxiliary invariants, its progress bounded to depth 30; the trigger matcher's descriptors proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1, windows up to 2 rows and at most 6 accepts outstanding (each written in accept order, covering only accepts not yet written, with the event counter and restart mark of its first accept and the configured row count), with 18 auxiliary invariants over ghost state of each window slot's first accept and the event buffer replaced by its proved credit and run accounting; descriptor order after the queue, row count and the data of a watched row bounded to depth 18 with 4 and 1 credits; covers to depth 22 with 1 credit and to 14 with 4; event buffer ownership also at 1 credit with 1 run entry; 13 of 13 tasks pass in 847 s with 2 jobs in a clean-clone `.ci/run` | `make formal` |
 | the readout proofs deeper, with every window drained | proved | bounded to depth 21 with 4 credits and upsets, 23 with 4 credits and no upsets, 22 with 1 credit, and 33 with 4 credits, one-row empty windows, the builder always ready and no commands, stale rows or upsets; a steered cover writes a run at step 19 and drains all four windows at step 32; four windows waiting (step 12), a reset or Resync with events queued (step 5) and the drain of every window with 1 credit (step 17) are covered in `make formal`. The depth-21 task with upsets has not been run together with the other four. Every descriptor leaves the event buffer's queue as it was written, in write order and without an error, whatever single upset each macro read takes, proved unbounded at 4 credits and 2 run entries in 655 s with 1 job (`ebuf_queue_deep.sby`, run alone); the matcher's descriptor proof with up to 14 accepts outstanding at 4 credits and 2 run entries in 496 s with 1 job (`matcher_deep.sby`, run alone); the whole target has not been run in one go | `make formal_deep` |
