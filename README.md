@@ -130,7 +130,7 @@ routed and no DRC violation.
 | latency_buffer (11 macros) | 17,369 | +0.30 / +5.22 ns | +0.45 / +0.10 ns | 0 | 0 |
 | event_buffer (15 macros) | 25,373 | +0.44 / +2.85 ns | +0.47 / +0.09 ns | 0 | 0 |
 | control (slow control and monitor) | 20,018 | +3.18 / +6.34 ns | +0.49 / +0.20 ns | 0 | 0 |
-| link_rx, one instance | 4,449 | +3.66 / +4.17 ns | +0.47 / +0.19 ns | 0 | 0 |
+| link_rx, one instance | 4,460 | +3.54 / +4.12 ns | +0.43 / +0.19 ns | 0 | 0 |
 | trigger_matcher | 17,394 | +2.68 / +3.79 ns | +0.46 / +0.19 ns | 0 | 0 |
 | selector | 7,441 | +1.15 / +5.70 ns | +0.51 / +0.21 ns | 0 | 0 |
 | fast_cmd | 1,232 | +3.26 / +4.02 ns | +0.73 / +0.30 ns | 0 | 0 |
@@ -144,11 +144,12 @@ at 4 (`syn/wrap/sey_aligner_wrap.sv`), so every per-link path is there and the t
 narrower. No antenna violation remained in any row. The latency buffer, event buffer and aligner place
 their macros by hand (`syn/macro_place.tcl`) in pairs of rows whose pin edges face a shared channel.
 
-Every row is from this release's wrappers and RTL, with these exceptions. The link receiver row is from
-the final RTL. The other rows were laid out before the last changes of this release, which touched the
-laid-out units only as follows: field names in the event builder and the event buffer ports, one unused
-configuration bit removed from the control unit, and in the aligner one line of the searching branch
-(an out-of-range link stays out of range). The pattern unit is not in the table (known issues).
+The link receiver row is from this release's RTL, which writes a stub at the edge that samples its
+second word. Its worst path in the receive domain, from `rx_er_i` to a FIFO entry, has 4.12 ns of setup
+slack at the slow corner. The other rows were laid out before the last changes of this release, which
+touched the laid-out units only as follows: field names in the event builder and the event buffer ports,
+one unused configuration bit removed from the control unit, and in the aligner one line of the searching
+branch (an out-of-range link stays out of range). The pattern unit is not in the table (known issues).
 
 ## Known issues
 
