@@ -83,6 +83,10 @@ typedef struct {
   double lat_min, lat_max;
   long lat_count;
   int64_t first_seen_after_search;
+  /* receiver FIFO slip left open to the frames */
+  int slip_open;
+  int64_t slip_row;
+  double slip_growth;
 } link_t;
 
 typedef struct {
@@ -387,6 +391,9 @@ static void link_clear_state(link_t *l) {
   l->delay = -1;
   l->oor_run_t = -1;
   l->first_seen_after_search = -1;
+  l->slip_open = 0;
+  l->slip_row = -1;
+  l->slip_growth = 0.0;
 }
 
 void sm_init(void) {
@@ -553,6 +560,17 @@ void sm_link_unknown(int link) {
     }
 }
 
+/* An aligned link whose receive clock is off the core frequency can slip its FIFO in any row. The
+   frames settle the row, so the link must be shown in every row in which it is delivered as sent. */
+void sm_link_may_slip(int link, int on) {
+  if (link < 0 || link >= SM_LINKS) return;
+  L(link)->slip_open = on && L(link)->state == SM_LS_ALIGNED;
+}
+
+int64_t sm_link_slip_row(int link) { return (link >= 0 && link < SM_LINKS) ? L(link)->slip_row : -1; }
+
+double sm_link_slip_growth(int link) { return (link >= 0 && link < SM_LINKS) ? L(link)->slip_growth : 0.0; }
+
 /* instance lookup */
 
 static inst_t *inst_by_seq(int n, int64_t seq) {
@@ -652,6 +670,7 @@ static void row_aligned(row_t *r, int n) {
   r->stub[n] = e->stub;
   r->t_pin[n] = e->t_pin;
   r->ok[n] = SM_OK_EXACT;
+  if (l->slip_open) r->ok[n] = SM_OK_EXACT | SM_OK_ERR_ANY | SM_OK_MASKED;
   r->skew[n] = l->delay >= 0 ? l->skew : -1;
 
   /* out-of-sync rules */
@@ -1661,6 +1680,49 @@ static void explain_stub(const row_t *r, int n, uint32_t stub) {
   printf("[model]   link %d stub %08x was never sent\n", n, stub);
 }
 
+/* The first row that a frame shows without a link in its slip window is the one in which the slip
+   acts: its word is delivered errored, the link is masked from the next row and searches with a clean
+   run that starts no earlier than that row. The growth is taken from the last word that entered the
+   delay line before the slip, because the row itself holds a word that entered a delay earlier. */
+static void slip_seen(int n, row_t *r) {
+  link_t *l = L(n);
+  row_t *before = row_at(r->w - 1);
+  inst_t *e = l->entry_known ? inst_by_seq(n, r->w - 1 - l->entry_c) : NULL;
+  l->slip_open = 0;
+  l->slip_row = r->w;
+  l->slip_growth = 0.0;
+  if (e && before->w == r->w - 1 && l->have_fifo_lat)
+    l->slip_growth = (double)(before->t - e->t_pin) / CROSSING_PS - l->fifo_lat;
+  /* with a total delay of 0 the errored word is the flagged one, whose stub is not specified */
+  r->ok[n] = l->delay > 0 ? SM_OK_ERR_RCVD : SM_OK_ERR_ANY;
+  r->res[n] = 0;
+  m.stat[SM_STAT_ERRORED_WORDS]++;
+  declare_out_of_sync(l, r);
+  l->delay = -1;
+  l->entry_known = 0;
+  if (l->run_active && l->run_start_t < r->t) l->run_start_t = r->t;
+  for (int64_t c = r->w + 1; c <= m.w_last; c++) {
+    row_t *x = row_at(c);
+    if (x->w != c) continue;
+    x->status[n] = SM_ST_MASKED;
+    x->stub[n] = 0;
+    x->ok[n] = SM_OK_MASKED;
+    x->res[n] = 0;
+    x->t_pin[n] = -1;
+    x->skew[n] = -1;
+  }
+  if (m.verbose)
+    printf("[model] link %d FIFO slip seen in row %lld, pin-to-delay-line time grown by %.2f crossings\n", n,
+           (long long)r->w, l->slip_growth);
+}
+
+/* crossings from the pin edge of a row's word of the link to the start of the row, -1 unknown */
+double sm_row_pin_lat(int64_t w, int link) {
+  row_t *r = row_at(w);
+  if (link < 0 || link >= SM_LINKS || r->w != w || !r->valid || r->t_pin[link] < 0) return -1.0;
+  return (double)(r->t - r->t_pin[link]) / CROSSING_PS;
+}
+
 static int sm_frame_body(int64_t t_edge_ps, const uint32_t *frame);
 
 int sm_frame(int64_t t_edge_ps, const uint32_t *frame) {
@@ -1828,6 +1890,7 @@ static int sm_frame_body(int64_t t_edge_ps, const uint32_t *frame) {
         if (o2[i] == n) {
           r->res[n] = 2;
           m.stat[SM_STAT_RESOLVED]++;
+          if (L(n)->slip_open && L(n)->state == SM_LS_ALIGNED) slip_seen(n, r);
         }
     }
   }

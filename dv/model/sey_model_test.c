@@ -151,7 +151,8 @@ static void handover(void) {
   expect(f == 0, "hand-over of a consistent alignment passes its checks");
 }
 
-static int frame_for_row(int64_t w, uint32_t *fr) {
+/* the frame of row w, with one link left out of the row (-1 none) */
+static int frame_for_row_except(int64_t w, uint32_t *fr, int except) {
   memset(fr, 0, 5 * sizeof(uint32_t));
   int used[SM_LINKS] = {0};
   int nslots = 0;
@@ -159,7 +160,7 @@ static int frame_for_row(int64_t w, uint32_t *fr) {
     int best = -1, bq = -1;
     for (int n = 0; n < SM_LINKS; n++) {
       uint32_t st;
-      if (used[n] || truth_status(n, w, &st) != SM_ST_VALID) continue;
+      if (n == except || used[n] || truth_status(n, w, &st) != SM_ST_VALID) continue;
       int q = (int)((st >> 23) & 15);
       if (q > bq) {
         bq = q;
@@ -177,6 +178,8 @@ static int frame_for_row(int64_t w, uint32_t *fr) {
   }
   return nslots;
 }
+
+static int frame_for_row(int64_t w, uint32_t *fr) { return frame_for_row_except(w, fr, -1); }
 
 /* ring: per row, links whose ring word is read with a double error */
 static int build_ring_fragment(uint32_t evt, int bx, int64_t first_row, int N, int trunc, uint32_t masked,
@@ -778,6 +781,54 @@ static void test_order_slip(void) {
          "five crossings at a threshold of five move the word phase and back, and restart the link");
 }
 
+/* one crossing, then the frame of the row before it */
+static void frame_step(int except) {
+  uint32_t fr[5];
+  step(0, 0);
+  frame_for_row_except(w_now - 2, fr, except);
+  sm_frame(t_of(w_now - 1), fr);
+}
+
+/* Link 5, the best of every row, in a slip window: rows shown as sent stay exact, the first row that a
+   frame shows without it takes the slip, and the link is masked from the next row. */
+static void test_fifo_slip(void) {
+  const int link = 5;
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  global_offset = 0;
+  start_system();
+  for (int64_t seq = w_now; seq < w_now + 1000; seq++)
+    for (int n = 0; n < SM_LINKS; n++) {
+      int k = (int)(((seq - off[n]) % ORBIT + ORBIT) % ORBIT);
+      int q = n == link ? 15 : (int)(rnd() % 15);
+      stubs[n][seq % 8192] = make_stub(k, n == link ? 1 : (int)(rnd() & 1), q, rnd() & 0x3FFFFF);
+    }
+  int before = sm_failed();
+  for (int i = 0; i < 200; i++) frame_step(-1);
+  sm_link_may_slip(link, 1);
+  for (int i = 0; i < 50; i++) frame_step(-1);
+  expect(sm_failed() == before && sm_link_state(link) == SM_LS_ALIGNED && sm_link_slip_row(link) < 0,
+         "rows shown as sent in a slip window are exact");
+  int64_t row = w_now - 1;
+  frame_step(link);
+  expect(sm_failed() == before, "a frame without the link in its slip window passes");
+  expect(sm_link_slip_row(link) == row && sm_link_state(link) == SM_LS_SEARCH,
+         "the first row without the link takes the slip, and the link searches");
+  expect(sm_link_slip_growth(link) > -0.01 && sm_link_slip_growth(link) < 0.01,
+         "no growth of the pin-to-delay-line time at the core frequency");
+  sm_set_verbose(-1);
+  frame_step(-1);
+  expect(sm_failed() > before, "the link shown as sent in the row after its slip is reported");
+  sm_set_verbose(0);
+  before = sm_failed();
+  for (int i = 0; i < 50; i++) frame_step(link);
+  expect(sm_failed() == before, "the link masked after its slip passes");
+  sm_link_may_slip(4, 1);
+  sm_link_may_slip(4, 0);
+  for (int i = 0; i < 20; i++) frame_step(link);
+  expect(sm_failed() == before && sm_link_state(4) == SM_LS_ALIGNED, "a closed slip window keeps the link exact");
+}
+
 /* a fresh stub for every crossing, so that a long run does not reuse stubs sent with another offset */
 static void step_fresh(int l1a, int code) {
   for (int n = 0; n < SM_LINKS; n++) {
@@ -1187,6 +1238,7 @@ int main(void) {
   test_guard();
   test_realign();
   test_order_slip();
+  test_fifo_slip();
   test_spy();
   test_seu();
   sm_report();
