@@ -14,6 +14,7 @@ module tb_link_driver
   int unsigned jitter_rng;
   longint phase_ps;
   longint edge_ps;
+  longint half_ps;
   longint seq;
   int k;
   bit second;
@@ -42,6 +43,7 @@ module tb_link_driver
       link_phase_ps[Link] = -1;
     end
     edge_ps = CorePeriodPs / 2 + phase_ps;
+    half_ps = CorePeriodPs / 2;
     forever begin
       longint jitter, step;
       jitter = 0;
@@ -49,8 +51,13 @@ module tb_link_driver
         jitter = longint'(xorshift(jitter_rng) % (2 * link_jitter_ps[Link] + 1)) - link_jitter_ps[Link];
       if (edge_ps + jitter > $time) #(edge_ps + jitter - $time);
 
+      // phase of each rising edge, so that a phase set after a period change lands where asked
+      if (!rx_clk_o && !link_clk_stop[Link])
+        phase_ps = ((edge_ps - CorePeriodPs / 2) % CorePeriodPs + CorePeriodPs) % CorePeriodPs;
+
       // a new phase stretches one low half period, so no pulse gets shorter
-      step = CorePeriodPs / 2;
+      half_ps = link_period_ps[Link] > 0 ? link_period_ps[Link] / 2 : CorePeriodPs / 2;
+      step = half_ps;
       if (rx_clk_o && link_phase_ps[Link] >= 0) begin
         step += ((link_phase_ps[Link] - phase_ps) % CorePeriodPs + CorePeriodPs) % CorePeriodPs;
         phase_ps = link_phase_ps[Link];
@@ -147,8 +154,8 @@ module tb_link_driver
     ctl0 = 3'b110;
     ctl1 = 3'b110;
 
-    // the second word of this pair is sampled 18750 ps from now
-    pin_ps = $time + 18750;
+    // the second word of this pair is sampled three half periods from now
+    pin_ps = $time + 3 * half_ps;
     pair_prbs = link_prbs_from_ps[Link] >= 0 && pin_ps >= link_prbs_from_ps[Link] &&
         pin_ps < link_prbs_until_ps[Link];
     if (pair_prbs) begin

@@ -224,6 +224,8 @@ package tb_top_pkg;
   // rx rising edge after the core rising edge, taken at the next low half period (-1 none pending)
   longint link_phase_ps[Links] = '{default: -1};
   int link_jitter_ps[Links];
+  // receive clock period, 0 for the core period, taken at the next edge
+  longint link_period_ps[Links];
   // crossings left in which both order markers of the link are sent inverted
   int link_marker_fault[Links];
   int quality_mode = 0;
