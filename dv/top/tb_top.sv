@@ -1231,6 +1231,7 @@ module tb_top;
   `include "tb_top_seu.svh"
   `include "tb_top_link_disabled.svh"
   `include "tb_top_soak.svh"
+  `include "tb_top_rx_overflow.svh"
 
   // the design is reset from the first core edge with the reset pin low, and undefined before it
   initial begin
@@ -1307,6 +1308,7 @@ module tb_top;
       "seu_double_copy": test_seu_double_copy();
       "link_disabled": test_link_disabled();
       "soak": test_soak();
+      "rx_overflow": test_rx_overflow();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -74,6 +74,17 @@ package tb_top_pkg;
     input longint t_clean_ps
   );
   import "DPI-C" function void sm_link_unknown(input int link);
+  import "DPI-C" function void sm_link_may_slip(
+    input int link,
+    input int on
+  );
+  import "DPI-C" function longint sm_link_slip_row(input int link);
+  import "DPI-C" function real sm_link_slip_growth(input int link);
+  import "DPI-C" function real sm_link_fifo_lat(input int link);
+  import "DPI-C" function real sm_row_pin_lat(
+    input longint w,
+    input int link
+  );
   import "DPI-C" function void sm_reg_write(
     input int addr,
     input int unsigned value,
