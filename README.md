@@ -107,8 +107,9 @@ specification's.
 | trigger latency, guard and offset 0, from the rx edge of a stub's second word to its frame: latest link, and every other link less its skew; every rx phase, 10 ps steps within 100 ps of each core edge, 20 ps jitter | constant, at most 4 crossings | constant per link; latest link 3.0012 to 3.4972 crossings (75.0 to 87.4 ns), other links 2.9996 to 3.9992 crossings (75.0 to 100.0 ns) | `make top_latency` |
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
 | randomized soak, three rounds of word errors on three links, a lock loss, a slip, a link disabled and enabled, accept bursts of 8 to 64 with the output stalled, credits run out with an event-counter reset and a Resync queued, a truncation limit and a window size change, pattern playback, random backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model, readout drained | 340,995 checks passed, 0 failed (295,363 and 291,792 at seeds 2 and 3) | `make top_soak` |
-| top-level tests at seeds 2 and 3 | pass | the register-timing, orbit-change, PRBS, spy, SEU, ring-error, phase-restart and soak tests run at seeds 2 and 3 in `make test`; all pass except `top_phase_restart` (known issues) | `make top_<test>_seed2`, `make top_<test>_seed3` |
+| top-level tests at seeds 2 and 3 | pass | the register-timing, orbit-change, PRBS, spy, SEU, ring-error, phase-restart, soak and receiver FIFO slip tests run at seeds 2 and 3 in `make test`; all pass except `top_phase_restart` (known issues) | `make top_<test>_seed2`, `make top_<test>_seed3` |
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met, slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
+| readmission after a receiver FIFO overflow and underflow, one receive clock 3% fast and another 3% slow until each slips, then back at the core frequency | within two orbits of clean data, every other link exact | 3,580 crossings (1.004 orbits) from the row of each slip, one slip counted on each link; 3,579 to 3,580 crossings at seeds 2 and 3 (4% and 2%); every other link exact in 80,203 frames and 2,096 fragments | `make top_rx_overflow` |
 | readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | item framing of the readout (each window delivers its row count of crossing words in order, each followed by exactly the stub words it announces, lowest link first, with the last mark on its final item; no item outside a window, no descriptor while one is open) proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1, windows up to 2 rows, with free macro reads and 19 auxiliary invariants; event buffer credit and run ownership, descriptor order and items only inside a window proved unbounded at 4 credits and 2 run entries with free macro reads and 26 auxiliary invariants, its progress bounded to depth 30; the trigger matcher's descriptors proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1, windows up to 2 rows and at most 6 accepts outstanding (each written in accept order, covering only accepts not yet written, with the event counter and restart mark of its first accept and the configured row count), with 18 auxiliary invariants over ghost state of each window slot's first accept and the event buffer replaced by its proved credit and run accounting; descriptor order after the queue, row count and the data of a watched row bounded to depth 18 with 4 and 1 credits; covers to depth 22 with 1 credit and to 14 with 4; event buffer ownership also at 1 credit with 1 run entry; 13 of 13 tasks pass in 847 s with 2 jobs in a clean-clone `.ci/run` | `make formal` |
 | the readout proofs deeper, with every window drained | proved | bounded to depth 21 with 4 credits and upsets, 23 with 4 credits and no upsets, 22 with 1 credit, and 33 with 4 credits, one-row empty windows, the builder always ready and no commands, stale rows or upsets; a steered cover writes a run at step 19 and drains all four windows at step 32; four windows waiting (step 12), a reset or Resync with events queued (step 5) and the drain of every window with 1 credit (step 17) are covered in `make formal`. The depth-21 task with upsets has not been run together with the other four. Every descriptor leaves the event buffer's queue as it was written, in write order and without an error, whatever single upset each macro read takes, proved unbounded at 4 credits and 2 run entries in 655 s with 1 job (`ebuf_queue_deep.sby`, run alone); the matcher's descriptor proof with up to 14 accepts outstanding at 4 credits and 2 run entries in 496 s with 1 job (`matcher_deep.sby`, run alone); the whole target has not been run in one go | `make formal_deep` |
 | the same properties as concurrent SVA in Verilator, 32 random runs | pass, every cover hit | pass, 18 of 18 reach conditions hit | `make formal_readout_sim` |
@@ -219,6 +220,12 @@ the receive clock jitter in one case.
   and the rows between the earliest end of that realign-all and the hand-over are not predicted.
   Readmission after an out-of-sync declaration is still judged within a window of rows. `throttle_o` is
   checked within 11 crossings of the model's prediction, not to the cycle.
+- The reference model does not predict the crossing in which a receiver FIFO slips. In
+  `top_rx_overflow` the slipping link is the best of every row, and the model takes the slip from the
+  first frame without it. That crossing is checked only against the FIFO growth it implies, 2 to 9
+  entries gained for an overflow and up to 3 lost for an underflow. The model's readmission window
+  closes 6 crossings after two orbits from the row of the slip, which is stricter than two orbits of
+  clean data.
 - The SEU campaign finds where each word sits in a memory by searching the contents, because the
   specification does not give the word layout of each memory. A descriptor upset is skipped when the
   descriptor cannot be picked out, which happened 3 times over seeds 1 to 3. The spy test reads only two
@@ -230,8 +237,8 @@ the receive clock jitter in one case.
   on a read or a write-through, but the datasheet does not state the hold in words. An upset of a ring
   row after it was read ahead is neither seen nor counted, and no test reaches that case.
 - A ring double error that pushes a word past the truncation limit is checked in the model's own test
-  only, and a run whose count fills is tested by forcing the count near its limit. No test reaches the
-  overflow path of the receiver FIFO. Only single-bit upsets of the row ring's held code word are tested.
+  only, and a run whose count fills is tested by forcing the count near its limit. Only single-bit
+  upsets of the row ring's held code word are tested.
 - The model allows a lost event only while 60 or more fragments are outstanding, and it does not carry a
   run's event count through a reset that finds no run entry free. The specification allows both (an
   accept joins an open run even after a credit frees, and such a run continues its count through the
