@@ -78,6 +78,17 @@ package tb_top_pkg;
     input longint t_clean_ps
   );
   import "DPI-C" function void sm_link_unknown(input int link);
+  import "DPI-C" function void sm_link_may_slip(
+    input int link,
+    input int on
+  );
+  import "DPI-C" function longint sm_link_slip_row(input int link);
+  import "DPI-C" function real sm_link_slip_growth(input int link);
+  import "DPI-C" function real sm_link_fifo_lat(input int link);
+  import "DPI-C" function real sm_row_pin_lat(
+    input longint w,
+    input int link
+  );
   import "DPI-C" function void sm_reg_write(
     input int addr,
     input int unsigned value,
@@ -229,6 +240,8 @@ package tb_top_pkg;
   // rx rising edge after the core rising edge, taken at the next low half period (-1 none pending)
   longint link_phase_ps[Links] = '{default: -1};
   int link_jitter_ps[Links];
+  // receive clock period, 0 for the core period, taken at the next edge
+  longint link_period_ps[Links];
   // crossings left in which both order markers of the link are sent inverted
   int link_marker_fault[Links];
   int quality_mode = 0;
