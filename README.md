@@ -117,7 +117,7 @@ specification's.
 | mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 29 killed, 1 waived (m27), no survivor, in a clean-clone `.ci/run` | `make mutants` |
 | synthesis of the full design | none set | 349,992 cells (184,543 after the resizer's buffering), 11.25 mm2 with the SRAM macros, 53 macros, all 346 triplicated registers keep three copies | `make synth` |
 | timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +4.30 / +6.94 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold path ends on an SRAM macro input, and hold is repaired only after clock-tree synthesis | `make synth` |
-| netlist started from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass, 1,777 trigger frames and stream words equal to the RTL's (this release's netlist) | `make gls_reset` |
+| netlist started from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass, 1,777 trigger frames and stream words equal to the RTL's (netlist synthesized before the receiver's input register was removed) | `make gls_reset` |
 | RTL from random state in Verilator, reset pins low from power-up, 40 edges held, then a reset asserted between two edges | every output 0 from the first core edge with `rst_core_ni` low | 384 passed, 0 failed at seeds 1, 2 and 3 | `make reset_edge` |
 | `top_smoke` on the netlist (flattened to its cell functions, Verilator, random initial state) | pass | 55,177 passed, 0 failed | `make gls_smoke` |
 
