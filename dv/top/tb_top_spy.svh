@@ -46,6 +46,11 @@ localparam int SpyTriggerLead = 2;
 localparam int HeldWriteLead = 5;
 
 longint spy_arm_w;
+int spy_read_status[SpyWords];
+int spy_full_reads = 0;
+int spy_full_expected = 0;
+int spy_seed;
+bit spy_read_all;
 
 function automatic logic [31:0] spy_control(input int link, input int source, input int pre);
   return 32'((pre & 63) << 8 | (source & 7) << 4 | (link & 15));
@@ -132,6 +137,7 @@ task automatic spy_read_current(input string when);
           "SPY_ADDR %08x %s, model %08x", d[0], when, sm_spy_addr_reg()));
     check(d[1] == sm_spy_data_reg(), $sformatf(
           "SPY_DATA %08x at word %0d %s, model %08x", d[1], d[0][5:0], when, sm_spy_data_reg()));
+    spy_read_status[d[0][5:0]] = int'(d[0][17:16]);
   end
   sm_spy_data_read(w_now);
 endtask
@@ -139,6 +145,40 @@ endtask
 task automatic spy_read(input int first, input int count, input string when);
   wr(RegSpyAddr, SpyAutoIncrement | 32'(first));
   for (int i = 0; i < count; i++) spy_read_current(when);
+endtask
+
+// all 64 words of a capture, status and stub, each compared with the model as it is read
+task automatic spy_read_capture(input string name);
+  longint start_w, start_ps;
+  int failed_before;
+  start_w = w_now;
+  start_ps = longint'($time);
+  failed_before = tb_failed;
+  wr(RegSpyAddr, SpyAutoIncrement);
+  for (int word = 0; word < SpyWords; word++) begin
+    spy_read_current($sformatf("in the %s capture", name));
+  end
+  spy_full_reads++;
+  $display("[tb] %s capture: %0d words read over I2C in %0d crossings (%0d us), %0d checks failed",
+           name, SpyWords, w_now - start_w, (longint'($time) - start_ps) / 1_000_000,
+           tb_failed - failed_before);
+endtask
+
+// A full read costs about 260,000 crossings, so each seed reads a third of the captures in full and
+// the words around the trigger of the others; +spy_read_all reads every capture in full.
+function automatic bit spy_full(input int capture);
+  return spy_read_all || capture % 3 == (spy_seed - 1) % 3;
+endfunction
+
+task automatic spy_read_check(input int capture, input string name, input int first,
+                              input int count);
+  spy_read_status = '{default: -1};
+  if (spy_full(capture)) begin
+    spy_read_capture(name);
+    spy_full_expected++;
+  end else begin
+    spy_read(first, count, $sformatf("around the %s trigger", name));
+  end
 endtask
 
 // loss of signal on a link for the one pair that its delay line delivers to row r
@@ -169,7 +209,9 @@ task automatic test_spy();
   bit ok;
   longint t, x, r, held_w;
   int orbit, address;
-  watchdog_limit = 1_000_000;
+  if (!$value$plusargs("seed=%d", spy_seed)) spy_seed = 1;
+  spy_read_all   = $test$plusargs("spy_read_all");
+  watchdog_limit = spy_read_all ? 4_000_000 : 2_200_000;
   bring_up();
   orbit = sm_active(ActOrbit);
   wait_x(sm_active(ActDepth) + 16);
@@ -197,7 +239,7 @@ task automatic test_spy();
   check(sm_spy_stat(SpyStatNotReady) == 1, "the read during the capture found it not ready");
   spy_read_current("after a read during the capture");
   spy_check_status("after the accept capture");
-  spy_read(31, 3, "around the accept trigger");
+  spy_read_check(0, "accept", 31, 3);
 
   // a capture armed for accepts, read while armed, then re-armed for the register command with
   // pre-trigger 1; an accept after the re-arm no longer triggers
@@ -212,13 +254,13 @@ task automatic test_spy();
   $display("[tb] spy trigger command in crossing %0d", x);
   spy_wait_done(400);
   spy_check_status("after the command capture");
-  spy_read(0, 3, "around the command trigger");
+  spy_read_check(1, "command", 0, 3);
 
   // BC0, pre-trigger 63: the capture ends with the row at aligned crossing 0
   spy_arm(spy_control(9, int'(SpyOnBc0), 63));
   spy_wait_done(orbit + 400);
   spy_check_status("after the BC0 capture");
-  spy_read(63, 2, "at the BC0 row and after it");
+  spy_read_check(2, "BC0", 63, 2);
 
   // an errored word on the link, pre-trigger 0: the first capture is re-armed while triggered, the
   // second has aligned crossing 0 inside it
@@ -242,8 +284,10 @@ task automatic test_spy();
   spy_los_row(10, r);
   spy_wait_done(orbit + 800);
   spy_check_status("after the error capture");
-  spy_read(0, 1, "at the errored word");
-  spy_read(19, 2, "around aligned crossing 0");
+  spy_read_check(3, "error", 0, 1);
+  if (!spy_full(3)) spy_read(19, 2, "around aligned crossing 0");
+  check(spy_read_status[0] == int'(StatusErrored), $sformatf(
+        "trigger word of the error capture has status %0d, errored expected", spy_read_status[0]));
 
   // the link going out of sync, pre-trigger 32
   spy_arm(spy_control(11, int'(SpyOnOutOfSync), 32));
@@ -251,7 +295,7 @@ task automatic test_spy();
   link_los[11] = 20;
   spy_wait_done(400);
   spy_check_status("after the out-of-sync capture");
-  spy_read(31, 3, "around the out-of-sync word");
+  spy_read_check(4, "out-of-sync", 31, 3);
 
   // a single and a double error in the spy RAM; the double error flips two check bits, so the
   // word is returned as stored. Every earlier read found a clean word, so the counters hold the
@@ -289,6 +333,8 @@ task automatic test_spy();
       SpyStatNotReady));
   check(sm_spy_stat(SpyStatTriggers) == 6 && sm_spy_stat(SpyStatDone) == 5,
         "six triggers and five captures done in the model");
+  check(spy_full_reads == spy_full_expected && spy_full_reads > 0, $sformatf(
+        "%0d captures read in full, %0d expected", spy_full_reads, spy_full_expected));
   check(sm_spy_stat(SpyStatOpen) == 0,
         "every captured word and trigger known exactly to the model");
 endtask
