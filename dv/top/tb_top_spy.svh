@@ -164,7 +164,7 @@ task automatic spy_read_capture(input string name);
            tb_failed - failed_before);
 endtask
 
-// A full read costs about 260,000 crossings, so each seed reads a third of the captures in full and
+// A full read costs about 265,000 crossings, so each seed reads a third of the captures in full and
 // the words around the trigger of the others; +spy_read_all reads every capture in full.
 function automatic bit spy_full(input int capture);
   return spy_read_all || capture % 3 == (spy_seed - 1) % 3;
