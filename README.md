@@ -221,8 +221,14 @@ the receive clock jitter in one case.
   checked within 11 crossings of the model's prediction, not to the cycle.
 - The SEU campaign finds where each word sits in a memory by searching the contents, because the
   specification does not give the word layout of each memory. A descriptor upset is skipped when the
-  descriptor cannot be picked out, which happened 3 times over seeds 1 to 3. The spy test reads only two
-  or three words of each capture over I2C.
+  descriptor cannot be picked out, which happened 3 times over seeds 1 to 3.
+- The spy test compares whole captures through `SPY_ADDR` and `SPY_DATA` over I2C, status and stub of
+  all 64 words against the model, because the specification does not give the spy memory's word
+  layout either. One such read takes about 265,000 crossings (6.6 ms of I2C at 1 MHz), so each run reads
+  at most two of its five captures in full and a few words around the trigger of the others. Seed 1 reads
+  the accept (pre-trigger 32) and error (pre-trigger 0) captures in full, seed 2 the command
+  (pre-trigger 1) and out-of-sync (pre-trigger 32) captures, and seed 3 the BC0 capture (pre-trigger
+  63). The plusarg `+spy_read_all` reads all five in one run.
 - A row that the event buffer reads ahead waits on the ring macro's output across write cycles, for as
   long as the ring stays idle. This relies on a write without read enable leaving the macro output
   unchanged. The PDK's behavioural model of the macro and the testbench models both hold the output on
