@@ -228,7 +228,8 @@ the receive clock jitter in one case.
   at most two of its five captures in full and a few words around the trigger of the others. Seed 1 reads
   the accept (pre-trigger 32) and error (pre-trigger 0) captures in full, seed 2 the command
   (pre-trigger 1) and out-of-sync (pre-trigger 32) captures, and seed 3 the BC0 capture (pre-trigger
-  63). The plusarg `+spy_read_all` reads all five in one run.
+  63). The plusarg `+spy_read_all` reads all five in one run (`make top_spy TOP_ARGS_spy=+spy_read_all`),
+  which at seed 1 passed 1,461,013 checks with 0 failures in 882 s of CPU.
 - A row that the event buffer reads ahead waits on the ring macro's output across write cycles, for as
   long as the ring stays idle. This relies on a write without read enable leaving the macro output
   unchanged. The PDK's behavioural model of the macro and the testbench models both hold the output on
