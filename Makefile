@@ -29,6 +29,19 @@ SIM_TIMEOUT ?= 1200
 VL_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique
 SIM_PLUSARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 
+# Every test build carries line and user coverage, and each run writes its own file into
+# COVERAGE_DATA, so make coverage only merges what make test left. COVERAGE=0 builds without it.
+COVERAGE ?= 1
+COVERAGE_DATA := $(ROOT)/$(BUILD)/coverage/data
+COVERAGE_EXCLUSIONS := $(sort $(wildcard $(ROOT)/dv/coverage/exclusions*.vlt))
+ifeq ($(COVERAGE),1)
+SIM_VERILATOR := $(ROOT)/dv/coverage/bin/verilator
+export COVERAGE_VERILATOR := $(VERILATOR)
+export COVERAGE_DATA COVERAGE_EXCLUSIONS
+else
+SIM_VERILATOR := $(VERILATOR)
+endif
+
 .PHONY: all lint lint-verilator lint-slang test elab format clean help
 
 all: lint test elab
@@ -40,7 +53,7 @@ help:
 	@echo "make <test>   one test, built in $(BUILD)/<test>/"
 	@echo "make format   Verible formatting of rtl/ and dv/"
 	@echo "make formal   every SymbiYosys task in formal/"
-	@echo "make coverage every test with coverage, 90% of lines and branches per unit"
+	@echo "make coverage the coverage data of make test, 90% of lines and branches per unit"
 	@echo "make mutants  the deliberate one-line faults of dv/mutants/mutants.tsv"
 	@echo "make synth    full-design synthesis and timing before placement (outside CI)"
 	@echo "make pnr UNIT=<unit>  layout of one unit (outside CI)"
@@ -82,7 +95,9 @@ elab:
 
 # tests
 
+# COVERAGE_NONE names the tests that build no simulation, so make coverage expects no data from them
 TESTS :=
+COVERAGE_NONE :=
 include $(sort $(wildcard dv/mk/*.mk))
 
 # A test <t> in TESTS whose fragment sets <t>_TOP gets its rule from these
@@ -104,18 +119,22 @@ $(1):
 	  VFLAGS='$$(VL_SIM_FLAGS) $$($(1)_VFLAGS)' \
 	  PLUSARGS='$$(or $$($(1)_PLUSARGS),$$(SIM_PLUSARGS))' \
 	  BUILD_DIR='$$(BUILD)/$(1)' JOBS='$$(SIM_JOBS)' TIMEOUT='$$(SIM_TIMEOUT)' \
-	  VERILATOR='$$(VERILATOR)' bash dv/mk/sim.sh
+	  VERILATOR='$$(SIM_VERILATOR)' bash dv/mk/sim.sh
 endef
 
 $(foreach test,$(TESTS),$(if $($(test)_TOP),$(eval $(call sim_rule,$(test)))))
+
+# the coverage data of a run is named after its test, also when a test calls another
+$(TESTS): export COVERAGE_TEST ?= $@
 
 # every registered target runs through the judge, which never stops make, so
 # the summary always sees every result
 TEST_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TESTS)))
 
 .PHONY: $(TEST_RESULTS)
-$(TEST_RESULTS): $(BUILD)/test/%.result:
-	@bash dv/mk/judge.sh $* $@ $(MAKE) --no-print-directory $*
+$(TEST_RESULTS): %.result:
+	@rm -f $(COVERAGE_DATA)/$(notdir $*).*.dat
+	@bash dv/mk/judge.sh $(notdir $*) $@ $(MAKE) --no-print-directory $(notdir $*)
 
 test: $(TEST_RESULTS)
 	@bash dv/mk/summary.sh $(BUILD)/test dv/known_issues.txt $(TESTS)

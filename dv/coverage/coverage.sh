@@ -1,13 +1,11 @@
 #!/usr/bin/env bash
-# Builds and runs the registered tests with line and user coverage on a copy of
-# the repository in build/coverage/tree/, merges the results with
-# verilator_coverage and reports line and branch coverage per unit.
-#   coverage.sh [test ...]    all registered tests, or only those named
+# Merges the coverage data that the tests left in build/coverage/data/ and reports line and branch
+# coverage per unit. A test that left no data runs first.
+#   coverage.sh test...
 set -uo pipefail
 cd "$(dirname "$0")/../.."
-root=$(pwd)
-out=$root/build/coverage
-tree=$out/tree
+out=build/coverage
+data=$out/data
 target=90
 jobs=${COVERAGE_JOBS:-$(nproc)}
 known=dv/known_issues.txt
@@ -20,43 +18,63 @@ for file in dv/coverage/exclusions*.vlt; do
   fi
 done
 
-COVERAGE_VERILATOR=$(command -v verilator)
-export COVERAGE_VERILATOR COVERAGE_DATA=$out/data COVERAGE_EXCLUSIONS=$out/exclusions.vlt
-export PATH=$root/dv/coverage/bin:$PATH
-rm -rf "$tree" "$COVERAGE_DATA" "$out/logs"
-mkdir -p "$tree" "$COVERAGE_DATA" "$out/logs"
-{
-  echo '`verilator_config'
-  grep -hv '^`verilator_config' dv/coverage/exclusions*.vlt
-} > "$COVERAGE_EXCLUSIONS"
-cp -r rtl dv syn sw formal Makefile "$tree"/
-
 tests=("$@")
 if [[ ${#tests[@]} -eq 0 ]]; then
-  # the reruns of a top test at seeds 2 and 3 reach the lines of its seed-1 run, so coverage takes only
-  # that run and saves their time
-  read -ra tests <<< "$(make -s --no-print-directory help | sed -n 's/^tests: //p' | tr ' ' '\n' |
-    grep -vE '_seed[0-9]+$' | tr '\n' ' ')"
+  echo "coverage: no test given"
+  exit 1
 fi
-echo "coverage: ${#tests[@]} tests, $jobs at a time, logs in $out/logs"
-printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash -c \
-  'if timeout 1200 make -C "$1" "$2" > "$3/$2.log" 2>&1; then echo pass; else echo "fail $2"; fi' \
-  _ "$tree" {} "$out/logs" > "$out/tests.txt"
+mkdir -p "$data"
+rm -f "$out/merged.dat" "$out/merged.info" "$out/summary.txt" "$out/report.txt"
 
-verilator_coverage --write "$out/merged.dat" "$COVERAGE_DATA"/*.dat
+# tests without data
+missing=()
+for test in "${tests[@]}"; do
+  compgen -G "$data/$test.*.dat" > /dev/null || missing+=("$test")
+done
+echo "coverage: ${#tests[@]} tests, ${#missing[@]} without data run now, $jobs at a time"
+if [[ ${#missing[@]} -gt 0 ]]; then
+  printf 'build/test/%s.result\n' "${missing[@]}" \
+    | xargs -P "$jobs" -n 1 make --no-print-directory > "$out/runs.log" 2>&1
+fi
+
+files=()
+empty=()
+for test in "${tests[@]}"; do
+  found=("$data/$test".*.dat)
+  if [[ -e ${found[0]} ]]; then
+    files+=("${found[@]}")
+  else
+    empty+=("$test")
+  fi
+done
+
+verilator_coverage --write "$out/merged.dat" "${files[@]}"
 verilator_coverage --write-info "$out/merged.info" "$out/merged.dat"
 verilator_coverage --report summary,hier "$out/merged.dat" > "$out/summary.txt"
 
 python3 dv/coverage/per_unit.py "$out/merged.dat" "$target" > "$out/report.txt"
 below=$?
 
+blocking=0
 {
-  echo "tests that failed (their coverage still counts): $(grep -c '^fail' "$out/tests.txt")"
-  grep '^fail' "$out/tests.txt" | sed 's/^fail /  /'
+  failed=()
+  for test in "${tests[@]}"; do
+    grep -qs '^PASS' "build/test/$test.result" || failed+=("$test")
+  done
+  echo "tests that failed (their coverage still counts): ${#failed[@]}"
+  [[ ${#failed[@]} -eq 0 ]] || printf '  %s\n' "${failed[@]}"
+  echo "tests without coverage data: ${#empty[@]}"
 } >> "$out/report.txt"
+for test in "${empty[@]}"; do
+  if grep -qE "^$test( |$)" "$known"; then
+    echo "  $test, listed as a known issue" >> "$out/report.txt"
+  else
+    echo "  $test" >> "$out/report.txt"
+    blocking=1
+  fi
+done
 
 # a unit below target fails the run unless the known-issues list names it as coverage_<unit>
-blocking=0
 if [[ $below -ne 0 ]]; then
   while read -r unit; do
     if grep -qE "^coverage_$unit( |$)" "$known"; then
@@ -78,7 +96,7 @@ if [[ $below -ne 0 && $low -eq 0 ]]; then
   blocking=1
 fi
 if [[ ! -s $out/merged.dat ]]; then
-  echo "no coverage data was written" >> "$out/report.txt"
+  echo "no coverage data was merged" >> "$out/report.txt"
   blocking=1
 fi
 units=$(grep -cE '^  [a-z_]+ +[0-9.]+%' "$out/report.txt")

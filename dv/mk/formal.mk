@@ -36,7 +36,7 @@ TESTS += formal_readout_sim
 
 $(FORMAL_SIM_BUILD)/credits%/obj/sim: $(FORMAL_SIM_SOURCES)
 	@mkdir -p $(FORMAL_SIM_BUILD)/credits$*
-	@$(VERILATOR) $(VL_SIM_FLAGS) -Wall -Irtl/pkg --timescale 1ns/1ps --build-jobs $(SIM_JOBS) \
+	@$(SIM_VERILATOR) $(VL_SIM_FLAGS) -Wall -Irtl/pkg --timescale 1ns/1ps --build-jobs $(SIM_JOBS) \
 	  --Mdir $(FORMAL_SIM_BUILD)/credits$*/obj --top-module tb_formal_readout -GCredits=$* -o sim \
 	  $(FORMAL_SIM_SOURCES) > $(FORMAL_SIM_BUILD)/credits$*/build.log 2>&1 \
 	  || { grep -E '^%(Error|Warning)|error:' $(FORMAL_SIM_BUILD)/credits$*/build.log | head -n 30; \

@@ -20,7 +20,7 @@ LINK_RX_VFLAGS := --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-PROCASSINIT 
 .PHONY: link_rx
 link_rx:
 	@mkdir -p $(LINK_RX_DIR)
-	@verilator $(LINK_RX_VFLAGS) --Mdir $(LINK_RX_DIR)/obj --top-module tb_link_rx -o sim \
+	@$(SIM_VERILATOR) $(LINK_RX_VFLAGS) --Mdir $(LINK_RX_DIR)/obj --top-module tb_link_rx -o sim \
 	  dv/lint/verilator.vlt $(LINK_RX_SOURCES) > $(LINK_RX_DIR)/build.log 2>&1 \
 	  || { grep -E '^%(Error|Warning)' $(LINK_RX_DIR)/build.log | head -n 30; \
 	       echo "link_rx: build failed"; exit 1; }

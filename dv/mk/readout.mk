@@ -27,7 +27,7 @@ TESTS += $(foreach run,$(MATCHER_RUNS),$(word 1,$(subst :, ,$(run))))
 
 $(MATCHER_BUILD)/obj/sim: $(MATCHER_DEPS)
 	@mkdir -p $(MATCHER_BUILD)
-	@$(VERILATOR) $(VL_SIM_FLAGS) -Wall -Irtl/pkg -Idv/unit/matcher --timescale 1ns/1ps --build-jobs $(SIM_JOBS) \
+	@$(SIM_VERILATOR) $(VL_SIM_FLAGS) -Wall -Irtl/pkg -Idv/unit/matcher --timescale 1ns/1ps --build-jobs $(SIM_JOBS) \
 	  --Mdir $(MATCHER_BUILD)/obj --top-module tb_matcher -o sim $(MATCHER_SOURCES) \
 	  > $(MATCHER_BUILD)/build.log 2>&1 \
 	  || { grep -E '^%(Error|Warning)|error:' $(MATCHER_BUILD)/build.log | head -n 30; \

@@ -5,8 +5,9 @@
 mutants:
 	@bash dv/mutants/run.sh
 
+# every test of make test but those that build no simulation
 coverage:
-	@bash dv/coverage/coverage.sh
+	@bash dv/coverage/coverage.sh $(filter-out $(COVERAGE_NONE),$(TESTS))
 
 synth:
 	@bash syn/synth.sh

@@ -50,7 +50,7 @@ define top_build_rule
 $(1)/obj/sim: $$(TOP_DEPS)
 	@mkdir -p $(1)
 	@echo "top: building the testbench in $(1)"
-	@$$(VERILATOR) $$(TOP_VFLAGS) $(2) -f $$(FILELIST) -f $$(CHKLIST) $$(MODEL_FILES) $$(TOP_TB) \
+	@$$(SIM_VERILATOR) $$(TOP_VFLAGS) $(2) -f $$(FILELIST) -f $$(CHKLIST) $$(MODEL_FILES) $$(TOP_TB) \
 	  $$(addprefix $$(ROOT)/,$$(TOP_CSOURCES)) -CFLAGS "-I$$(ROOT)/sw -I$$(ROOT)/dv/model" -LDFLAGS -lz --top-module tb_top \
 	  --output-split 3000 --output-split-cfuncs 3000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
 	  --Mdir $(1)/obj -o sim --build-jobs $$(TOP_JOBS) > $(1)/build.log 2>&1 \
@@ -59,6 +59,7 @@ $(1)/obj/sim: $$(TOP_DEPS)
 endef
 
 TOP_SEU_BUILD := $(BUILD)/top_seu
+$(TOP_SIM) $(TOP_SEU_BUILD)/obj/sim: $(COVERAGE_EXCLUSIONS)
 $(eval $(call top_build_rule,$(TOP_BUILD),))
 $(eval $(call top_build_rule,$(TOP_SEU_BUILD),+define+SEY_SEU_TAPS))
 
@@ -97,6 +98,7 @@ $(TOP_SOAK_LONG): top_soak_long_seed%:
 	@$(MAKE) --no-print-directory top_soak TOP_SEED=$* SOAK_ROUNDS=8 TOP_TIMEOUT=4000
 
 # the reference model's own unit test, against a bitwise CRC and hand-built fragments
+COVERAGE_NONE += top_model
 .PHONY: top_model
 top_model:
 	@mkdir -p $(TOP_BUILD)

@@ -5,7 +5,7 @@ TESTS += $(TRIGGER_PATH_TESTS)
 
 TRIGGER_PATH_BUILD := $(BUILD)/trigger_path
 TRIGGER_PATH_SEED ?= 1
-TRIGGER_PATH_VERILATOR ?= $(or $(VERILATOR),verilator)
+TRIGGER_PATH_VERILATOR ?= $(SIM_VERILATOR)
 
 TRIGGER_PATH_COMMON := dv/lint/verilator.vlt rtl/pkg/sey_pkg.sv $(sort $(wildcard rtl/if/*.sv)) \
   $(sort $(wildcard rtl/prim/*.sv)) $(sort $(wildcard dv/models/*.sv))
