@@ -42,13 +42,14 @@ else
 SIM_VERILATOR := $(VERILATOR)
 endif
 
-.PHONY: all lint lint-verilator lint-slang test elab format clean help
+.PHONY: all lint lint-verilator lint-slang test regress elab format clean help
 
 all: lint test elab
 
 help:
 	@echo "make lint     Verilator -Wall and slang on $(FILELIST), top $(TOP)"
-	@echo "make test     every test registered in dv/mk/*.mk, then a summary"
+	@echo "make test     every test of TESTS in dv/mk/*.mk, then a summary"
+	@echo "make regress  the longer runs of REGRESS_TESTS, outside CI, then a summary"
 	@echo "make elab     Yosys elaboration checks on $(FILELIST), top $(TOP)"
 	@echo "make <test>   one test, built in $(BUILD)/<test>/"
 	@echo "make format   Verible formatting of rtl/ and dv/"
@@ -59,6 +60,7 @@ help:
 	@echo "make pnr UNIT=<unit>  layout of one unit (outside CI)"
 	@echo "make gls      the synthesized netlist from X through reset, and top_smoke on it (outside CI)"
 	@echo "tests: $(TESTS)"
+	@echo "regress: $(REGRESS_TESTS)"
 
 # lint
 
@@ -95,12 +97,14 @@ elab:
 
 # tests
 
-# COVERAGE_NONE names the tests that build no simulation, so make coverage expects no data from them
+# make test and CI run TESTS, make regress the longer runs of REGRESS_TESTS, and COVERAGE_NONE
+# names the tests that build no simulation, so make coverage expects no data from them
 TESTS :=
+REGRESS_TESTS :=
 COVERAGE_NONE :=
 include $(sort $(wildcard dv/mk/*.mk))
 
-# A test <t> in TESTS whose fragment sets <t>_TOP gets its rule from these
+# A test <t> in TESTS or REGRESS_TESTS whose fragment sets <t>_TOP gets its rule from these
 # variables; a fragment may instead write the rule for target <t> itself.
 #   <t>_TOP       testbench top module
 #   <t>_SOURCES   SystemVerilog sources, paths from the repository root
@@ -122,22 +126,26 @@ $(1):
 	  VERILATOR='$$(SIM_VERILATOR)' bash dv/mk/sim.sh
 endef
 
-$(foreach test,$(TESTS),$(if $($(test)_TOP),$(eval $(call sim_rule,$(test)))))
+$(foreach test,$(TESTS) $(REGRESS_TESTS),$(if $($(test)_TOP),$(eval $(call sim_rule,$(test)))))
 
 # the coverage data of a run is named after its test, also when a test calls another
-$(TESTS): export COVERAGE_TEST ?= $@
+$(TESTS) $(REGRESS_TESTS): export COVERAGE_TEST ?= $@
 
 # every registered target runs through the judge, which never stops make, so
 # the summary always sees every result
 TEST_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TESTS)))
+REGRESS_RESULTS := $(addprefix $(BUILD)/regress/,$(addsuffix .result,$(REGRESS_TESTS)))
 
-.PHONY: $(TEST_RESULTS)
-$(TEST_RESULTS): %.result:
+.PHONY: $(TEST_RESULTS) $(REGRESS_RESULTS)
+$(TEST_RESULTS) $(REGRESS_RESULTS): %.result:
 	@rm -f $(COVERAGE_DATA)/$(notdir $*).*.dat
 	@bash dv/mk/judge.sh $(notdir $*) $@ $(MAKE) --no-print-directory $(notdir $*)
 
 test: $(TEST_RESULTS)
 	@bash dv/mk/summary.sh $(BUILD)/test dv/known_issues.txt $(TESTS)
+
+regress: $(REGRESS_RESULTS)
+	@bash dv/mk/summary.sh $(BUILD)/regress dv/known_issues.txt $(REGRESS_TESTS)
 
 format:
 	@verible-verilog-format --inplace $$(find rtl dv -name '*.sv' -not -path '$(BUILD)/*')

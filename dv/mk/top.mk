@@ -9,13 +9,13 @@ TOP_TESTS := top_smoke top_throughput top_latency top_word_errors top_consecutiv
 # the SEU tests run on a build of their own with an upset tap bound into every voted register, because
 # the taps slow every other test several times over
 TOP_SEU_TESTS := top_seu top_seu_double_copy
-# run again at seeds 2 and 3 by make test, each as top_<test>_seed2 and top_<test>_seed3
+# run again at seeds 2 and 3 by make regress, each as top_<test>_seed2 and top_<test>_seed3
 # top_ring_error upsets a valid ring word at odd seeds and an empty one at even seeds
 TOP_SEEDED_TESTS := top_reg_midrun top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy \
   top_seu top_phase_restart top_ring_error top_soak
 TOP_EXTRA_SEEDS := 2 3
-TESTS += top_model $(TOP_TESTS) $(TOP_SEU_TESTS) \
-  $(foreach test,$(TOP_SEEDED_TESTS),$(foreach seed,$(TOP_EXTRA_SEEDS),$(test)_seed$(seed)))
+TESTS += top_model $(TOP_TESTS) $(TOP_SEU_TESTS)
+REGRESS_TESTS += $(foreach test,$(TOP_SEEDED_TESTS),$(foreach seed,$(TOP_EXTRA_SEEDS),$(test)_seed$(seed)))
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/sim
@@ -92,7 +92,7 @@ $(foreach test,$(TOP_SEEDED_TESTS),$(foreach seed,$(TOP_EXTRA_SEEDS),$(eval $(ca
 
 # long soak runs of eight rounds at seeds 4 and 5
 TOP_SOAK_LONG := top_soak_long_seed4 top_soak_long_seed5
-TESTS += $(TOP_SOAK_LONG)
+REGRESS_TESTS += $(TOP_SOAK_LONG)
 .PHONY: $(TOP_SOAK_LONG)
 $(TOP_SOAK_LONG): top_soak_long_seed%:
 	@$(MAKE) --no-print-directory top_soak TOP_SEED=$* SOAK_ROUNDS=8 TOP_TIMEOUT=4000
