@@ -29,7 +29,19 @@ export -f copy_tree
 
 # the test without any mutant, run once by the first row that needs it
 baseline() {
-  local test=$1 name
+  local test=$1 name one result fresh=1
+  # a pass in make test on the tree as it is now stands for the baseline
+  for one in $test; do
+    result=$root/build/test/$one.result
+    if ! grep -qs '^PASS' "$result" \
+      || [[ -n $(find "$root"/{rtl,dv,syn,sw,formal,Makefile} -newer "$result" -print -quit) ]]; then
+      fresh=0
+    fi
+  done
+  if [[ $fresh -eq 1 ]]; then
+    echo pass
+    return
+  fi
   name=$(tr " " "+" <<< "$1")
   (
     flock 9
@@ -37,7 +49,7 @@ baseline() {
     # each test list gets its own tree, so that baselines sharing a target never build it together
     copy_tree "$out/baseline/$name.tree"
     # shellcheck disable=SC2086
-    if timeout "$limit" make -C "$out/baseline/$name.tree" $test > "$out/baseline/$name.log" 2>&1; then
+    if timeout "$limit" make -C "$out/baseline/$name.tree" COVERAGE=0 $test > "$out/baseline/$name.log" 2>&1; then
       echo pass > "$out/baseline/$name.status"
     else
       echo fail > "$out/baseline/$name.status"
@@ -75,7 +87,7 @@ run_one() {
     "$dir/$file" > "$dir/$file.mutant" && mv "$dir/$file.mutant" "$dir/$file"
 
   # shellcheck disable=SC2086
-  timeout "$limit" make -C "$dir" $test > "$out/$id.log" 2>&1
+  timeout "$limit" make -C "$dir" COVERAGE=0 $test > "$out/$id.log" 2>&1
   status=$?
   summary=$(grep -oE '[0-9]+ passed, [0-9]+ failed' "$out/$id.log")
   if [[ $status -eq 124 ]]; then
