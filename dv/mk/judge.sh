@@ -9,8 +9,10 @@ shift 2
 
 mkdir -p "$(dirname "$out")"
 log=${out%.result}.log
+start=$SECONDS
 "$@" > "$log" 2>&1
 status=$?
+elapsed=$((SECONDS - start))
 
 summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
 if [[ $status -ne 0 ]]; then
@@ -26,6 +28,7 @@ else
   fi
 fi
 
+result+=", $elapsed s"
 echo "$result" > "$out"
 echo "$name: $result"
 if [[ $result != PASS* ]]; then
