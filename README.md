@@ -66,34 +66,49 @@ The specification is [doc/interface.rst](doc/interface.rst). The review record i
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with bitwuzla and Verible, with
-the IHP SG13G2 kit in `$PDK_ROOT` and the OpenROAD flow in `$FLOW_HOME`. The test command, which CI runs
-through `.ci/run`, is:
+the IHP SG13G2 kit in `$PDK_ROOT` and the OpenROAD flow in `$FLOW_HOME`. CI runs `.ci/run`, which
+installs the packages it needs and then runs:
 
 ```
+make formal                        # started first, beside the line below
 make -j$(nproc) lint test elab
-make formal coverage mutants
+make coverage mutants              # side by side, after make test
 ```
 
-`.ci/run` runs the second line's three targets side by side. From a clean clone with an empty HOME on
-this 8-core machine, with three unit layouts and other simulations running beside it, the whole run took
-105 minutes: 66 for the first line and 39 for the sign-off targets, `make coverage` the longest. That run
-came before the two long soak runs joined `make test`.
+Every test build carries Verilator line and user coverage, and every run writes its own data file into
+`build/coverage/data/`, named after its test. `make coverage` merges the files of the tests of
+`make test` and runs first any test that left none, so in CI it adds only the merge and the report.
+`COVERAGE=0` on the make command line builds without coverage, which `make mutants` uses.
+
+`make test` runs each test once on its fixed seeds. The top-level reruns at seeds 2 and 3 and the long
+soak runs are in `make regress` (below). The test summary gives the wall time of each test, and `.ci/run` ends with the
+time of each step.
 
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the whole design with its checkers |
-| `make test` | every unit and top-level test, each self-checking on a fixed seed from random initial state with assertions on |
+| `make test` | every unit and top-level test, each self-checking on a fixed seed from random initial state with assertions and coverage on |
+| `make regress` | the longer runs that a release adds to `make test`, judged the same way (below) |
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, undriven or multiply driven nets and lost triplicated copies |
 | `make formal` | every SymbiYosys task in `formal/`, failing on anything but a pass |
 | `make formal_deep` | the deep readout proofs (`readout_deep.sby`, `matcher_deep.sby` and `ebuf_queue_deep.sby` in `formal/readout/`), failing on anything but a pass |
-| `make coverage` | every registered test again with line, branch and user coverage, 90% per unit |
+| `make coverage` | the line, branch and user coverage that `make test` left, 90% of lines and branches per unit and every cover point hit |
 | `make mutants` | the 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
 | `make synth` | full-design synthesis with the stock OpenROAD flow and a timing estimate before placement |
 | `make pnr UNIT=<unit>` | layout of one unit through a wrapper in `syn/wrap/`, from one config and SDC |
 | `make gls` | the synthesized netlist in Icarus from X through reset |
 
-`make formal_deep`, `make synth`, `make pnr` and `make gls` run outside CI. A test is listed in `dv/known_issues.txt` when it
-is allowed to fail, with the reason.
+`make regress`, `make formal_deep`, `make synth`, `make pnr` and `make gls` run outside CI, and a
+release runs each of them in full. `make regress` holds these runs, each also run once at seed 1 or with
+fewer rounds in `make test`:
+
+| tests | what they add |
+| --- | --- |
+| `top_<test>_seed2`, `top_<test>_seed3` | each test of `TOP_SEEDED_TESTS` in `dv/mk/top.mk` again at seeds 2 and 3: the register-timing (`top_reg_midrun`, `top_reg_realign`, `top_shadow_stretch`), orbit-change (`top_orbit_end`, `top_order_slip`), PRBS, spy, SEU, phase-restart, ring-error and soak tests |
+| `top_soak_long_seed4`, `top_soak_long_seed5` | the soak test with eight rounds instead of three, at seeds 4 and 5 |
+
+A test is listed in `dv/known_issues.txt` when it is allowed to fail, with the reason. That list
+applies to `make test` and `make regress` alike.
 
 ## Measured results
 
@@ -107,7 +122,7 @@ specification's.
 | trigger latency, guard and offset 0, from the rx edge of a stub's second word to its frame: latest link, and every other link less its skew; every rx phase, 10 ps steps within 100 ps of each core edge, 20 ps jitter | constant, at most 4 crossings | constant per link; latest link 3.0012 to 3.4972 crossings (75.0 to 87.4 ns), other links 2.9996 to 3.9992 crossings (75.0 to 100.0 ns) | `make top_latency` |
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
 | randomized soak, three rounds of word errors on three links, a lock loss, a slip, a link disabled and enabled, accept bursts of 8 to 64 with the output stalled, credits run out with an event-counter reset and a Resync queued, a truncation limit and a window size change, pattern playback, random backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model, readout drained | 340,995 checks passed, 0 failed (295,363 and 291,792 at seeds 2 and 3) | `make top_soak` |
-| top-level tests at seeds 2 and 3 | pass | the register-timing, orbit-change, PRBS, spy, SEU, ring-error, phase-restart and soak tests run at seeds 2 and 3 in `make test`; all pass except `top_phase_restart` (known issues) | `make top_<test>_seed2`, `make top_<test>_seed3` |
+| top-level tests at seeds 2 and 3 | pass | the register-timing, orbit-change, PRBS, spy, SEU, ring-error, phase-restart and soak tests run at seeds 2 and 3 in `make regress`; all pass except `top_phase_restart` (known issues) | `make top_<test>_seed2`, `make top_<test>_seed3` |
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met, slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
 | readout ordering, ownership, nothing lost or duplicated, progress (matcher and event buffer at 2 links) | proved | item framing of the readout (each window delivers its row count of crossing words in order, each followed by exactly the stub words it announces, lowest link first, with the last mark on its final item; no item outside a window, no descriptor while one is open) proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1, windows up to 2 rows, with free macro reads and 19 auxiliary invariants; event buffer credit and run ownership, descriptor order and items only inside a window proved unbounded at 4 credits and 2 run entries with free macro reads and 26 auxiliary invariants, its progress bounded to depth 30; the trigger matcher's descriptors proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1, windows up to 2 rows and at most 6 accepts outstanding (each written in accept order, covering only accepts not yet written, with the event counter and restart mark of its first accept and the configured row count), with 18 auxiliary invariants over ghost state of each window slot's first accept and the event buffer replaced by its proved credit and run accounting; descriptor order after the queue, row count and the data of a watched row bounded to depth 18 with 4 and 1 credits; covers to depth 22 with 1 credit and to 14 with 4; event buffer ownership also at 1 credit with 1 run entry; 13 of 13 tasks pass in 847 s with 2 jobs in a clean-clone `.ci/run` | `make formal` |
 | the readout proofs deeper, with every window drained | proved | bounded to depth 21 with 4 credits and upsets, 23 with 4 credits and no upsets, 22 with 1 credit, and 33 with 4 credits, one-row empty windows, the builder always ready and no commands, stale rows or upsets; a steered cover writes a run at step 19 and drains all four windows at step 32; four windows waiting (step 12), a reset or Resync with events queued (step 5) and the drain of every window with 1 credit (step 17) are covered in `make formal`. The depth-21 task with upsets has not been run together with the other four. Every descriptor leaves the event buffer's queue as it was written, in write order and without an error, whatever single upset each macro read takes, proved unbounded at 4 credits and 2 run entries in 655 s with 1 job (`ebuf_queue_deep.sby`, run alone); the matcher's descriptor proof with up to 14 accepts outstanding at 4 credits and 2 run entries in 496 s with 1 job (`matcher_deep.sby`, run alone); the whole target has not been run in one go | `make formal_deep` |
