@@ -102,6 +102,8 @@ elab:
 TESTS :=
 REGRESS_TESTS :=
 COVERAGE_NONE :=
+# tests that a parallel make test starts ahead of the others, because they wait on the longest builds
+TESTS_FIRST :=
 include $(sort $(wildcard dv/mk/*.mk))
 
 # A test <t> in TESTS or REGRESS_TESTS whose fragment sets <t>_TOP gets its rule from these
@@ -133,7 +135,8 @@ $(TESTS) $(REGRESS_TESTS): export COVERAGE_TEST ?= $@
 
 # every registered target runs through the judge, which never stops make, so
 # the summary always sees every result
-TEST_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TESTS)))
+TEST_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(filter $(TESTS_FIRST),$(TESTS)) \
+  $(filter-out $(TESTS_FIRST),$(TESTS))))
 REGRESS_RESULTS := $(addprefix $(BUILD)/regress/,$(addsuffix .result,$(REGRESS_TESTS)))
 
 .PHONY: $(TEST_RESULTS) $(REGRESS_RESULTS)

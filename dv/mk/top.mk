@@ -17,6 +17,9 @@ TOP_EXTRA_SEEDS := 2 3
 TESTS += top_model $(TOP_TESTS) $(TOP_SEU_TESTS)
 REGRESS_TESTS += $(foreach test,$(TOP_SEEDED_TESTS),$(foreach seed,$(TOP_EXTRA_SEEDS),$(test)_seed$(seed)))
 
+# the longest runs start first, so that both testbench builds begin while the unit tests run
+TESTS_FIRST += top_seu top_spy top_near_edge
+
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/sim
 TOP_SEED ?= 1
