@@ -78,7 +78,10 @@ make coverage mutants              # side by side, after make test
 Every test build carries Verilator line and user coverage, and every run writes its own data file into
 `build/coverage/data/`, named after its test. `make coverage` merges the files of the tests of
 `make test` and runs first any test that left none, so in CI it adds only the merge and the report.
-`COVERAGE=0` on the make command line builds without coverage, which `make mutants` uses.
+`COVERAGE=0` on the make command line builds without coverage, which `make mutants` uses. Coverage
+makes the top-level testbench about a sixth slower to build (596 against 508 s of CPU for `make top_build`)
+and a quarter slower to run (128 against 104 s of CPU for `make top_throughput`), which costs far less
+than building and running every test a second time.
 
 `make test` runs each test once on its fixed seeds. The top-level reruns at seeds 2 and 3 and the long
 soak runs are in `make regress` (below). The test summary gives the wall time of each test, and `.ci/run` ends with the
