@@ -80,8 +80,8 @@ Every test build carries Verilator line and user coverage, and every run writes 
 `make test` and runs first any test that left none, so in CI it adds only the merge and the report.
 `COVERAGE=0` on the make command line builds without coverage, which `make mutants` uses. Coverage
 makes the top-level testbench about a sixth slower to build (596 against 508 s of CPU for `make top_build`)
-and a quarter slower to run (128 against 104 s of CPU for `make top_throughput`), which costs far less
-than building and running every test a second time.
+and a tenth to a quarter slower to run (124 against 115 s of CPU for `make top_latency`, 128 against
+104 s for `make top_throughput`), which costs far less than building and running every test twice.
 
 `make test` runs each test once on its fixed seeds. The top-level reruns at seeds 2 and 3 and the long
 soak runs are in `make regress` (below). The test summary gives the wall time of each test, and `.ci/run` ends with the
