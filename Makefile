@@ -29,23 +29,38 @@ SIM_TIMEOUT ?= 1200
 VL_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique
 SIM_PLUSARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 
-.PHONY: all lint lint-verilator lint-slang test elab format clean help
+# Every test build carries line and user coverage, and each run writes its own file into
+# COVERAGE_DATA, so make coverage only merges what make test left. COVERAGE=0 builds without it.
+COVERAGE ?= 1
+COVERAGE_DATA := $(ROOT)/$(BUILD)/coverage/data
+COVERAGE_EXCLUSIONS := $(sort $(wildcard $(ROOT)/dv/coverage/exclusions*.vlt))
+ifeq ($(COVERAGE),1)
+SIM_VERILATOR := $(ROOT)/dv/coverage/bin/verilator
+export COVERAGE_VERILATOR := $(VERILATOR)
+export COVERAGE_DATA COVERAGE_EXCLUSIONS
+else
+SIM_VERILATOR := $(VERILATOR)
+endif
+
+.PHONY: all lint lint-verilator lint-slang test regress elab format clean help
 
 all: lint test elab
 
 help:
 	@echo "make lint     Verilator -Wall and slang on $(FILELIST), top $(TOP)"
-	@echo "make test     every test registered in dv/mk/*.mk, then a summary"
+	@echo "make test     every test of TESTS in dv/mk/*.mk, then a summary"
+	@echo "make regress  the longer runs of REGRESS_TESTS, outside CI, then a summary"
 	@echo "make elab     Yosys elaboration checks on $(FILELIST), top $(TOP)"
 	@echo "make <test>   one test, built in $(BUILD)/<test>/"
 	@echo "make format   Verible formatting of rtl/ and dv/"
 	@echo "make formal   every SymbiYosys task in formal/"
-	@echo "make coverage every test with coverage, 90% of lines and branches per unit"
+	@echo "make coverage the coverage data of make test, 90% of lines and branches per unit"
 	@echo "make mutants  the deliberate one-line faults of dv/mutants/mutants.tsv"
 	@echo "make synth    full-design synthesis and timing before placement (outside CI)"
 	@echo "make pnr UNIT=<unit>  layout of one unit (outside CI)"
 	@echo "make gls      the synthesized netlist from X through reset, and top_smoke on it (outside CI)"
 	@echo "tests: $(TESTS)"
+	@echo "regress: $(REGRESS_TESTS)"
 
 # lint
 
@@ -82,10 +97,16 @@ elab:
 
 # tests
 
+# make test and CI run TESTS, make regress the longer runs of REGRESS_TESTS, and COVERAGE_NONE
+# names the tests that build no simulation, so make coverage expects no data from them
 TESTS :=
+REGRESS_TESTS :=
+COVERAGE_NONE :=
+# tests that a parallel make test starts ahead of the others, because they wait on the longest builds
+TESTS_FIRST :=
 include $(sort $(wildcard dv/mk/*.mk))
 
-# A test <t> in TESTS whose fragment sets <t>_TOP gets its rule from these
+# A test <t> in TESTS or REGRESS_TESTS whose fragment sets <t>_TOP gets its rule from these
 # variables; a fragment may instead write the rule for target <t> itself.
 #   <t>_TOP       testbench top module
 #   <t>_SOURCES   SystemVerilog sources, paths from the repository root
@@ -104,21 +125,30 @@ $(1):
 	  VFLAGS='$$(VL_SIM_FLAGS) $$($(1)_VFLAGS)' \
 	  PLUSARGS='$$(or $$($(1)_PLUSARGS),$$(SIM_PLUSARGS))' \
 	  BUILD_DIR='$$(BUILD)/$(1)' JOBS='$$(SIM_JOBS)' TIMEOUT='$$(SIM_TIMEOUT)' \
-	  VERILATOR='$$(VERILATOR)' bash dv/mk/sim.sh
+	  VERILATOR='$$(SIM_VERILATOR)' bash dv/mk/sim.sh
 endef
 
-$(foreach test,$(TESTS),$(if $($(test)_TOP),$(eval $(call sim_rule,$(test)))))
+$(foreach test,$(TESTS) $(REGRESS_TESTS),$(if $($(test)_TOP),$(eval $(call sim_rule,$(test)))))
+
+# the coverage data of a run is named after its test, also when a test calls another
+$(TESTS) $(REGRESS_TESTS): export COVERAGE_TEST ?= $@
 
 # every registered target runs through the judge, which never stops make, so
 # the summary always sees every result
-TEST_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TESTS)))
+TEST_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(filter $(TESTS_FIRST),$(TESTS)) \
+  $(filter-out $(TESTS_FIRST),$(TESTS))))
+REGRESS_RESULTS := $(addprefix $(BUILD)/regress/,$(addsuffix .result,$(REGRESS_TESTS)))
 
-.PHONY: $(TEST_RESULTS)
-$(TEST_RESULTS): $(BUILD)/test/%.result:
-	@bash dv/mk/judge.sh $* $@ $(MAKE) --no-print-directory $*
+.PHONY: $(TEST_RESULTS) $(REGRESS_RESULTS)
+$(TEST_RESULTS) $(REGRESS_RESULTS): %.result:
+	@rm -f $(COVERAGE_DATA)/$(notdir $*).*.dat
+	@bash dv/mk/judge.sh $(notdir $*) $@ $(MAKE) --no-print-directory $(notdir $*)
 
 test: $(TEST_RESULTS)
 	@bash dv/mk/summary.sh $(BUILD)/test dv/known_issues.txt $(TESTS)
+
+regress: $(REGRESS_RESULTS)
+	@bash dv/mk/summary.sh $(BUILD)/regress dv/known_issues.txt $(REGRESS_TESTS)
 
 format:
 	@verible-verilog-format --inplace $$(find rtl dv -name '*.sv' -not -path '$(BUILD)/*')
