@@ -14,11 +14,14 @@ TOP_SEU_TESTS := top_seu top_seu_double_copy
 TOP_SEEDED_TESTS := top_reg_midrun top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy \
   top_seu top_phase_restart top_ring_error top_soak top_rx_overflow
 TOP_EXTRA_SEEDS := 2 3
-TESTS += top_model $(TOP_TESTS) $(TOP_SEU_TESTS)
-REGRESS_TESTS += $(foreach test,$(TOP_SEEDED_TESTS),$(foreach seed,$(TOP_EXTRA_SEEDS),$(test)_seed$(seed)))
+# the spy test shares its five trigger sources out over seeds 1 to 3, so make test runs all three
+TOP_SEEDED_IN_TEST := top_spy_seed2 top_spy_seed3
+TESTS += top_model $(TOP_TESTS) $(TOP_SEU_TESTS) $(TOP_SEEDED_IN_TEST)
+REGRESS_TESTS += $(filter-out $(TOP_SEEDED_IN_TEST), \
+  $(foreach test,$(TOP_SEEDED_TESTS),$(foreach seed,$(TOP_EXTRA_SEEDS),$(test)_seed$(seed))))
 
 # the longest runs start first, so that both testbench builds begin while the unit tests run
-TESTS_FIRST += top_seu top_spy top_near_edge
+TESTS_FIRST += top_seu top_spy top_spy_seed2 top_near_edge
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/sim
