@@ -11,8 +11,9 @@ else
 SEY_UNITS_control = slow_control monitor
 SEY_UNIT_LIST = $(foreach unit,$(or $(SEY_UNITS_$(UNIT)),$(UNIT)), \
   $(firstword $(wildcard $(SEY_ROOT)/rtl/$(unit)/$(unit).f $(SEY_ROOT)/rtl/readout/$(unit)/$(unit).f)))
-# the configuration reaches every wrapper as one packed port
-SEY_WRAP_SHARED = sey_wrap_pkg sey_cfg_unpack sey_cfg_pack
+# the configuration reaches every wrapper as one packed port, and the
+# timing and aligned rows are tied off in one place
+SEY_WRAP_SHARED = sey_wrap_pkg sey_cfg_unpack sey_cfg_pack sey_timing_unpack sey_aligned_unpack
 export DESIGN_NAME = sey_$(UNIT)_wrap
 export VERILOG_FILES = $(addprefix $(SEY_ROOT)/,$(filter rtl/pkg/% rtl/if/% rtl/prim/%,$(SEY_SOURCES)) \
   $(shell cat $(SEY_UNIT_LIST))) $(foreach file,$(SEY_WRAP_SHARED) $(DESIGN_NAME),$(SEY_ROOT)/syn/wrap/$(file).sv)

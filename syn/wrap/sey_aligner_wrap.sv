@@ -48,27 +48,26 @@ module sey_aligner_wrap
   sey_inject_if inject ();
   sey_align_stat_if stat ();
 
+  timing_t timing_fields;
+
   sey_cfg_unpack u_cfg_unpack (
       .cfg_i(cfg_i),
       .cfg  (cfg)
   );
 
-  // the unit reads the crossing strobe and number, Resync and the rephase request
+  // timing fields the unit reads, others tied
   always_comb begin
-    timing.phase        = 1'b0;
-    timing.xing         = xing_i;
-    timing.bx           = bx_i;
-    timing.l1a          = 1'b0;
-    timing.evt          = '0;
-    timing.bc0          = 1'b0;
-    timing.bcr          = 1'b0;
-    timing.ecr          = 1'b0;
-    timing.resync       = resync_i;
-    timing.test_pulse   = 1'b0;
-    timing.rephase      = rephase_i;
-    timing.apply_shadow = 1'b0;
-    timing.quiet        = 1'b0;
+    timing_fields         = '0;
+    timing_fields.xing    = xing_i;
+    timing_fields.bx      = bx_i;
+    timing_fields.resync  = resync_i;
+    timing_fields.rephase = rephase_i;
   end
+
+  sey_timing_unpack u_timing_unpack (
+      .timing_i(timing_fields),
+      .timing  (timing)
+  );
 
   // the links past Links are left out and idle
   always_comb begin

@@ -78,27 +78,24 @@ module sey_control_wrap
   sey_mon_if mon ();
   sey_status_if status ();
 
+  timing_t timing_fields;
+
   sey_cfg_pack u_cfg_pack (
       .cfg  (cfg),
       .cfg_o(cfg_o)
   );
 
-  // the unit reads the crossing phase and the shadow strobe only
+  // timing fields the unit reads, others tied
   always_comb begin
-    timing.phase        = phase_i;
-    timing.xing         = 1'b0;
-    timing.bx           = '0;
-    timing.l1a          = 1'b0;
-    timing.evt          = '0;
-    timing.bc0          = 1'b0;
-    timing.bcr          = 1'b0;
-    timing.ecr          = 1'b0;
-    timing.resync       = 1'b0;
-    timing.test_pulse   = 1'b0;
-    timing.rephase      = 1'b0;
-    timing.apply_shadow = apply_shadow_i;
-    timing.quiet        = 1'b0;
+    timing_fields              = '0;
+    timing_fields.phase        = phase_i;
+    timing_fields.apply_shadow = apply_shadow_i;
   end
+
+  sey_timing_unpack u_timing_unpack (
+      .timing_i(timing_fields),
+      .timing  (timing)
+  );
 
   assign rx_mon.counter               = rx_counter_i;
   assign rx_mon.latched               = rx_latched_i;

@@ -21,36 +21,41 @@ module sey_latency_buffer_wrap
   sey_aligned_if aligned ();
   sey_row_if row ();
 
+  timing_t  timing_fields;
+  aligned_t aligned_fields;
+
   sey_cfg_unpack u_cfg_unpack (
       .cfg_i(cfg_i),
       .cfg  (cfg)
   );
 
-  // the unit reads the crossing strobe only
+  // timing fields the unit reads, others tied
   always_comb begin
-    timing.phase        = 1'b0;
-    timing.xing         = xing_i;
-    timing.bx           = '0;
-    timing.l1a          = 1'b0;
-    timing.evt          = '0;
-    timing.bc0          = 1'b0;
-    timing.bcr          = 1'b0;
-    timing.ecr          = 1'b0;
-    timing.resync       = 1'b0;
-    timing.test_pulse   = 1'b0;
-    timing.rephase      = 1'b0;
-    timing.apply_shadow = 1'b0;
-    timing.quiet        = 1'b0;
+    timing_fields      = '0;
+    timing_fields.xing = xing_i;
   end
 
-  assign aligned.row           = row_i;
-  assign aligned.strobe        = strobe_i;
-  // the latency buffer does not read the crossing number
-  assign aligned.bx            = '0;
-  assign aligned.discontinuity = discontinuity_i;
-  assign row_o                 = row.row;
-  assign strobe_o              = row.strobe;
-  assign stale_o               = row.stale;
+  sey_timing_unpack u_timing_unpack (
+      .timing_i(timing_fields),
+      .timing  (timing)
+  );
+
+  // row fields the unit reads, others tied
+  always_comb begin
+    aligned_fields               = '0;
+    aligned_fields.row           = row_i;
+    aligned_fields.strobe        = strobe_i;
+    aligned_fields.discontinuity = discontinuity_i;
+  end
+
+  sey_aligned_unpack u_aligned_unpack (
+      .aligned_i(aligned_fields),
+      .aligned  (aligned)
+  );
+
+  assign row_o    = row.row;
+  assign strobe_o = row.strobe;
+  assign stale_o  = row.stale;
 
   sey_latency_buffer u_latency_buffer (
       .clk_i       (clk_i),

@@ -1,5 +1,5 @@
 module sey_selector_wrap
-  import sey_pkg::*;
+  import sey_pkg::*, sey_wrap_pkg::*;
 (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -11,11 +11,19 @@ module sey_selector_wrap
 
   sey_aligned_if aligned ();
 
-  assign aligned.row           = row_i;
-  assign aligned.strobe        = strobe_i;
-  // the selector reads neither
-  assign aligned.bx            = '0;
-  assign aligned.discontinuity = 1'b0;
+  aligned_t aligned_fields;
+
+  // row fields the unit reads, others tied
+  always_comb begin
+    aligned_fields        = '0;
+    aligned_fields.row    = row_i;
+    aligned_fields.strobe = strobe_i;
+  end
+
+  sey_aligned_unpack u_aligned_unpack (
+      .aligned_i(aligned_fields),
+      .aligned  (aligned)
+  );
 
   sey_selector u_selector (
       .clk_i   (clk_i),

@@ -33,26 +33,28 @@ module sey_trigger_matcher_wrap
   sey_row_if row ();
   sey_ring_if ring ();
 
+  timing_t timing_fields;
+
   sey_cfg_unpack u_cfg_unpack (
       .cfg_i(cfg_i),
       .cfg  (cfg)
   );
 
-  // the unit reads the trigger, the counters and the resets of the fast commands
+  // timing fields the unit reads, others tied
   always_comb begin
-    timing.phase        = 1'b0;
-    timing.xing         = xing_i;
-    timing.bx           = bx_i;
-    timing.l1a          = l1a_i;
-    timing.evt          = evt_i;
-    timing.bc0          = 1'b0;
-    timing.bcr          = 1'b0;
-    timing.ecr          = ecr_i;
-    timing.resync       = resync_i;
-    timing.test_pulse   = 1'b0;
-    timing.rephase      = 1'b0;
-    timing.apply_shadow = 1'b0;
+    timing_fields        = '0;
+    timing_fields.xing   = xing_i;
+    timing_fields.bx     = bx_i;
+    timing_fields.l1a    = l1a_i;
+    timing_fields.evt    = evt_i;
+    timing_fields.ecr    = ecr_i;
+    timing_fields.resync = resync_i;
   end
+
+  sey_timing_unpack u_timing_unpack (
+      .timing_i(timing_fields),
+      .timing  (timing)
+  );
 
   assign quiet_o           = timing.quiet;
 

@@ -31,4 +31,29 @@ package sey_wrap_pkg;
     logic                     spy_arm;
     logic                     spy_trigger;
   } cfg_t;
+
+  // the sey_timing_if fields that a unit reads, in its order
+  typedef struct packed {
+    logic            phase;
+    logic            xing;
+    logic [BxW-1:0]  bx;
+    logic            l1a;
+    logic [EvtW-1:0] evt;
+    logic            bc0;
+    logic            bcr;
+    logic            ecr;
+    logic            resync;
+    logic            test_pulse;
+    logic            rephase;
+    logic            apply_shadow;
+  } timing_t;
+
+  // every sey_aligned_if field, in its order
+  typedef struct packed {
+    aligned_row_t        row;
+    logic                strobe;
+    logic [BxW-1:0]      bx;
+    logic                discontinuity;
+    logic [NumLinks-1:0] out_of_sync;
+  } aligned_t;
 endpackage
