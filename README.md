@@ -124,17 +124,17 @@ Unit layouts, stock OpenROAD flow to a routed layout with extracted parasitics, 
 1 ns minimum delay on every port (`make pnr UNIT=<unit>`). The target is no negative slack, every net
 routed and no DRC violation.
 
-| unit | standard cells | setup slow / fast | hold slow / fast | unrouted nets | router DRC |
-| --- | --- | --- | --- | --- | --- |
-| latency_buffer (11 macros) | 17,369 | +0.30 / +5.22 ns | +0.45 / +0.10 ns | 0 | 0 |
-| event_buffer (15 macros) | 25,373 | +0.44 / +2.85 ns | +0.47 / +0.09 ns | 0 | 0 |
-| control (slow control and monitor) | 20,018 | +3.18 / +6.34 ns | +0.49 / +0.20 ns | 0 | 0 |
-| link_rx, one instance | 4,449 | +3.66 / +4.17 ns | +0.47 / +0.19 ns | 0 | 0 |
-| trigger_matcher | 17,394 | +2.68 / +3.79 ns | +0.46 / +0.19 ns | 0 | 0 |
-| selector | 7,441 | +1.15 / +5.70 ns | +0.51 / +0.21 ns | 0 | 0 |
-| fast_cmd | 1,232 | +3.26 / +4.02 ns | +0.73 / +0.30 ns | 0 | 0 |
-| event_builder | 4,177 | +1.47 / +3.98 ns | +0.46 / +0.19 ns | 0 | 0 |
-| aligner, reduced to 4 of 16 links (4 macros) | 19,486 | +0.16 / +2.82 ns | +0.05 / +0.06 ns | 0 | 0 |
+| unit | RTL | standard cells | setup slow / fast | hold slow / fast | unrouted nets | router DRC |
+| --- | --- | --- | --- | --- | --- | --- |
+| latency_buffer (11 macros) | this release | 17,369 | +0.30 / +5.22 ns | +0.45 / +0.10 ns | 0 | 0 |
+| event_buffer (15 macros) | before the port field renames | 25,373 | +0.44 / +2.85 ns | +0.47 / +0.09 ns | 0 | 0 |
+| control (slow control and monitor) | before one configuration bit was removed | 20,018 | +3.18 / +6.34 ns | +0.49 / +0.20 ns | 0 | 0 |
+| link_rx, one instance | this release | 4,449 | +3.66 / +4.17 ns | +0.47 / +0.19 ns | 0 | 0 |
+| trigger_matcher | this release | 17,394 | +2.68 / +3.79 ns | +0.46 / +0.19 ns | 0 | 0 |
+| selector | this release | 7,441 | +1.15 / +5.70 ns | +0.51 / +0.21 ns | 0 | 0 |
+| fast_cmd | this release | 1,232 | +3.26 / +4.02 ns | +0.73 / +0.30 ns | 0 | 0 |
+| event_builder | before the port field renames | 4,177 | +1.47 / +3.98 ns | +0.46 / +0.19 ns | 0 | 0 |
+| aligner, reduced to 4 of 16 links (4 macros) | before the searching-branch change | 19,486 | +0.16 / +2.82 ns | +0.05 / +0.06 ns | 0 | 0 |
 
 The full top (about 184,000 cells after buffering, 53 SRAM macros) is past the 40,000-cell limit and is
 laid out unit by unit, from one config (`syn/config.mk`) and SDC (`syn/constraint.sdc`). The aligner
@@ -143,11 +143,14 @@ at 4 (`syn/wrap/sey_aligner_wrap.sv`), so every per-link path is there and the t
 narrower. No antenna violation remained in any row. The latency buffer, event buffer and aligner place
 their macros by hand (`syn/macro_place.tcl`) in pairs of rows whose pin edges face a shared channel.
 
-Every row is from this release's wrappers and RTL, with these exceptions. The link receiver row is from
-the final RTL. The other rows were laid out before the last changes of this release, which touched the
-laid-out units only as follows: field names in the event builder and the event buffer ports, one unused
-configuration bit removed from the control unit, and in the aligner one line of the searching branch
-(an out-of-range link stays out of range). The pattern unit is not in the table (known issues).
+The RTL column says whether a layout was made from this release's RTL. The older layouts differ from it
+only as follows: field names in the event builder and the event buffer ports, one unused configuration
+bit removed from the control unit, and in the aligner one line of the searching branch (an out-of-range
+link stays out of range). The latency buffer and fast-command rows were recorded before the unread
+clear-latched pulse left the configuration, so their wrappers may have had one more, unconnected input.
+Since these layouts were made, the wrappers take their unread timing and aligned-row fields from shared
+modules (`syn/wrap/sey_timing_unpack.sv`, `syn/wrap/sey_aligned_unpack.sv`), which tie them to the
+same constants as before. The pattern unit is not in the table (known issues).
 
 ## Known issues
 
