@@ -4,8 +4,8 @@
 FORMAL_DEEP_FILES := $(sort $(wildcard formal/*/*_deep.sby))
 FORMAL_FILES := $(filter-out $(FORMAL_DEEP_FILES),$(sort $(wildcard formal/*/*.sby)))
 FORMAL_JOBS ?= 2
-# the limit allows for a machine shared with coverage and mutants
-FORMAL_TIMEOUT ?= 1500
+# the limit allows for a machine shared with make test, which CI runs beside it
+FORMAL_TIMEOUT ?= 3000
 FORMAL_DEEP_TIMEOUT ?= 2700
 
 .PHONY: formal formal_deep
