@@ -44,7 +44,7 @@ export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
 # units whose macros are placed by hand (below)
-SEY_MACRO_UNITS = latency_buffer event_buffer aligner
+SEY_MACRO_UNITS = latency_buffer event_buffer aligner pattern
 
 # the control wrapper brings every link, aligner and monitor counter out to a
 # port (about 3,600 pins), so its die is sized by the pins at two tracks
@@ -80,21 +80,10 @@ ifeq ($(UNIT),aligner)
 export DIE_AREA = 0 0 1336.32 778.68
 export CORE_AREA = 17.76 18.9 1318.56 759.78
 endif
-# ten pattern tiles and the spy tile in two columns. The wrapper has about
-# 2,600 ports, more than the sides can hold beside the channels, so the outer
-# rows face channels on the core edge and the ports use all four edges. The
-# side margins and the column gap of 100 um carry the nets between channels.
+# the reduced pattern unit of four links, three pattern tiles and the spy
+# tile in two columns, one channel of about 350 um
 ifeq ($(UNIT),pattern)
-export CORE_UTILIZATION =
-export DIE_AREA = 0 0 1904.64 1617.84
-export CORE_AREA = 17.76 18.9 1886.88 1598.94
-export MACRO_PLACEMENT_TCL = $(SEY_ROOT)/syn/macro_place.tcl
-export SEY_MACRO_MARGIN = 100
-export SEY_MACRO_BACK_GAP = 40
-export SEY_MACRO_EDGE_CHANNELS = 1
-# Nets between channels detour around the macro rows, so the placement
-# repair keeps a fifth of the slew and load limits in hand.
-export CAP_MARGIN = 20
-export SLEW_MARGIN = 20
+export DIE_AREA = 0 0 1712.16 706.86
+export CORE_AREA = 17.76 18.9 1694.40 687.96
 export PRE_GLOBAL_ROUTE_TCL = $(SEY_ROOT)/syn/macro_nets.tcl
 endif

@@ -1,6 +1,8 @@
 module sey_pattern
   import sey_pkg::*;
-(
+#(
+    parameter int Links = NumLinks
+) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
            sey_timing_if.unit         timing,
@@ -21,7 +23,8 @@ module sey_pattern
     output logic                      seu_o
 );
 
-  localparam int RowW = NumLinks * PatternWordW;
+  localparam int RowW = Links * PatternWordW;
+  localparam int LinkW = $clog2(Links);
 
   typedef struct packed {
     logic                    pending;
@@ -63,13 +66,13 @@ module sey_pattern
   logic                             played_q;
   logic                             inject_q;
   logic          [        RowW-1:0] pattern_code_q;
-  stub_t         [    NumLinks-1:0] pattern_stub;
-  logic          [    NumLinks-1:0] pattern_single;
-  logic          [    NumLinks-1:0] pattern_double;
+  stub_t         [       Links-1:0] pattern_stub;
+  logic          [       Links-1:0] pattern_single;
+  logic          [       Links-1:0] pattern_double;
 
   logic          [    NumLinks-1:0] replace;
 
-  logic          [    LinkIdxW-1:0] access_link_q;
+  logic          [       LinkW-1:0] access_link_q;
   logic          [PatternWordW-1:0] access_word;
   logic          [PatternWordW-1:0] access_code_q;
   stub_t                            access_stub;
@@ -167,7 +170,7 @@ module sey_pattern
   );
 
   always_comb begin
-    for (int link = 0; link < NumLinks; link++) begin
+    for (int link = 0; link < Links; link++) begin
       ram_wmask[link*PatternWordW+:PatternWordW] = {PatternWordW{access.link == LinkIdxW'(link)}};
     end
   end
@@ -175,7 +178,7 @@ module sey_pattern
   assign ram_req   = playback_read | access_serve;
   assign ram_we    = access_serve & access.we;
   assign ram_addr  = access_serve ? access.addr : read_address;
-  assign ram_wdata = {NumLinks{access_code}};
+  assign ram_wdata = {Links{access_code}};
 
   sey_ram_1p #(
       .Depth(PatternDepth),
@@ -216,7 +219,7 @@ module sey_pattern
     end
   end
 
-  for (genvar link = 0; link < NumLinks; link++) begin : gen_decode
+  for (genvar link = 0; link < Links; link++) begin : gen_decode
     sey_secded_dec #(
         .DataW (StubW),
         .CheckW(EccCheckW)
@@ -230,7 +233,9 @@ module sey_pattern
 
   // pattern words for the aligner's output register
   always_comb begin
-    for (int link = 0; link < NumLinks; link++) begin
+    replace    = '0;
+    inject.row = '0;
+    for (int link = 0; link < Links; link++) begin
       replace[link] = inject_q & cfg.pattern_enable[link];
       inject.row[link].stub = pattern_stub[link];
       if (pattern_double[link]) begin
@@ -248,7 +253,7 @@ module sey_pattern
   // access read-back
   always_ff @(posedge clk_i) begin
     if (access_serve) begin
-      access_link_q <= access.link;
+      access_link_q <= access.link[LinkW-1:0];
     end
   end
 
@@ -278,8 +283,8 @@ module sey_pattern
   assign access.rdata_error = access_double;
 
   // memory error events
-  assign playback_single = after_xing & |(replace & pattern_single);
-  assign playback_double = after_xing & |(replace & pattern_double);
+  assign playback_single = after_xing & |(replace[Links-1:0] & pattern_single);
+  assign playback_double = after_xing & |(replace[Links-1:0] & pattern_double);
 
   // Playback reports in the cycle after the crossing strobe. A read-back event is decoded in
   // the acknowledge cycle, which can be phase 1, so it then waits one cycle to
@@ -309,11 +314,11 @@ module sey_pattern
   assign ecc_double_o = ecc_double_q;
 
   // PRBS checkers, on the pair as the aligner takes it
-  logic [NumLinks-1:0] prbs_error;
-  logic [NumLinks-1:0] prbs_lock_loss;
-  logic [NumLinks-1:0] prbs_seu;
+  logic [Links-1:0] prbs_error;
+  logic [Links-1:0] prbs_lock_loss;
+  logic [Links-1:0] prbs_seu;
 
-  for (genvar link = 0; link < NumLinks; link++) begin : gen_prbs
+  for (genvar link = 0; link < Links; link++) begin : gen_prbs
     sey_prbs_check u_check (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
@@ -329,6 +334,13 @@ module sey_pattern
         .lock_loss_count_o(prbs.lock_loss_count[link]),
         .seu_o            (prbs_seu[link])
     );
+  end
+
+  // links left out of a reduced instance
+  for (genvar link = Links; link < NumLinks; link++) begin : gen_unused
+    assign prbs.locked[link]          = 1'b0;
+    assign prbs.error_count[link]     = '0;
+    assign prbs.lock_loss_count[link] = '0;
   end
 
   // A link read in phase 0 delivers its pair only in the last cycle of a crossing, so the
@@ -356,6 +368,11 @@ module sey_pattern
       .ecc_double_o(spy_ecc_double_o),
       .seu_o       (spy_seu)
   );
+
+  // the read-back multiplexer needs a power of two
+  if (Links != 2 ** LinkW) begin : gen_links_check
+    $error("sey_pattern: Links must be a power of two");
+  end
 
   assign seu_o = after_xing_seu | playback_seu | access_seu | row_stage_seu | (|prbs_seu) | spy_seu;
 
