@@ -632,7 +632,8 @@ pairs errored.
      - not counted, the run of clean pairs starts again
 
 The lock state changes and the counters count in the crossing in which the pair is delivered. Monitor events
-32 and 33 count crossings, so several links hit in one crossing count once. The lock state is
+32 and 33 count crossings, so several links hit in one crossing count once, and they are signalled in the
+crossing after the one in which the pair is delivered. The lock state is
 triplicated, and the history and the two counters are not.
 
 A ``PRBS_ENABLE`` bit that takes effect in crossing ``S`` masks the link from the same row as a
@@ -1736,8 +1737,10 @@ crossing in which an event is signalled is given below.
      - the stretched crossing
    * - monitor event 29
      - the crossing ``E`` in which the wait of a realign-all times out
-   * - monitor events 32, 33, PRBS counters
+   * - PRBS counters
      - the crossing in which the pair is delivered
+   * - monitor events 32, 33
+     - the crossing after the one in which the pair is delivered
    * - monitor events 0, 7 to 12, 15 to 17, 19, and 3, 4 for a read-back
      - the cycle of the event, which depends on the output, the I2C accesses or the upset
 

@@ -64,6 +64,9 @@ static struct {
   uint32_t event_error;
   uint32_t event_loss;
   int alarm;
+  /* monitor events of the pairs of the crossing before, signalled in this one */
+  int pending_error;
+  int pending_loss;
   kept_t kept[KEPT];
 } q;
 
@@ -102,6 +105,8 @@ void sm_prbs_core_reset(void) {
   q.enable = SEY_PRBS_ENABLE_RESET;
   q.nwrites = 0;
   q.alarm = 0;
+  q.pending_error = 0;
+  q.pending_loss = 0;
   counters_clear();
 }
 
@@ -209,6 +214,12 @@ static void apply_writes(int64_t w, int clears, int in_reset) {
 
 void sm_prbs_crossing(int64_t w, int64_t t_ps, int in_reset) {
   apply_writes(w, 0, in_reset);
+  /* an alarm clear comes in the first cycle of w, ahead of the events of w - 1 */
+  if (!in_reset) {
+    if (q.pending_error) q.event_error = saturate(q.event_error);
+    if (q.pending_loss) q.event_loss = saturate(q.event_loss);
+    if (q.pending_error || q.pending_loss) q.alarm = 1;
+  }
   int any_error = 0, any_loss = 0;
   for (int n = 0; n < SM_LINKS && !in_reset; n++) {
     checker_t *c = &q.link[n];
@@ -250,9 +261,8 @@ void sm_prbs_crossing(int64_t w, int64_t t_ps, int in_reset) {
       }
     }
   }
-  if (any_error) q.event_error = saturate(q.event_error);
-  if (any_loss) q.event_loss = saturate(q.event_loss);
-  if (any_error || any_loss) q.alarm = 1;
+  q.pending_error = any_error;
+  q.pending_loss = any_loss;
   apply_writes(w, 1, in_reset);
   keep(w);
 }

@@ -343,10 +343,35 @@ module sey_pattern
     assign prbs.lock_loss_count[link] = '0;
   end
 
-  // A link read in phase 0 delivers its pair only in the last cycle of a crossing, so the
-  // events go out unregistered to be counted in that crossing.
-  assign prbs_error_o     = |prbs_error;
-  assign prbs_lock_loss_o = |prbs_lock_loss;
+  // A link read in phase 0 delivers its pair only in the last cycle of a crossing. The events
+  // wait for the next strobe and leave from a register in the cycle after it, so they are
+  // counted in the next crossing, a stretched crossing included.
+  logic prbs_error_pending_q;
+  logic prbs_lock_loss_pending_q;
+  logic prbs_error_q;
+  logic prbs_lock_loss_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prbs_error_pending_q     <= 1'b0;
+      prbs_lock_loss_pending_q <= 1'b0;
+      prbs_error_q             <= 1'b0;
+      prbs_lock_loss_q         <= 1'b0;
+    end else begin
+      if (after_xing) begin
+        prbs_error_pending_q     <= |prbs_error;
+        prbs_lock_loss_pending_q <= |prbs_lock_loss;
+      end else if (timing.xing) begin
+        prbs_error_pending_q     <= 1'b0;
+        prbs_lock_loss_pending_q <= 1'b0;
+      end
+      prbs_error_q     <= timing.xing & prbs_error_pending_q;
+      prbs_lock_loss_q <= timing.xing & prbs_lock_loss_pending_q;
+    end
+  end
+
+  assign prbs_error_o     = prbs_error_q;
+  assign prbs_lock_loss_o = prbs_lock_loss_q;
 
   // spy
   logic spy_seu;

@@ -124,8 +124,8 @@ module sey_prbs_check
     end
   end
 
-  // the new lock state shows in the capture cycle, the second of the crossing
-  assign locked_o          = state_d.locked;
+  // the lock state shows from the cycle after the capture
+  assign locked_o          = state.locked;
   assign error_o           = count_error;
   assign lock_loss_o       = lose_lock;
   assign error_count_o     = error_count_q;

@@ -130,6 +130,8 @@ module tb_prbs;
   logic [NumLinks-1:0] read_phase;
   rx_stub_t [NumLinks-1:0] word_row;
   logic [NumLinks-1:0] locked_seen;
+  logic pending_error;
+  logic pending_loss;
 
   task automatic check_state(string cycle_name, logic [NumLinks-1:0] expected_locked);
     for (int link = 0; link < NumLinks; link++) begin
@@ -164,8 +166,9 @@ module tb_prbs;
   endfunction
 
   // One crossing of two or three cycles. The counters and the lock state must show the pairs of
-  // the crossings before in the strobe cycle, the monitor pulses and the lock state the pair of
-  // this crossing in the cycle after it, and the counters that pair from the next cycle on.
+  // the crossings before in the strobe cycle and in the cycle after it, and the pair of this
+  // crossing from the next cycle on. The monitor pulses of a crossing's pairs come in the cycle
+  // after the strobe of the next crossing.
   task automatic run_crossing(int cycles = 2);
     rx_stub_t words[NumLinks];
     logic [NumLinks-1:0] error_pulse;
@@ -222,21 +225,26 @@ module tb_prbs;
     timing.xing <= 1'b0;
     timing.phase <= 1'b1;
     cfg.clear_counters <= 1'b0;
+    @(negedge clk);
+    check(prbs_error == pending_error && prbs_lock_loss == pending_loss, $sformatf(
+          "monitor pulses %b/%b in the cycle after the strobe, expected %b/%b",
+          prbs_error,
+          prbs_lock_loss,
+          pending_error,
+          pending_loss
+          ));
+    check(prbs.locked == model_locked(), $sformatf(
+          "lock state %h in the cycle after the strobe, expected %h", prbs.locked, model_locked()));
     for (int link = 0; link < NumLinks; link++) begin
       model_pair(link, words[link], error_pulse[link], loss_pulse[link]);
     end
-    @(negedge clk);
-    check(prbs_error == |error_pulse && prbs_lock_loss == |loss_pulse, $sformatf(
-          "monitor pulses %b/%b, expected %b/%b",
-          prbs_error,
-          prbs_lock_loss,
-          |error_pulse,
-          |loss_pulse
-          ));
+    pending_error = |error_pulse;
+    pending_loss  = |loss_pulse;
+    @(posedge clk);
+    #1;
     locked_seen = prbs.locked;
     check(prbs.locked == model_locked(), $sformatf(
-          "lock state %h in the cycle after the strobe, expected %h", prbs.locked, model_locked()));
-    @(posedge clk);
+          "lock state %h after the cycle of the pair, expected %h", prbs.locked, model_locked()));
 
     // a clear in the crossing of an increment wins
     for (int link = 0; link < NumLinks; link++) begin
@@ -349,6 +357,8 @@ module tb_prbs;
     read_phase = '0;
     word_row = '0;
     locked_seen = '0;
+    pending_error = 1'b0;
+    pending_loss = 1'b0;
     clean_crossing();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -532,6 +542,8 @@ module tb_prbs;
     // core reset in mid-run clears lock and counters
     run(10);
     rst_n <= 1'b0;
+    pending_error = 1'b0;
+    pending_loss  = 1'b0;
     repeat (3) @(posedge clk);
     for (int link = 0; link < NumLinks; link++) begin
       check(!prbs.locked[link] && prbs.error_count[link] == 0 && prbs.lock_loss_count[link] == 0,
