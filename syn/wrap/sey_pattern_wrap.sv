@@ -59,49 +59,57 @@ module sey_pattern_wrap
   sey_prbs_if prbs ();
   sey_spy_if spy ();
 
+  timing_t  timing_fields;
+  aligned_t aligned_fields;
+
   sey_cfg_unpack u_cfg_unpack (
       .cfg_i(cfg_i),
       .cfg  (cfg)
   );
 
-  // the unit reads the crossing strobe and phase, the accept and the test pulse only
+  // timing fields the unit reads, others tied
   always_comb begin
-    timing.phase        = phase_i;
-    timing.xing         = xing_i;
-    timing.bx           = '0;
-    timing.l1a          = l1a_i;
-    timing.evt          = '0;
-    timing.bc0          = 1'b0;
-    timing.bcr          = 1'b0;
-    timing.ecr          = 1'b0;
-    timing.resync       = 1'b0;
-    timing.test_pulse   = test_pulse_i;
-    timing.rephase      = 1'b0;
-    timing.apply_shadow = 1'b0;
-    timing.quiet        = 1'b0;
+    timing_fields            = '0;
+    timing_fields.phase      = phase_i;
+    timing_fields.xing       = xing_i;
+    timing_fields.l1a        = l1a_i;
+    timing_fields.test_pulse = test_pulse_i;
   end
 
-  // the unit reads the words of rx and every aligned field but the discontinuity
-  assign rx.locked                = '0;
-  assign rx.restart_req           = '0;
-  assign aligned_in.strobe        = strobe_i;
-  assign aligned_in.bx            = bx_i;
-  assign aligned_in.discontinuity = 1'b0;
+  sey_timing_unpack u_timing_unpack (
+      .timing_i(timing_fields),
+      .timing  (timing)
+  );
 
-  // the links past Links are left out, idle and masked
+  // row fields the unit reads, others tied, and the links past Links masked
   always_comb begin
-    rx.word                = '0;
-    aligned_in.out_of_sync = '0;
-    prbs.error_clear       = '0;
-    prbs.lock_loss_clear   = '0;
+    aligned_fields = '0;
     for (int link = Links; link < NumLinks; link++) begin
-      aligned_in.row[link] = '{status: StatusMasked, stub: '0};
+      aligned_fields.row[link] = '{status: StatusMasked, stub: '0};
     end
-    rx.word[Links-1:0]                = rx_word_i;
-    aligned_in.row[Links-1:0]         = row_i;
-    aligned_in.out_of_sync[Links-1:0] = out_of_sync_i;
-    prbs.error_clear[Links-1:0]       = prbs_error_clear_i;
-    prbs.lock_loss_clear[Links-1:0]   = prbs_lock_loss_clear_i;
+    aligned_fields.row[Links-1:0]         = row_i;
+    aligned_fields.strobe                 = strobe_i;
+    aligned_fields.bx                     = bx_i;
+    aligned_fields.out_of_sync[Links-1:0] = out_of_sync_i;
+  end
+
+  sey_aligned_unpack u_aligned_unpack (
+      .aligned_i(aligned_fields),
+      .aligned  (aligned_in)
+  );
+
+  // the unit reads the words of rx only
+  assign rx.locked      = '0;
+  assign rx.restart_req = '0;
+
+  // the links past Links are left out and idle
+  always_comb begin
+    rx.word                         = '0;
+    prbs.error_clear                = '0;
+    prbs.lock_loss_clear            = '0;
+    rx.word[Links-1:0]              = rx_word_i;
+    prbs.error_clear[Links-1:0]     = prbs_error_clear_i;
+    prbs.lock_loss_clear[Links-1:0] = prbs_lock_loss_clear_i;
   end
 
   assign inject_row_o           = inject.row[Links-1:0];
