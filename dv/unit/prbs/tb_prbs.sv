@@ -130,6 +130,7 @@ module tb_prbs;
   logic [NumLinks-1:0] read_phase;
   rx_stub_t [NumLinks-1:0] word_row;
   logic [NumLinks-1:0] locked_seen;
+  logic [NumLinks-1:0] locked_shown;
   logic pending_error;
   logic pending_loss;
 
@@ -214,7 +215,7 @@ module tb_prbs;
     crossing++;
     @(negedge clk);
     check(!prbs_error && !prbs_lock_loss, "monitor pulse in the strobe cycle");
-    check_state("strobe", model_locked());
+    check_state("strobe", locked_shown);
     @(posedge clk);
 
     // cycle after the strobe, in which every link's pair of this crossing is delivered
@@ -242,7 +243,8 @@ module tb_prbs;
     pending_loss  = |loss_pulse;
     @(posedge clk);
     #1;
-    locked_seen = prbs.locked;
+    locked_seen  = prbs.locked;
+    locked_shown = model_locked();
     check(prbs.locked == model_locked(), $sformatf(
           "lock state %h after the cycle of the pair, expected %h", prbs.locked, model_locked()));
 
@@ -357,6 +359,7 @@ module tb_prbs;
     read_phase = '0;
     word_row = '0;
     locked_seen = '0;
+    locked_shown = '0;
     pending_error = 1'b0;
     pending_loss = 1'b0;
     clean_crossing();
@@ -542,6 +545,7 @@ module tb_prbs;
     // core reset in mid-run clears lock and counters
     run(10);
     rst_n <= 1'b0;
+    locked_shown  = '0;
     pending_error = 1'b0;
     pending_loss  = 1'b0;
     repeat (3) @(posedge clk);
