@@ -135,25 +135,32 @@ routed and no DRC violation.
 | fast_cmd | 1,232 | +3.26 / +4.02 ns | +0.73 / +0.30 ns | 0 | 0 |
 | event_builder | 4,177 | +1.47 / +3.98 ns | +0.46 / +0.19 ns | 0 | 0 |
 | aligner, reduced to 4 of 16 links (4 macros) | 19,486 | +0.16 / +2.82 ns | +0.05 / +0.06 ns | 0 | 0 |
+| pattern, reduced to 4 of 16 links (4 macros) | not routed yet (known issues) | | | | |
 
 The full top (about 184,000 cells after buffering, 53 SRAM macros) is past the 40,000-cell limit and is
 laid out unit by unit, from one config (`syn/config.mk`) and SDC (`syn/constraint.sdc`). The aligner
-(about 96,000 cells with 16 links) is laid out at a reduced size: the same RTL with its `Links` parameter
-at 4 (`syn/wrap/sey_aligner_wrap.sv`), so every per-link path is there and the trees across links are
-narrower. No antenna violation remained in any row. The latency buffer, event buffer and aligner place
-their macros by hand (`syn/macro_place.tcl`) in pairs of rows whose pin edges face a shared channel.
+(about 96,000 cells with 16 links) and the pattern unit are laid out at a reduced size: the same RTL with
+its `Links` parameter at 4 (`syn/wrap/sey_aligner_wrap.sv`, `syn/wrap/sey_pattern_wrap.sv`), so every
+per-link path is there and the trees across links are narrower. The wrapper ties the inputs of the other
+links, and the interfaces stay 16 links wide. The pattern unit is reduced for its ports, not its cells.
+At 16 links its wrapper has 2,623 ports and eleven macros, and no floorplan left the router room for
+the ports beside the macro rows. At 4 links it has 906 ports, three pattern macros (4 x 39 bits in
+64-bit macros, so two links' words straddle two macros, as in the full memory) and the spy macro, the
+same size as the aligner's reduced layout. No antenna violation remained in any row. The latency buffer,
+event buffer, aligner and pattern unit place their macros by hand (`syn/macro_place.tcl`) in pairs of
+rows whose pin edges face a shared channel.
 
 Every row is from this release's wrappers and RTL, with these exceptions. The link receiver row is from
 the final RTL. The other rows were laid out before the last changes of this release, which touched the
 laid-out units only as follows: field names in the event builder and the event buffer ports, one unused
 configuration bit removed from the control unit, and in the aligner one line of the searching branch
-(an out-of-range link stays out of range). The pattern unit is not in the table (known issues).
+(an out-of-range link stays out of range). The pattern unit has no routed figures yet (known issues).
 
 ## Known issues
 
 Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons. This is not release 1.0:
-the pattern unit's layout does not meet the target, and the receiver misses the latency bound by up to
-the receive clock jitter in one case.
+the pattern unit's layout has not been routed to the end, and the receiver misses the latency bound by up
+to the receive clock jitter in one case.
 
 - A receiver start keeps the link's read point only when its pointer samples saw both phases and give
   the early phase of the last choice, and any other start chooses afresh. A kept read point can lie two cycles after an early phase 1, and the
@@ -178,22 +185,19 @@ the receive clock jitter in one case.
   queue pointers, ring read state, builder state) and of the per-unit strobe copies can lose, duplicate or
   merge fragments or stop the readout until a core reset, as the specification states, and are left out
   of the test.
-- Layout covers the units in the table above. The pattern unit (ten pattern macros and the spy macro)
-  misses the target after three attempts. With automatic macro placement 252 macro pins lay off the
-  routing grid, and the first detailed-routing pass left 22,338 violations. A hand floorplan with ports on
-  the sides did not converge in global routing (overflow 420 to 835). The third floorplan, with the outer
-  macro rows facing channels on the core edge, 100 um side margins and ports on all four edges, routes
-  globally with 0 overflow, and its estimate at global route has setup +0.04 ns and hold +0.16 ns.
-  Detailed routing was stopped in its fifth pass with 1,997 violations left (22,386, 11,316, 10,267 and
-  2,464 after the first four), mostly Metal2 shorts and spacing under the top edge, where the pin placer
-  put 1,585 of the 2,623 ports above a strip of port buffers. Its global-route stage and the ones after it
-  were resumed from the clock-tree result after a change of `syn/macro_nets.tcl`, which keeps nets on
-  macro pins out of the repair after global routing because OpenROAD aborts on them (GRT-0183). It left 44
-  load and 161 slew violations on macro outputs that detour around a macro row. That layout is of the
-  pattern unit before its PRBS checkers took the pair in the aligner's cycle, which made the PRBS error,
-  lock-loss and lock outputs combinational from the link words (an XOR and OR tree in the unit), so no
-  layout has timed those paths. The best figure remains the layout before the PRBS checkers and the spy,
-  with 48 router DRC violations at one mirrored macro corner.
+- Layout covers the units in the table above, and the pattern unit only up to detailed routing. Its
+  4-link floorplan is 1,712 x 707 um with the four macros in two columns facing one channel of 352 um and
+  the ports on the sides. Two layouts of it were run with `make pnr UNIT=pattern`, and neither had
+  finished detailed routing when this release was written. Both route globally with 0 overflow and
+  leave no antenna violation after the repair. In the first, the PRBS error and lock-loss outputs were
+  still combinational from the link words, and that path (`rx_word_i` through the prediction XOR and
+  the OR tree to `prbs_lock_loss_o`), which the 4 ns input and output delays leave 4.5 ns, limited setup
+  to +0.25 ns after clock-tree synthesis and +0.09 ns at global route (slow corner). Its detailed
+  routing left 3,980, 1,372 and 1,210 violations after its first three passes. The lock state and the
+  two events now leave the unit from registers, and monitor events 32 and 33 are signalled in the
+  crossing after the pair (specification, Monitor). The second layout, of this RTL, has setup +2.58 ns
+  after clock-tree synthesis and +2.22 ns at global route, limited by the playback row register through
+  its SECDED decoder to `inject_row_o`, and slow-corner hold +0.21 ns on a row input to the spy macro.
   - The full 16-link aligner has not been laid out. Its slowest path in the reduced layout runs from a
     lane's state register through its word checks to the link error output, and its hold margin after
     extraction is +0.05 ns.
