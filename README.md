@@ -193,7 +193,11 @@ to the receive clock jitter in one case.
   still combinational from the link words, and that path (`rx_word_i` through the prediction XOR and
   the OR tree to `prbs_lock_loss_o`), which the 4 ns input and output delays leave 4.5 ns, limited setup
   to +0.25 ns after clock-tree synthesis and +0.09 ns at global route (slow corner). Its detailed
-  routing left 3,980, 1,372 and 1,210 violations after its first three passes. The lock state and the
+  routing left 3,980, 1,372, 1,210, 150 and 40 violations after its first five passes and was stuck at
+  36 from the twelfth on, every one a Metal3 spacing violation between a port on the right edge and the
+  VDD via stacks of the outer power ring, about 1 um inside the die edge. The pin placer put 552 of the
+  906 ports on that edge, at the minimum spacing of 0.96 um, and 354 on the left edge, so a taller die
+  or a wider pin spacing is the next step. The lock state and the
   two events now leave the unit from registers, and monitor events 32 and 33 are signalled in the
   crossing after the pair (specification, Monitor). The second layout, of this RTL, has setup +2.58 ns
   after clock-tree synthesis and +2.22 ns at global route, limited by the playback row register through
