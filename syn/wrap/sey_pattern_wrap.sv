@@ -1,6 +1,8 @@
 module sey_pattern_wrap
   import sey_pkg::*, sey_wrap_pkg::*;
-(
+#(
+    parameter int Links = 4
+) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
     input  cfg_t                                           cfg_i,
@@ -8,13 +10,13 @@ module sey_pattern_wrap
     input  logic                                           phase_i,
     input  logic                                           l1a_i,
     input  logic                                           test_pulse_i,
-    input  rx_stub_t      [    NumLinks-1:0]               rx_word_i,
-    input  aligned_row_t                                   row_i,
+    input  rx_stub_t      [       Links-1:0]               rx_word_i,
+    input  aligned_word_t [       Links-1:0]               row_i,
     input  logic                                           strobe_i,
     input  logic          [         BxW-1:0]               bx_i,
-    input  logic          [    NumLinks-1:0]               out_of_sync_i,
-    output aligned_row_t                                   inject_row_o,
-    output logic          [    NumLinks-1:0]               inject_replace_o,
+    input  logic          [       Links-1:0]               out_of_sync_i,
+    output aligned_word_t [       Links-1:0]               inject_row_o,
+    output logic          [       Links-1:0]               inject_replace_o,
     input  logic                                           access_req_i,
     input  logic                                           access_we_i,
     input  logic          [    LinkIdxW-1:0]               access_link_i,
@@ -23,11 +25,11 @@ module sey_pattern_wrap
     output logic                                           access_ack_o,
     output stub_t                                          access_rdata_o,
     output logic                                           access_rdata_error_o,
-    output logic          [    NumLinks-1:0]               prbs_locked_o,
-    output logic          [    NumLinks-1:0][CounterW-1:0] prbs_error_count_o,
-    output logic          [    NumLinks-1:0][CounterW-1:0] prbs_lock_loss_count_o,
-    input  logic          [    NumLinks-1:0]               prbs_error_clear_i,
-    input  logic          [    NumLinks-1:0]               prbs_lock_loss_clear_i,
+    output logic          [       Links-1:0]               prbs_locked_o,
+    output logic          [       Links-1:0][CounterW-1:0] prbs_error_count_o,
+    output logic          [       Links-1:0][CounterW-1:0] prbs_lock_loss_count_o,
+    input  logic          [       Links-1:0]               prbs_error_clear_i,
+    input  logic          [       Links-1:0]               prbs_lock_loss_clear_i,
     output logic                                           spy_armed_o,
     output logic                                           spy_triggered_o,
     output logic                                           spy_done_o,
@@ -57,67 +59,89 @@ module sey_pattern_wrap
   sey_prbs_if prbs ();
   sey_spy_if spy ();
 
+  timing_t  timing_fields;
+  aligned_t aligned_fields;
+
   sey_cfg_unpack u_cfg_unpack (
       .cfg_i(cfg_i),
       .cfg  (cfg)
   );
 
-  // the unit reads the crossing strobe and phase, the accept and the test pulse only
+  // timing fields the unit reads, others tied
   always_comb begin
-    timing.phase        = phase_i;
-    timing.xing         = xing_i;
-    timing.bx           = '0;
-    timing.l1a          = l1a_i;
-    timing.evt          = '0;
-    timing.bc0          = 1'b0;
-    timing.bcr          = 1'b0;
-    timing.ecr          = 1'b0;
-    timing.resync       = 1'b0;
-    timing.test_pulse   = test_pulse_i;
-    timing.rephase      = 1'b0;
-    timing.apply_shadow = 1'b0;
-    timing.quiet        = 1'b0;
+    timing_fields            = '0;
+    timing_fields.phase      = phase_i;
+    timing_fields.xing       = xing_i;
+    timing_fields.l1a        = l1a_i;
+    timing_fields.test_pulse = test_pulse_i;
   end
 
-  assign rx.word                  = rx_word_i;
-  assign rx.locked                = '0;
-  assign rx.restart_req           = '0;
+  sey_timing_unpack u_timing_unpack (
+      .timing_i(timing_fields),
+      .timing  (timing)
+  );
 
-  assign aligned_in.row           = row_i;
-  assign aligned_in.strobe        = strobe_i;
-  assign aligned_in.bx            = bx_i;
-  assign aligned_in.discontinuity = 1'b0;
-  assign aligned_in.out_of_sync   = out_of_sync_i;
-  assign inject_row_o             = inject.row;
-  assign inject_replace_o         = inject.replace;
+  // row fields the unit reads, others tied, and the links past Links masked
+  always_comb begin
+    aligned_fields = '0;
+    for (int link = Links; link < NumLinks; link++) begin
+      aligned_fields.row[link] = '{status: StatusMasked, stub: '0};
+    end
+    aligned_fields.row[Links-1:0]         = row_i;
+    aligned_fields.strobe                 = strobe_i;
+    aligned_fields.bx                     = bx_i;
+    aligned_fields.out_of_sync[Links-1:0] = out_of_sync_i;
+  end
 
-  assign access.req               = access_req_i;
-  assign access.we                = access_we_i;
-  assign access.link              = access_link_i;
-  assign access.addr              = access_addr_i;
-  assign access.wdata             = access_wdata_i;
-  assign access_ack_o             = access.ack;
-  assign access_rdata_o           = access.rdata;
-  assign access_rdata_error_o     = access.rdata_error;
+  sey_aligned_unpack u_aligned_unpack (
+      .aligned_i(aligned_fields),
+      .aligned  (aligned_in)
+  );
 
-  assign prbs_locked_o            = prbs.locked;
-  assign prbs_error_count_o       = prbs.error_count;
-  assign prbs_lock_loss_count_o   = prbs.lock_loss_count;
-  assign prbs.error_clear         = prbs_error_clear_i;
-  assign prbs.lock_loss_clear     = prbs_lock_loss_clear_i;
+  // the unit reads the words of rx only
+  assign rx.locked      = '0;
+  assign rx.restart_req = '0;
 
-  assign spy_armed_o              = spy.armed;
-  assign spy_triggered_o          = spy.triggered;
-  assign spy_done_o               = spy.done;
-  assign spy_trigger_bx_o         = spy.trigger_bx;
-  assign spy.req                  = spy_req_i;
-  assign spy.addr                 = spy_addr_i;
-  assign spy_ack_o                = spy.ack;
-  assign spy_rdata_o              = spy.rdata;
-  assign spy_rdata_error_o        = spy.rdata_error;
-  assign spy_not_ready_o          = spy.not_ready;
+  // the links past Links are left out and idle
+  always_comb begin
+    rx.word                         = '0;
+    prbs.error_clear                = '0;
+    prbs.lock_loss_clear            = '0;
+    rx.word[Links-1:0]              = rx_word_i;
+    prbs.error_clear[Links-1:0]     = prbs_error_clear_i;
+    prbs.lock_loss_clear[Links-1:0] = prbs_lock_loss_clear_i;
+  end
 
-  sey_pattern u_pattern (
+  assign inject_row_o           = inject.row[Links-1:0];
+  assign inject_replace_o       = inject.replace[Links-1:0];
+
+  assign access.req             = access_req_i;
+  assign access.we              = access_we_i;
+  assign access.link            = access_link_i;
+  assign access.addr            = access_addr_i;
+  assign access.wdata           = access_wdata_i;
+  assign access_ack_o           = access.ack;
+  assign access_rdata_o         = access.rdata;
+  assign access_rdata_error_o   = access.rdata_error;
+
+  assign prbs_locked_o          = prbs.locked[Links-1:0];
+  assign prbs_error_count_o     = prbs.error_count[Links-1:0];
+  assign prbs_lock_loss_count_o = prbs.lock_loss_count[Links-1:0];
+
+  assign spy_armed_o            = spy.armed;
+  assign spy_triggered_o        = spy.triggered;
+  assign spy_done_o             = spy.done;
+  assign spy_trigger_bx_o       = spy.trigger_bx;
+  assign spy.req                = spy_req_i;
+  assign spy.addr               = spy_addr_i;
+  assign spy_ack_o              = spy.ack;
+  assign spy_rdata_o            = spy.rdata;
+  assign spy_rdata_error_o      = spy.rdata_error;
+  assign spy_not_ready_o        = spy.not_ready;
+
+  sey_pattern #(
+      .Links(Links)
+  ) u_pattern (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .timing          (timing),
