@@ -2,11 +2,11 @@ Design review record
 ====================
 
 The architecture plan was reviewed before design work by reviewers who had only the requirements and the
-plan, a second time later by reading the plan against the requirements, and a third time when the
-trigger latency, the receiver FIFO start, PRBS mode, the spy and the timing copies changed. Each finding below was worked
-through the plan as a concrete case. The table gives the case, its severity, the fix that the design
-carries, and the test or run that covers it. A test named here is a make target of ``make test`` unless
-the row says otherwise.
+plan, a second time later by reading the plan against the requirements, a third time when the trigger
+latency, the receiver FIFO start, PRBS mode, the spy and the timing copies changed, and a fourth time for
+the latency margin. Each finding below was worked through the plan as a concrete case. The table gives
+the case, its severity, the fix that the design carries, and the test or run that covers it. A test named
+here is a make target of ``make test`` or ``make regress`` unless the row says otherwise.
 
 First review
 ------------
@@ -76,7 +76,7 @@ First review
      - Every receiver slip and restart declares the link out of sync at once, one orbit with a single
        misplaced marker is enough, and clean data is counted at the input. A transmitter slip by a
        multiple of four is seen at the next BC0, as the specification states.
-     - ``aligner_spec`` (slips by 1, 4 and 5 crossings, a FIFO slip, a BC0 one crossing early, each with the readmission time against two orbits)
+     - ``aligner_spec`` (slips by 1, 4 and 5 crossings, a FIFO slip, a BC0 one crossing early, each with the readmission time against two orbits); ``top_rx_overflow`` (a receiver FIFO overflow and an underflow from receive clocks off frequency, readmission against two orbits)
    * - DR-9
      - A double error in a descriptor lost the run count, event counter or ring address, breaking the
        one-fragment-per-accept rule.
@@ -219,6 +219,22 @@ the guard is latency that the chip adds, so the budget counts it (R2-3 stands).
        that starts a stretch arrives in the stretch cycle itself. A bound checker compares every copy with
        the flywheel in every cycle, and every copy's voter reports to the SEU counter.
      - ``top_seu`` (every copy upset, seeds 1 to 3); the copy checker in every top-level test
+
+Fourth review
+-------------
+
+The fourth review worked the latency budget again, after a receiver start was found to put the latest
+link over the bound by up to the receive clock jitter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
    * - DR-17
      - The latency budget reached exactly 8 core cycles at its worst receive clock phase, which left no
        margin. A read point kept over a receiver start, or one chosen from pointer samples that all
