@@ -29,10 +29,10 @@ TOP_SEED ?= 1
 # runs at other seeds get their own folder, so that seeds of one test can run side by side
 top_run = $(2)/$(1)$(if $(filter-out 1,$(TOP_SEED)),_seed$(TOP_SEED))
 TOP_JOBS ?= 8
-# top_spy takes up to nine minutes of CPU for its I2C reads of whole captures, and the next longest
-# runs (top_seu, top_near_edge) up to four, with about three times that in wall time on a machine running
-# eight of them at once
-TOP_TIMEOUT ?= 2000
+# top_spy takes about nine minutes of CPU without coverage for its I2C reads of whole captures, and
+# top_spy and top_seu each took about 31 minutes of wall time in a CI run on a machine shared with a
+# layout, synthesis and the deep proofs
+TOP_TIMEOUT ?= 3000
 # extra plusargs of one test; SOAK_ROUNDS sets the length of top_soak for a long run outside CI
 TOP_ARGS_soak = $(if $(SOAK_ROUNDS),+soak_rounds=$(SOAK_ROUNDS))
 TOP_TB := dv/seu/tb_seu_pkg.sv dv/seu/tb_seu_tmr_tap.sv dv/seu/tb_seu_bind.sv dv/top/tb_top_pkg.sv \
