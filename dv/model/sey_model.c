@@ -2362,6 +2362,8 @@ static void run_skip(const accept_t *a, int64_t head_w) {
   m.run_open = 0;
   m.judged_T = a->T;
   while (m.resets_head < m.resets_tail && m.resets[m.resets_head % RESETS] <= a->T) m.resets_head++;
+  held_prune(m.windows, &m.nwindows, a->T);
+  held_prune(m.runs, &m.nruns, a->T);
 }
 
 static void dump_words(const char *tag, const uint32_t *f, int n) {
