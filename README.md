@@ -134,7 +134,7 @@ row. The targets are the specification's.
 Each unit is laid out through its wrapper in `syn/wrap/` by the stock OpenROAD flow to a routed layout
 with extracted parasitics, from one config (`syn/config.mk`) and SDC (`syn/constraint.sdc`), at 80 MHz
 with 4 ns maximum and 1 ns minimum delay on every port (`make pnr UNIT=<unit>`). The full top (about
-184,000 cells after buffering, 53 SRAM macros) is past the 40,000-cell limit for one layout. The aligner
+186,000 cells after buffering, 53 SRAM macros) is past the 40,000-cell limit for one layout. The aligner
 and the pattern unit are laid out with their `Links` parameter at 4 of 16 in the wrapper, so every
 per-link path is there and only the trees across links are narrower. The target is no negative slack,
 every net routed and no router DRC or antenna violation.
@@ -155,9 +155,9 @@ every net routed and no router DRC or antenna violation.
 No antenna violation remained in any row. The latency buffer, event buffer, aligner and pattern unit place
 their macros by hand (`syn/macro_place.tcl`) in rows whose pin edges face a shared channel. The wrappers
 tie the fields that their unit does not read in shared modules (`syn/wrap/sey_timing_unpack.sv`,
-`syn/wrap/sey_aligned_unpack.sv`), and a Yosys equivalence check of every flattened wrapper, SRAM macros
-cut out, found no netlist changed by that move, so the latency buffer, matcher, selector and fast-command
-rows stand for this release's RTL.
+`syn/wrap/sey_aligned_unpack.sv`). An equivalence check of every flattened wrapper before and after
+that move, run once with Yosys and the SRAM macros cut out (not a make target), found every netlist
+unchanged, so the latency buffer, matcher, selector and fast-command rows stand for this release's RTL.
 
 ## Known issues
 
