@@ -164,7 +164,7 @@ unchanged, so the latency buffer, matcher, selector and fast-command rows stand 
 Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 
 - `make regress` was not run to the end on this release's RTL: the SEU, ring-error, soak and receiver FIFO slip tests at seeds 2 and 3 and the eight-round soak runs did not finish, and `make gls_smoke` did not finish on this release's netlist.
-- `make gls_reset` passes its six checks on this release's netlist, but the netlist's trigger frames and stream words come one crossing earlier than the RTL's in the same testbench; the cause is not found, and the receiver's new path from the pins to its FIFO is the first suspect.
+- `make gls_reset` passes its six checks on this release's netlist, but the netlist's trigger frames and stream words come one crossing earlier than the RTL's in the same testbench; the cause is not found, and the receiver's new path from the pins to its FIFO and a zero-delay race between clock paths of the netlist in Icarus are the candidates.
 - The aligner, event buffer and control rows predate small RTL changes (a searching-branch line, port field names, an unused configuration bit); their re-layouts were stopped before detailed routing ended, and the aligner's estimate at global route had -0.007 ns slow setup on the path from a control copy through a lane's out-of-range term to `found_out_of_range_o`.
 - The full 16-link aligner and pattern unit are laid out only at 4 links, because of their port and cell counts.
 - Paths between units are timed only in the synthesis estimate, which has no wires and repairs no hold; its worst hold paths end on SRAM macro inputs.
