@@ -126,7 +126,7 @@ row. The targets are the specification's.
 | synthesis of the full design | none set | 352,028 cells (185,559 after buffering), 11.26 mm2 with 53 SRAM macros, all 346 triplicated registers keep three copies | `make synth` |
 | timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +4.34 / +6.78 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis | `make synth` |
 | netlist from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass; the 1,497 trigger frames and 280 stream words equal the RTL's, but one crossing earlier (known issues) | `make gls_reset` |
-| `top_smoke` on the netlist (cell functions in Verilator) | pass | not run on this release's netlist (known issues) | `make gls_smoke` |
+| `top_smoke` on the netlist (cell functions in Verilator) | pass | did not finish on this release's netlist (known issues) | `make gls_smoke` |
 | RTL from random state, reset pins low from power-up, then a reset between two edges | every output 0 from the first core edge with `rst_core_ni` low | 384 passed, 0 failed at seeds 1, 2 and 3 | `make reset_edge` |
 
 ## Layout
