@@ -26,9 +26,8 @@ The specification is [doc/interface.rst](doc/interface.rst). The review record i
 [doc/design_review.rst](doc/design_review.rst). Software sees the register map in
 [sw/sey_roc_regs.h](sw/sey_roc_regs.h).
 
-This is not release 1.0. The netlist of this release runs one crossing ahead of the RTL in
-`make gls_reset`, for a reason not yet found, and `make regress` has not been run to the end on this
-release's RTL (known issues).
+This is not release 1.0, because the netlist of this release runs one crossing ahead of the RTL in
+`make gls_reset`, for a reason not yet found (known issues).
 
 ## Features
 
@@ -118,7 +117,7 @@ row. The targets are the specification's.
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met for slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
 | readmission after a receiver FIFO overflow and an underflow (rx clocks 2 to 4% off, then back) | within two orbits of clean data, other links exact | 3,579 to 3,580 crossings (1.004 orbits) from the slip at seeds 1 to 3, one slip counted each, other links exact | `make top_rx_overflow` |
 | randomized soak: word errors, lock loss, slips, link disable and enable, accept bursts with the output stalled, credits run out with resets queued, truncation and window changes, pattern playback, backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model | 340,995 checks, 0 failed; eight rounds at seeds 4 and 5: 498,004 and 567,689 checks, 0 failed | `make top_soak`, `make regress` |
-| the top-level tests at seeds 2 and 3 | pass | 14 of 24 runs finished before this release was checked in, all passing: the register-timing, orbit-change, order-slip, PRBS and phase-restart tests at seeds 2 and 3 (known issues) | `make regress` |
+| the top-level tests at seeds 2 and 3 | pass | 24 of 24 runs pass: the register-timing, orbit-change, order-slip, PRBS, SEU, phase-restart, ring-error, soak and receiver FIFO slip tests at seeds 2 and 3, and the eight-round soak runs at seeds 4 and 5 | `make regress` |
 | readout ordering, ownership, nothing lost or duplicated (matcher and event buffer at 2 links) | proved | 13 of 13 tasks pass: the item framing of the readout and the event buffer's credit and run ownership proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1; the matcher's descriptors (accept order, event counter, restart mark, row count) unbounded with up to 6 accepts outstanding; descriptor order after the queue, row count and a watched row's data bounded to depth 18 (541 s with 2 jobs beside `make test`) | `make formal` |
 | the readout proofs deeper | proved | 7 of 7 tasks pass in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
 | line and branch coverage | 90% per unit | every unit at or above 96.3% of lines and branches (the aligner's branches the lowest), 50 of 50 cover points | `make coverage` |
@@ -126,7 +125,7 @@ row. The targets are the specification's.
 | synthesis of the full design | none set | 352,028 cells (185,559 after buffering), 11.26 mm2 with 53 SRAM macros, all 346 triplicated registers keep three copies | `make synth` |
 | timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +4.34 / +6.78 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis | `make synth` |
 | netlist from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass; the 1,497 trigger frames and 280 stream words equal the RTL's, but one crossing earlier (known issues) | `make gls_reset` |
-| `top_smoke` on the netlist (cell functions in Verilator) | pass | did not finish on this release's netlist (known issues) | `make gls_smoke` |
+| `top_smoke` on the netlist (cell functions in Verilator) | pass | 55,177 passed, 0 failed | `make gls_smoke` |
 | RTL from random state, reset pins low from power-up, then a reset between two edges | every output 0 from the first core edge with `rst_core_ni` low | 384 passed, 0 failed at seeds 1, 2 and 3 | `make reset_edge` |
 
 ## Layout
@@ -163,7 +162,6 @@ unchanged, so the latency buffer, matcher, selector and fast-command rows stand 
 
 Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 
-- `make regress` was not run to the end on this release's RTL: the SEU, ring-error, soak and receiver FIFO slip tests at seeds 2 and 3 and the eight-round soak runs did not finish, and `make gls_smoke` did not finish on this release's netlist.
 - `make gls_reset` passes its six checks on this release's netlist, but the netlist's trigger frames and stream words come one crossing earlier than the RTL's in the same testbench; the cause is not found, and the receiver's new path from the pins to its FIFO and a zero-delay race between clock paths of the netlist in Icarus are the candidates.
 - The aligner, event buffer and control rows predate small RTL changes (a searching-branch line, port field names, an unused configuration bit); their re-layouts were stopped before detailed routing ended, and the aligner's estimate at global route had -0.007 ns slow setup on the path from a control copy through a lane's out-of-range term to `found_out_of_range_o`.
 - The full 16-link aligner and pattern unit are laid out only at 4 links, because of their port and cell counts.
