@@ -67,6 +67,7 @@ module sey_link_rx
   logic [OrderSlipW-1:0] rx_order_slip_last_q;
   logic [OrderSlipW-1:0] rx_order_slip;
   logic [OrderSlipW-1:0] rx_order_slip_next;
+  logic                  rx_order_slip_take;
   logic                  rx_order_slip_seu;
 
   sey_reset_sync u_rx_reset_sync (
@@ -95,13 +96,15 @@ module sey_link_rx
     end
   end
 
+  assign rx_order_slip_take = rx_order_slip_sync == rx_order_slip_last_q;
+
   sey_tmr_reg #(
       .Width     (OrderSlipW),
       .ResetValue(OrderSlipW'(4))
   ) u_order_slip (
       .clk_i     (rx_clk_i),
       .rst_ni    (rx_rst_n),
-      .en_i      (rx_order_slip_sync == rx_order_slip_last_q),
+      .en_i      (rx_order_slip_take),
       .d_i       (rx_order_slip_sync),
       .q_o       (rx_order_slip),
       .mismatch_o(rx_order_slip_seu)
@@ -110,14 +113,14 @@ module sey_link_rx
   // The pairing judges a word before the edge that samples it, so it takes the value
   // the register loads at that edge. This keeps a word sampled one cycle after the
   // load on the new value.
-  assign rx_order_slip_next = (rx_order_slip_sync == rx_order_slip_last_q) ? rx_order_slip_sync :
-      rx_order_slip;
+  assign rx_order_slip_next = rx_order_slip_take ? rx_order_slip_sync : rx_order_slip;
 
   // PRBS mode, taken like the threshold
   logic rx_prbs_sync;
   logic rx_prbs_last_q;
   logic rx_prbs;
   logic rx_prbs_next;
+  logic rx_prbs_take;
   logic rx_prbs_seu;
 
   sey_sync #(
@@ -137,18 +140,20 @@ module sey_link_rx
     end
   end
 
+  assign rx_prbs_take = rx_prbs_sync == rx_prbs_last_q;
+
   sey_tmr_reg #(
       .Width(1)
   ) u_prbs (
       .clk_i     (rx_clk_i),
       .rst_ni    (rx_rst_n),
-      .en_i      (rx_prbs_sync == rx_prbs_last_q),
+      .en_i      (rx_prbs_take),
       .d_i       (rx_prbs_sync),
       .q_o       (rx_prbs),
       .mismatch_o(rx_prbs_seu)
   );
 
-  assign rx_prbs_next = (rx_prbs_sync == rx_prbs_last_q) ? rx_prbs_sync : rx_prbs;
+  assign rx_prbs_next = rx_prbs_take ? rx_prbs_sync : rx_prbs;
 
   // status decode and word pairing from the pins, so the second word of a pair is
   // written at the edge that samples it
