@@ -1370,6 +1370,14 @@ static void held_prune(held_t *list, int *count, int64_t c) {
   *count = k;
 }
 
+/* an accept judged: resets before it and entries returned by then are dropped */
+static void run_judged(int64_t T) {
+  m.judged_T = T;
+  while (m.resets_head < m.resets_tail && m.resets[m.resets_head % RESETS] <= T) m.resets_head++;
+  held_prune(m.windows, &m.nwindows, T);
+  held_prune(m.runs, &m.nruns, T);
+}
+
 enum { OUT_WINDOW = 1, OUT_LOST_NEW = 2, OUT_LOST_RUN = 4 };
 
 /* outcomes allowed for an accept, given the accepts before it as seen */
@@ -1454,10 +1462,7 @@ static void run_commit(const accept_t *a, int seen, uint32_t evt, int64_t first_
     m.run_next = (evt + 1) & 0xFFFFFF;
     m.run_last_done = done_w;
   }
-  m.judged_T = a->T;
-  while (m.resets_head < m.resets_tail && m.resets[m.resets_head % RESETS] <= a->T) m.resets_head++;
-  held_prune(m.windows, &m.nwindows, a->T);
-  held_prune(m.runs, &m.nruns, a->T);
+  run_judged(a->T);
 }
 
 /* crossing phase */
@@ -2360,10 +2365,7 @@ static void run_skip(const accept_t *a, int64_t head_w) {
   held_add(m.windows, &m.nwindows, h);
   m.run_unknown = 1;
   m.run_open = 0;
-  m.judged_T = a->T;
-  while (m.resets_head < m.resets_tail && m.resets[m.resets_head % RESETS] <= a->T) m.resets_head++;
-  held_prune(m.windows, &m.nwindows, a->T);
-  held_prune(m.runs, &m.nruns, a->T);
+  run_judged(a->T);
 }
 
 static void dump_words(const char *tag, const uint32_t *f, int n) {
