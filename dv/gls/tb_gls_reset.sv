@@ -16,9 +16,9 @@ module tb_gls_reset;
   localparam logic [FcmdW-1:0] CmdIdleByte = 8'h00;
   localparam logic [FcmdW-1:0] CmdAcceptByte = 8'h4B;
 
-  logic                            clk_core;
+  logic                            clk_core = 1'b0;
   logic                            rst_core_n;
-  logic   [          NumLinks-1:0] rx_clk;
+  logic   [          NumLinks-1:0] rx_clk = '0;
   logic   [          NumLinks-1:0] rx_rst_n;
   logic   [NumLinks*LinkWordW-1:0] rx_data;
   logic   [          NumLinks-1:0] rx_dv;
