@@ -62,6 +62,32 @@ run_reset() {
     +verilator+rand+reset+2 ${SEY_GLS_RESET_ARGS:-}) > "$dir/rtl_run.log" 2>&1 || status=$?
   judge "reset on the RTL" "$dir/rtl_run.log" "$status" $((SECONDS - start)) || return 1
 
+  # The RTL as Yosys elaborates it, unmapped, in Icarus: a trace that differs from the Verilator
+  # one points at the testbench or the simulators, not at synthesis.
+  start=$SECONDS
+  status=0
+  yosys -q -l "$dir/elab.log" \
+    -p "$(for macro in "${macros[@]}"; do echo -n "read_liberty -lib $libs/sg13g2_sram/lib/${macro}_typ_1p20V_25C.lib; "; done)" \
+    -p "read_slang --top sey_roc_top --no-implicit-memories --ignore-assertions -f rtl/sey_roc_top.f" \
+    -p "hierarchy -top sey_roc_top; proc; flatten; bwmuxmap; bmuxmap; demuxmap; opt_clean" \
+    -p "write_verilog -noattr $dir/elab.v" > /dev/null
+  if ! iverilog -g2012 -DFUNCTIONAL -s tb_gls_reset -o "$dir/elab.vvp" \
+    rtl/pkg/sey_pkg.sv dv/gls/tb_gls_reset.sv "$dir/elab.v" \
+    "$libs/sg13g2_sram/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v" \
+    "${macro_models[@]}" > "$dir/elab_build.log" 2>&1; then
+    grep -v 'ifnone with an edge-sensitive path' "$dir/elab_build.log" | head -n 30
+    echo "gls: reset: Icarus build of the elaborated RTL failed, see ${dir#$root/}/elab_build.log"
+    return 1
+  fi
+  (cd "$dir" && timeout "$reset_timeout" vvp -n elab.vvp +trace=elab_trace.txt ${SEY_GLS_RESET_ARGS:-}) \
+    > "$dir/elab_run.log" 2>&1 || status=$?
+  judge "reset on the elaborated RTL in Icarus" "$dir/elab_run.log" "$status" $((SECONDS - start)) || return 1
+  if ! cmp -s "$dir/rtl_trace.txt" "$dir/elab_trace.txt"; then
+    diff "$dir/rtl_trace.txt" "$dir/elab_trace.txt" | head -n 10
+    echo "gls: reset: the elaborated RTL in Icarus differs from the RTL in Verilator"
+    return 1
+  fi
+
   # Icarus warns about the edge-sensitive ifnone paths of the PDK cell models and ignores them
   start=$SECONDS
   if ! iverilog -g2012 -DFUNCTIONAL -s tb_gls_reset -o "$dir/sim.vvp" \
