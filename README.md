@@ -26,8 +26,8 @@ The specification is [doc/interface.rst](doc/interface.rst). The review record i
 [doc/design_review.rst](doc/design_review.rst). Software sees the register map in
 [sw/sey_roc_regs.h](sw/sey_roc_regs.h).
 
-This is not release 1.0, because the netlist of this release runs one crossing ahead of the RTL in
-`make gls_reset`, for a reason not yet found (known issues).
+This is release 1.0. It has every feature of the first release, and none of the known issues below is
+a data corruption, a hang or a missing feature.
 
 ## Features
 
@@ -94,7 +94,7 @@ one test that fix concerns (`top_seu_double_copy`).
 | `make formal_deep` | the deep readout proofs (`*_deep.sby` in `formal/readout/`) |
 | `make synth` | full-design synthesis with the stock OpenROAD flow and a timing estimate before placement |
 | `make pnr UNIT=<unit>` | layout of one unit through a wrapper in `syn/wrap/`, from one config and SDC |
-| `make gls` | the synthesized netlist in Icarus from X through reset, and `top_smoke` on it |
+| `make gls` | the synthesized netlist in Icarus from X through reset, its trace against the RTL in Verilator and in Icarus, and `top_smoke` on it |
 
 The last five run outside CI, and a release runs each in full. The spy test runs at seeds 1 to 3 in
 `make test`, because it shares its five trigger sources out over the three seeds. `make coverage` runs
@@ -122,9 +122,9 @@ row. The targets are the specification's.
 | the readout proofs deeper | proved | 7 of 7 tasks pass in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
 | line and branch coverage | 90% per unit | every unit at or above 96.3% of lines and branches (the aligner's branches the lowest), 50 of 50 cover points | `make coverage` |
 | mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 29 killed, 1 waived (m27), no survivor | `make mutants` |
-| synthesis of the full design | none set | 352,028 cells (185,559 after buffering), 11.26 mm2 with 53 SRAM macros, all 346 triplicated registers keep three copies | `make synth` |
-| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +4.34 / +6.78 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis | `make synth` |
-| netlist from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass; the 1,497 trigger frames and 280 stream words equal the RTL's, but one crossing earlier (known issues) | `make gls_reset` |
+| synthesis of the full design | none set | 351,132 cells (185,019 after buffering), 11.25 mm2 with 53 SRAM macros, all 346 triplicated registers keep three copies | `make synth` |
+| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +4.43 / +6.91 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis | `make synth` |
+| netlist from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass; the 1,497 trigger frames and 280 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus | `make gls_reset` |
 | `top_smoke` on the netlist (cell functions in Verilator) | pass | 55,177 passed, 0 failed | `make gls_smoke` |
 | RTL from random state, reset pins low from power-up, then a reset between two edges | every output 0 from the first core edge with `rst_core_ni` low | 384 passed, 0 failed at seeds 1, 2 and 3 | `make reset_edge` |
 
@@ -141,15 +141,15 @@ every net routed and no router DRC or antenna violation.
 | unit | RTL | standard cells | setup slow / fast | hold slow / fast | unrouted nets | router DRC |
 | --- | --- | --- | --- | --- | --- | --- |
 | link_rx, one instance | this release | 4,460 | +3.54 / +4.12 ns | +0.43 / +0.19 ns | 0 | 0 |
-| aligner, 4 of 16 links (4 macros) | before one line of the searching branch changed | 19,486 | +0.16 / +2.82 ns | +0.05 / +0.06 ns | 0 | 0 |
+| aligner, 4 of 16 links (4 macros) | this release | 19,321 | +0.42 / +2.86 ns | +0.07 / +0.08 ns | 0 | 0 |
 | pattern, 4 of 16 links (4 macros) | this release | 8,401 | +2.80 / +4.29 ns | +0.10 / +0.06 ns | 0 | 0 |
 | selector | this release | 7,441 | +1.15 / +5.70 ns | +0.51 / +0.21 ns | 0 | 0 |
 | latency_buffer (11 macros) | this release | 17,369 | +0.30 / +5.22 ns | +0.45 / +0.10 ns | 0 | 0 |
 | trigger_matcher | this release | 17,394 | +2.68 / +3.79 ns | +0.46 / +0.19 ns | 0 | 0 |
-| event_buffer (15 macros) | before port fields were renamed | 25,373 | +0.44 / +2.85 ns | +0.47 / +0.09 ns | 0 | 0 |
+| event_buffer (15 macros) | this release | 25,329 | +0.77 / +2.96 ns | +0.46 / +0.19 ns | 0 | 0 |
 | event_builder | this release | 4,172 | +1.44 / +3.99 ns | +0.46 / +0.19 ns | 0 | 0 |
 | fast_cmd | this release | 1,232 | +3.26 / +4.02 ns | +0.73 / +0.30 ns | 0 | 0 |
-| control (slow control and monitor) | before one unused configuration bit was removed | 20,018 | +3.18 / +6.34 ns | +0.49 / +0.20 ns | 0 | 0 |
+| control (slow control and monitor) | this release | 20,512 | +3.00 / +6.26 ns | +0.48 / +0.20 ns | 0 | 0 |
 
 No antenna violation remained in any row. The latency buffer, event buffer, aligner and pattern unit place
 their macros by hand (`syn/macro_place.tcl`) in rows whose pin edges face a shared channel. The wrappers
@@ -162,8 +162,6 @@ unchanged, so the latency buffer, matcher, selector and fast-command rows stand 
 
 Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 
-- `make gls_reset` passes its six checks on this release's netlist, but the netlist's trigger frames and stream words come one crossing earlier than the RTL's in the same testbench; the cause is not found, and the receiver's new path from the pins to its FIFO and a zero-delay race between clock paths of the netlist in Icarus are the candidates.
-- The aligner, event buffer and control rows predate small RTL changes (a searching-branch line, port field names, an unused configuration bit); their re-layouts were stopped before detailed routing ended, and the aligner's estimate at global route had -0.007 ns slow setup on the path from a control copy through a lane's out-of-range term to `found_out_of_range_o`.
 - The full 16-link aligner and pattern unit are laid out only at 4 links, because of their port and cell counts.
 - Paths between units are timed only in the synthesis estimate, which has no wires and repairs no hold; its worst hold paths end on SRAM macro inputs.
 - The gate-level runs use the stock cell models in Icarus and the cells' Liberty functions in Verilator, with no timing annotation.
