@@ -64,55 +64,48 @@ run_reset() {
 
   # The RTL as Yosys elaborates it, unmapped, in Icarus: a trace that differs from the Verilator
   # one points at the testbench or the simulators, not at synthesis.
-  start=$SECONDS
-  status=0
-  yosys -q -l "$dir/elab.log" \
+  if ! yosys -q -l "$dir/elab.log" \
     -p "$(for macro in "${macros[@]}"; do echo -n "read_liberty -lib $libs/sg13g2_sram/lib/${macro}_typ_1p20V_25C.lib; "; done)" \
     -p "read_slang --top sey_roc_top --no-implicit-memories --ignore-assertions -f rtl/sey_roc_top.f" \
     -p "hierarchy -top sey_roc_top; proc; flatten; bwmuxmap; bmuxmap; demuxmap; opt_clean" \
-    -p "write_verilog -noattr $dir/elab.v" > /dev/null
-  if ! iverilog -g2012 -DFUNCTIONAL -s tb_gls_reset -o "$dir/elab.vvp" \
-    rtl/pkg/sey_pkg.sv dv/gls/tb_gls_reset.sv "$dir/elab.v" \
-    "$libs/sg13g2_sram/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v" \
-    "${macro_models[@]}" > "$dir/elab_build.log" 2>&1; then
-    grep -v 'ifnone with an edge-sensitive path' "$dir/elab_build.log" | head -n 30
-    echo "gls: reset: Icarus build of the elaborated RTL failed, see ${dir#$root/}/elab_build.log"
+    -p "write_verilog -noattr $dir/elab.v" > /dev/null; then
+    echo "gls: reset: Yosys elaboration of the RTL failed, see ${dir#$root/}/elab.log"
     return 1
   fi
-  (cd "$dir" && timeout "$reset_timeout" vvp -n elab.vvp +trace=elab_trace.txt ${SEY_GLS_RESET_ARGS:-}) \
-    > "$dir/elab_run.log" 2>&1 || status=$?
-  judge "reset on the elaborated RTL in Icarus" "$dir/elab_run.log" "$status" $((SECONDS - start)) || return 1
-  if ! cmp -s "$dir/rtl_trace.txt" "$dir/elab_trace.txt"; then
-    diff "$dir/rtl_trace.txt" "$dir/elab_trace.txt" | head -n 10
-    echo "gls: reset: the elaborated RTL in Icarus differs from the RTL in Verilator"
-    return 1
-  fi
+  icarus_trace "$dir" elab "the elaborated RTL" "$dir/elab.v" || return 1
+
+  icarus_trace "$dir" netlist "the netlist" "$work/netlist.v" \
+    "$libs/sg13g2_stdcell/verilog/sg13g2_stdcell.v" "$libs/sg13g2_stdcell/verilog/sg13g2_udp.v"
+}
+
+# builds the reset testbench in Icarus around the given design files, runs it and compares its
+# trace with the RTL's
+icarus_trace() {
+  local dir=$1 name=$2 what=$3 start=$SECONDS status=0
+  shift 3
 
   # Icarus warns about the edge-sensitive ifnone paths of the PDK cell models and ignores them
-  start=$SECONDS
-  if ! iverilog -g2012 -DFUNCTIONAL -s tb_gls_reset -o "$dir/sim.vvp" \
-    rtl/pkg/sey_pkg.sv dv/gls/tb_gls_reset.sv "$work/netlist.v" \
-    "$libs/sg13g2_stdcell/verilog/sg13g2_stdcell.v" "$libs/sg13g2_stdcell/verilog/sg13g2_udp.v" \
+  if ! iverilog -g2012 -DFUNCTIONAL -s tb_gls_reset -o "$dir/$name.vvp" \
+    rtl/pkg/sey_pkg.sv dv/gls/tb_gls_reset.sv "$@" \
     "$libs/sg13g2_sram/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v" \
-    "${macro_models[@]}" > "$dir/build.log" 2>&1; then
-    grep -v 'ifnone with an edge-sensitive path' "$dir/build.log" | head -n 30
-    echo "gls: reset: Icarus build failed, see ${dir#$root/}/build.log"
+    "${macro_models[@]}" > "$dir/${name}_build.log" 2>&1; then
+    grep -v 'ifnone with an edge-sensitive path' "$dir/${name}_build.log" | head -n 30
+    echo "gls: reset: Icarus build of $what failed, see ${dir#$root/}/${name}_build.log"
     return 1
   fi
-  echo "gls: reset: Icarus build of the netlist in $((SECONDS - start)) s"
+  echo "gls: reset: Icarus build of $what in $((SECONDS - start)) s"
   start=$SECONDS
-  status=0
-  (cd "$dir" && timeout "$reset_timeout" vvp -n sim.vvp +trace=gls_trace.txt ${SEY_GLS_RESET_ARGS:-}) \
-    > "$dir/run.log" 2>&1 || status=$?
-  grep '^\[gls\]' "$dir/run.log"
-  judge reset "$dir/run.log" "$status" $((SECONDS - start)) || return 1
+  (cd "$dir" && timeout "$reset_timeout" vvp -n "$name.vvp" +trace="${name}_trace.txt" ${SEY_GLS_RESET_ARGS:-}) \
+    > "$dir/${name}_run.log" 2>&1 || status=$?
+  grep '^\[gls\]' "$dir/${name}_run.log"
+  judge "reset on $what" "$dir/${name}_run.log" "$status" $((SECONDS - start)) || return 1
 
-  if ! cmp -s "$dir/rtl_trace.txt" "$dir/gls_trace.txt"; then
-    diff "$dir/rtl_trace.txt" "$dir/gls_trace.txt" | head -n 10
-    echo "gls: reset: trigger frames or stream words of the netlist differ from the RTL"
+  if ! cmp -s "$dir/rtl_trace.txt" "$dir/${name}_trace.txt"; then
+    diff "$dir/rtl_trace.txt" "$dir/${name}_trace.txt" | head -n 10
+    echo "gls: reset: trigger frames or stream words of $what differ from the RTL in Verilator"
     return 1
   fi
-  echo "gls: reset: $(wc -l < "$dir/gls_trace.txt") trigger frames and stream words equal to the RTL"
+  echo "gls: reset: $(wc -l < "$dir/${name}_trace.txt") trigger frames and stream words of $what equal to the RTL"
 }
 
 run_smoke() {
