@@ -76,11 +76,9 @@ make coverage mutants              # side by side, after make test
 
 Every test build carries Verilator line and user coverage, and every run writes its own data file into
 `build/coverage/data/`, so `make coverage` only merges what `make test` left and judges it. A
-clean-clone `.ci/run` with an empty HOME took 52 minutes on this 8-core machine while a layout,
-synthesis, the deep proofs, `make regress` and the gate-level runs shared it: 38 minutes for lint, test
-and elab with `make formal` beside them (9 minutes), then 14 minutes for coverage and mutants side by
-side. The run came before the last fix of the reference model, and its coverage step failed only on the
-one test that fix concerns (`top_seu_double_copy`).
+clean-clone `.ci/run` with an empty HOME passed in 26 minutes (1,564 s) on this 8-core machine while
+other simulations shared it: 18 minutes for lint, test and elab with `make formal` beside them (3
+minutes), then 8 minutes for coverage and mutants.
 
 | target | what it runs |
 | --- | --- |
