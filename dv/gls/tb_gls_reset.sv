@@ -65,9 +65,10 @@ module tb_gls_reset;
   int                              fragments;
   int                              last_unknown_cycle;
 
-  // clocks: the receive clocks are frequency-locked to the core with a fixed skew per link
+  // Clocks: the receive clocks are frequency-locked to the core with a fixed skew per link. They
+  // start at 0 from their declarations, because Icarus takes a step from X to 0 at time zero as a
+  // falling edge, which would shift every stimulus process by a cycle against Verilator.
   initial begin
-    clk_core = 1'b0;
     forever #(CoreHalfPeriod) clk_core = ~clk_core;
   end
 
@@ -77,7 +78,6 @@ module tb_gls_reset;
     logic [StubW-1:0] stub;
 
     initial begin
-      rx_clk[n] = 1'b0;
       #(RxSkewStep * (n + 1));
       forever #(CoreHalfPeriod) rx_clk[n] = ~rx_clk[n];
     end
