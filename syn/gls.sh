@@ -14,6 +14,10 @@ smoke_timeout=${SEY_GLS_SMOKE_TIMEOUT:-14400}
 libs=$PDK_ROOT/ihp-sg13g2/libs.ref
 macros=(RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_256x48_c2_bm_bist RM_IHPSG13_1P_256x64_c2_bm_bist
   RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist)
+macro_models=("${macros[@]/#/$libs/sg13g2_sram/verilog/}")
+macro_models=("${macro_models[@]/%/.v}")
+macro_libs=("${macros[@]/#/$libs/sg13g2_sram/lib/}")
+macro_libs=("${macro_libs[@]/%/_typ_1p20V_25C.lib}")
 
 case $what in
   reset | smoke | all) ;;
@@ -41,11 +45,8 @@ judge() {
 }
 
 run_reset() {
-  local dir=$work/reset start status=0 macro macro_models=()
+  local dir=$work/reset start status=0
   mkdir -p "$dir"
-  for macro in "${macros[@]}"; do
-    macro_models+=("$libs/sg13g2_sram/verilog/$macro.v")
-  done
 
   # the same testbench on the RTL gives the reference trace of the outputs; the
   # checkers stay out, as they do of the netlist
@@ -65,7 +66,7 @@ run_reset() {
   # The RTL as Yosys elaborates it, unmapped, in Icarus: a trace that differs from the Verilator
   # one points at the testbench or the simulators, not at synthesis.
   if ! yosys -q -l "$dir/elab.log" \
-    -p "$(for macro in "${macros[@]}"; do echo -n "read_liberty -lib $libs/sg13g2_sram/lib/${macro}_typ_1p20V_25C.lib; "; done)" \
+    -p "read_liberty -lib ${macro_libs[*]}" \
     -p "read_slang --top sey_roc_top --no-implicit-memories --ignore-assertions -f rtl/sey_roc_top.f" \
     -p "hierarchy -top sey_roc_top; proc; flatten; bwmuxmap; bmuxmap; demuxmap; opt_clean" \
     -p "write_verilog -noattr $dir/elab.v" > /dev/null; then
@@ -109,15 +110,12 @@ icarus_trace() {
 }
 
 run_smoke() {
-  local dir=$work/top start status=0 macro macro_libs=()
+  local dir=$work/top start status=0
   if [[ -z ${GLS_TB:-} || -z ${GLS_CSOURCES:-} ]]; then
     echo "gls: smoke: GLS_TB and GLS_CSOURCES are not set, run it through make gls"
     return 1
   fi
   mkdir -p "$dir/smoke"
-  for macro in "${macros[@]}"; do
-    macro_libs+=("$libs/sg13g2_sram/lib/${macro}_typ_1p20V_25C.lib")
-  done
   start=$SECONDS
 
   # Verilator ignores the timing checks that drive the delayed clock and data
