@@ -20,6 +20,7 @@ interface sey_cfg_if;
   logic [             15:0] align_timeout;
   logic [  AlignGuardW-1:0] guard;
   logic [     NumLinks-1:0] prbs_enable;
+  logic [     NumLinks-1:0] coord_enable;
   logic [     LinkIdxW-1:0] spy_link;
   spy_source_e              spy_source;
   logic [     SpyAddrW-1:0] spy_pretrigger;
@@ -51,6 +52,7 @@ interface sey_cfg_if;
       output align_timeout,
       output guard,
       output prbs_enable,
+      output coord_enable,
       output spy_link,
       output spy_source,
       output spy_pretrigger,
@@ -81,6 +83,7 @@ interface sey_cfg_if;
       input align_timeout,
       input guard,
       input prbs_enable,
+      input coord_enable,
       input spy_link,
       input spy_source,
       input spy_pretrigger,

@@ -75,6 +75,8 @@ package sey_pkg;
   localparam int StubOrder2Bit = 15;
   localparam int QualityW = 4;
   localparam int PayloadW = 22;
+  localparam int StubPositionW = 8;  // payload bits 21:14, that is stub bits 22:16 and 14
+  localparam int PayloadKeptW = 14;  // payload bits 13:0, kept by a converted stub
 
   typedef logic [StubW-1:0] stub_t;
 
@@ -96,6 +98,30 @@ package sey_pkg;
 
   function automatic logic [PayloadW-1:0] stub_payload(stub_t stub);
     return {stub[22:16], stub[14:0]};
+  endfunction
+
+  function automatic logic [StubPositionW-1:0] stub_position(stub_t stub);
+    return {stub[22:16], stub[14]};
+  endfunction
+
+  // coordinate tables
+  localparam int CoordDepth = 256;
+  localparam int CoordAddrW = 8;
+  localparam int AngleW = 12;
+  localparam int CoordCheckW = 6;
+  localparam int CoordWordW = AngleW + CoordCheckW;
+  localparam logic [AngleW-1:0] AngleReserved = 12'hFFF;  // slot angle of an uncorrectable entry
+
+  // A converted slot's stub is {0, BC0, quality, angle, payload 13:0}. Bit 31 is 1 in every raw
+  // slot, so it gives the format of each slot.
+  function automatic stub_t stub_converted(stub_t stub, logic [AngleW-1:0] angle);
+    return {
+      1'b0, stub[StubBc0Bit], stub[StubQualityHi:StubQualityLo], angle, stub[PayloadKeptW-1:0]
+    };
+  endfunction
+
+  function automatic stub_t stub_raw(stub_t stub);
+    return {1'b1, stub[StubW-2:0]};
   endfunction
 
   // aligned word status
@@ -274,6 +300,10 @@ package sey_pkg;
   localparam logic [RegAddrW-1:0] RegSpyStatus = 8'h2D;
   localparam logic [RegAddrW-1:0] RegSpyAddr = 8'h2E;
   localparam logic [RegAddrW-1:0] RegSpyData = 8'h2F;
+  localparam logic [RegAddrW-1:0] RegCoordEnable = 8'h30;
+  localparam logic [RegAddrW-1:0] RegCoordAddr = 8'h31;
+  localparam logic [RegAddrW-1:0] RegCoordData = 8'h32;
+  localparam logic [RegAddrW-1:0] RegCoordStatus = 8'h33;
   localparam logic [RegAddrW-1:0] RegLinkStatusBase = 8'h40;
   localparam logic [RegAddrW-1:0] RegLinkLatchedBase = 8'h50;
 
@@ -355,6 +385,7 @@ package sey_pkg;
   localparam int MemDesc = 4;
   localparam int MemSpy = 5;
   localparam int NumMems = 6;
+  localparam int MemCoord = 6;  // counted at MonCoordCorrected and MonCoordUncorrectable
 
   // monitor events, each counted by a 16-bit saturating counter
   localparam int MonSeu = 0;
@@ -380,6 +411,8 @@ package sey_pkg;
   localparam int MonOutOfRange = 31;
   localparam int MonPrbsError = 32;
   localparam int MonPrbsLockLoss = 33;
-  localparam int NumMonEvents = 34;
+  localparam int MonCoordCorrected = 34;  // ECC events of memory 6, the coordinate tables
+  localparam int MonCoordUncorrectable = 35;
+  localparam int NumMonEvents = 36;
 
 endpackage
