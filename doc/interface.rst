@@ -71,12 +71,15 @@ low. A reset pin must be held low for at least 32 cycles of its own clock.
        ``trig_strobe_o`` and ``throttle_o`` are low, ``i2c_sda_oe_o`` is low (SDA released) and fast
        commands are ignored. After release the configuration holds its reset values, every link FIFO is
        restarted through the flush handshake and a realign-all runs. The event counter is 0 and every
-       row already in the latency buffer is stale (see `Stale rows`_).
+       row already in the latency buffer is stale (see `Stale rows`_). The coordinate tables keep their
+       contents. ``COORD_ENABLE`` and ``COORD_STATUS`` are cleared, so every slot is raw, and the
+       scrubber returns to table 0, entry 0, and drops a pending write-back, whose entry is found again
+       at its next read.
    * - rx ``n``
      - The receive side of link ``n`` is cleared. The core side sees a restart of link ``n`` only: its
        words are errored until the flush handshake completes and the FIFO refills, the link is declared
        out of sync, masked, and readmitted by the normal search when clean data returns. No other link
-       is affected.
+       is affected. The coordinate tables, their registers and the scrubber are not touched.
    * - rx ``n`` with its clock stopped
      - The receive side never acknowledges a flush, so link ``n`` stays masked and every other link
        runs normally.
@@ -242,6 +245,10 @@ crossing and 0 in the second. Two words form a stub, first word in bits 31:16.
    * - 14:0
      - payload bits 14:0
 
+Payload bits 21:14 are the local position of the stub, an 8-bit value made of stub bits 22:16 (high)
+and stub bit 14 (low). The position addresses the coordinate table of the link (see `Coordinate
+conversion`_). The chip gives no other payload bit a meaning.
+
 Link word status
 ~~~~~~~~~~~~~~~~
 
@@ -313,6 +320,31 @@ Trigger slot and frame
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A slot is ``{valid, link[3:0], stub[31:0]}``, 37 bits. The frame holds four slots, slot 0 in bits 36:0.
+In a slot with its valid bit set, stub bit 31 gives the format of the stub: 1 for a raw stub and 0 for a
+converted one (see `Coordinate conversion`_).
+
+A raw slot carries the stub as delivered in the aligned row, with bit 31 set to 1. A link word that
+competes has passed the order check and already has bit 31 set, so only a pattern word can be changed by
+this. A converted slot carries the following stub.
+
+.. list-table:: Converted stub
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31
+     - 0
+   * - 30
+     - BC0 marker (stub bit 30)
+   * - 29:26
+     - quality (stub bits 26:23)
+   * - 25:14
+     - global angle read from the coordinate table of the link
+   * - 13:0
+     - payload bits 13:0 (stub bits 13:0)
+
+The second order marker, the crossing LSBs, the stub valid bit and the position are not carried in a
+converted stub.
 
 Fast command
 ~~~~~~~~~~~~
@@ -533,8 +565,8 @@ of that stub is presented. For every other link only its skew to the latest link
 latency is measured in the same way, less its automatic delay minus the guard, in crossings. With the
 guard and the global offset at 0 the latency is constant while the link stays aligned and is at most
 eight core cycles (100 ns, four crossings) at every receive clock phase, for every read point the
-receiver can choose, with the receive clock jitter included. The guard and the global offset add to
-it, a crossing each.
+receiver can choose, with the receive clock jitter included, and with coordinate conversion on or off.
+The guard and the global offset add to it, a crossing each.
 
 The budget below counts core cycles from the sampling receive clock edge for a link with a total delay
 of 0. The receive clock phase is the time from the FIFO write to the next core edge, more than 0 and up
@@ -565,7 +597,7 @@ inside the bound of 8 cycles.
    * - aligner: word checks, delays of 0 and 1 served from registers, pattern multiplexer and the
        output register of the row
      - 1
-   * - selector and frame output register
+   * - selector with the coordinate table read and decode, and the frame output register
      - 1
 
 ``make link_rx`` measures the receiver's part, from the nominal sampling edge to the edge that loads
@@ -575,6 +607,36 @@ sample moved by the jitter set the read point, and stays constant through receiv
 stops, except in the two cases of `Link receiver`_ in which a start moves it by one crossing. The test
 also holds the samples of restarts at the row edge on one side of the core edge, for twelve entries,
 which must keep the latency, and for a whole start, which must choose afresh.
+
+Coordinate conversion
+~~~~~~~~~~~~~~~~~~~~~
+
+Each link has a coordinate table of 256 entries, each holding a 12-bit global angle, which slow control
+loads (see `Coordinate access`_). While bit ``n`` of ``COORD_ENABLE`` is set, a slot that carries the
+word of link ``n`` carries it converted (see `Trigger slot and frame`_), with the angle of the entry that
+the position of the stub addresses. The slots of the other links are raw. Conversion changes neither the
+choice of links nor their order in the frame.
+
+The tables are read at the row edge, the core edge that ends the last cycle of crossing ``w`` and loads
+the row of ``w``. At that edge each table takes the position of the word of its link as the word enters
+the row, after pattern injection, so an injected pattern word is converted like a link word. In the first
+cycle of crossing ``w + 1`` the 16 entries are decoded while the selector ranks the row, and the angle of
+each chosen link is placed in its slot. The frame is presented in the phase-1 cycle of ``w + 1`` as
+without conversion, so conversion adds no latency. The enable is taken with the row at the same edge, so
+the row of ``w`` is converted for the links whose ``COORD_ENABLE`` bit is set in crossing ``w``.
+
+A single error in an entry is corrected on the trigger path and is not counted. An entry with a double
+error gives its slot the angle 0xFFF, and the other slots and links are not affected. The angle 0xFFF is
+reserved for this case. An entry loaded with 0xFFF gives the same slot, so it must not be used for a real
+angle. The trigger path raises no ECC event, because table errors are counted by the scrubber alone
+(see `Coordinate tables`_).
+
+Only valid words compete, so the entries read for masked, errored and empty words are never used. The
+latency buffer, the fragments and the spy keep the stubs as delivered, raw and with bit 31 unchanged.
+
+The tables hold random bits after power-up (see `Coordinate tables`_). A table must be loaded before its
+``COORD_ENABLE`` bit is set, because the slots of that link would otherwise carry random angles and the
+scrubber would count and overwrite every entry that does not decode.
 
 Pattern injection
 ~~~~~~~~~~~~~~~~~
@@ -1023,7 +1085,7 @@ The builder uses a copy that decodes and sets the descriptor-error flag only whe
 words that the delay lines, the pattern memory, the latency buffer, the row ring and the output slot of the
 descriptor queue hold in registers between the read and the decode are protected in the same way. An
 error in them is corrected like one in the memory, and counted when the decode that counts the memory's
-events sees it.
+events sees it. The coordinate tables follow rules of their own, given in `Coordinate tables`_.
 
 Each memory has its own pair of monitor events, corrected and uncorrectable (see `Counters`_). An event is
 counted once per unit of the table below, however many words of that unit have errors. A unit with both a
@@ -1056,12 +1118,71 @@ single and a double error counts once in each event.
    * - 5 spy
      - word read
      - each word read after the capture is done
+   * - 6 coordinate tables
+     - scrubber read
+     - the entry that the scrubber reads. Trigger-path reads and read-backs through ``COORD_DATA`` are not
+       included.
 
 A word of the event buffer ring with a double error is sent as an errored stub word. Header 1 and header
 2 are sent before the rows are read, so they describe the rows as written and do not show the change.
 Trailer 0 then has the ring-error flag set. The limit counts the words present in the crossing words as
 sent, and the truncated flag in trailer 0 is set when words were dropped, even if the stub count in header
 2 does not exceed the limit.
+
+Coordinate tables
+~~~~~~~~~~~~~~~~~
+
+The coordinate table of link ``n`` is one single-port 256 x 32 macro, memory 6. Entry ``e`` is word
+``e`` of the macro and holds the code word of its angle: bits 11:0 are the angle, bits 17:12 the six
+check bits of the Hsiao code above, and bits 31:18 are written 0 and ignored on read. The tables are not
+cleared by any reset.
+
+Every table is read for the trigger path at the row edge, the edge that ends the last cycle of each
+crossing (see `Coordinate conversion`_). The other edges at which a table can be accessed are the free
+edges, at the end of the first cycle of every crossing and at the end of the middle cycle of a stretched
+crossing. One table access is made at a free edge, the first of the following that has work:
+
+1. a slow-control read or write (see `Coordinate access`_),
+2. a pending write-back of the scrubber,
+3. a scrubber read.
+
+The scrubber reads the tables of the links whose ``COORD_ENABLE`` bit is set in the crossing of the free
+edge, one entry at a time. It keeps a position, table ``t`` and entry ``e``, and reads the first position
+in the order ``(t, e)``, ``(t + 1, e)`` to ``(15, e)``, then ``(0, e + 1)`` and so on, whose table is
+enabled, with entry 255 followed by entry 0. The position then moves to the one after the entry read.
+So entry ``e`` of every enabled table is read in ascending table order before entry ``e + 1`` of any.
+With no bit of ``COORD_ENABLE`` set the scrubber reads nothing. A core reset sets the position to table
+0 and entry 0, so the first entry read after it is entry 0 of the lowest enabled table. With ``k``
+tables enabled and ``COORD_ENABLE`` unchanged, every entry of an enabled table is read by the scrubber
+at least once in every ``256 * k`` crossings, plus one crossing for each slow-control access and each
+write-back made in between.
+
+.. list-table:: Scrubber outcome
+   :header-rows: 1
+
+   * - Entry read
+     - Count
+     - Write-back
+   * - clean
+     - none
+     - none
+   * - single error
+     - monitor event 34
+     - the code word as read, with the located bit inverted
+   * - double error
+     - monitor event 35. Its table and entry are latched in ``COORD_STATUS`` when bit 31 is clear.
+     - the code word of the reserved angle 0xFFF
+
+A write-back is made at the next free edge not taken by slow control. The scrubber reads nothing while
+a write-back is pending, so at most one is pending. A slow-control write of the same entry made before
+the write-back cancels it. A write-back is made even when the enable bit of its table was cleared after
+the read.
+
+The write-back of a single error is never encoded afresh, so an upset of the code word that the
+scrubber holds leaves an entry that decodes with a single or double error, never a valid code word with
+a wrong angle. The reserved angle that replaces a double error is what the trigger path gave for that
+entry already, so its slots do not change. The entry is counted once, and software finds it in ``COORD_STATUS`` and loads
+it again. Monitor events 34 and 35 set alarm bits 1 and 2, as the ECC events of every memory do.
 
 Triplicated state
 ~~~~~~~~~~~~~~~~~
@@ -1070,9 +1191,11 @@ All state machines and all control state are triplicated with majority voters: F
 pointers, credits and run entries, the crossing phase, the crossing and event counters, the aligner's
 delays, delay selects, arrivals, reference and row discontinuity flag, the playback row stage of the
 pattern injector, every configuration register, the register file's staging and command
-pulses, the I2C target, the alarm register and the framing bits (crossing word, last word) of the ring
-words on their way to the builder. The voted value is written back into all three copies every cycle, so
-an upset copy is corrected at the next edge and the vote never shows it.
+pulses, the address and pending accesses of the pattern and coordinate access ports, the position, state
+and pending write-back (valid, table and entry) of the coordinate scrubber, the I2C target, the alarm
+register and the framing bits (crossing word, last word) of the ring words on their way to the builder.
+The voted value is written back into all three copies every cycle, so an upset copy is corrected at the
+next edge and the vote never shows it.
 
 Each unit, and each link receiver, takes the crossing strobe from a triplicated copy of its own, loaded
 from the flywheel's next state, and forms phase from it and the flywheel's stretch signal. Both match the
@@ -1139,6 +1262,10 @@ edge, and nothing but the one SEU count reveals it. The outcome depends on the s
    * - pattern playback
      - playback starts, stops or jumps to another address
      - the next command
+   * - coordinate scrubber position, state and pending write-back
+     - entries read out of order or skipped for one pass, or one write-back lost or made into another
+       entry, which then holds the angle of the entry read, or the reserved angle, as a valid code word
+     - a write of that entry through ``COORD_DATA``
    * - latency buffer pointers and row count
      - the reads of up to ``D`` crossings return rows of other crossings, or are marked stale or not
      - automatic after ``D`` crossings
@@ -1185,6 +1312,15 @@ stops the block.
        then readmitted, or the wait of a realign-all ended by a timeout
    * - selector output
      - one trigger frame, or ``trig_strobe_o`` missing or added in one crossing
+   * - coordinate enable taken with the row
+     - one slot of one trigger frame converted or left raw against its enable bit, with stub bit 31
+       giving the format that the slot has
+   * - code word held by the coordinate scrubber for a write-back
+     - the entry written back with a single or double error, which a later scrubber read corrects, or
+       counts and replaces with the reserved angle
+   * - ``COORD_STATUS``
+     - an uncorrectable entry not reported, or a wrong table and entry reported. Monitor event 35 and
+       alarm bit 2 are not affected.
    * - latency buffer, matcher, ring and builder data registers
      - one word, one header field or one flag of the fragments whose windows hold it. An upset of the CRC
        register gives a wrong CRC word.
@@ -1193,7 +1329,8 @@ stops the block.
        number of lost-event fragments, up to 16,777,215.
    * - output registers
      - one word, or the last flag of one word
-   * - register-file staging data, I2C shift and byte registers, pattern and counter port data
+   * - register-file staging data, I2C shift and byte registers, pattern, coordinate and counter port
+       data
      - one register write or read with a wrong value
    * - counters, latched bits, event pulse and ``irq_o`` registers
      - one counter changed by a bit flip, one latched bit, one event counted or missed, or ``irq_o`` for
@@ -1221,7 +1358,7 @@ is captured when its first byte is sent, so the four bytes belong together, and 
 address moves on. A register address that is not in the map is not acknowledged, and a read of it is not
 started. A wrong device address is not acknowledged. A stop in the middle of a register discards the
 bytes of that register already received. When auto-increment reaches an unmapped address, written data
-bytes are not acknowledged and read bytes are 0xFF. ``COUNTER_SELECT`` values 194 to 199 and from 232 up
+bytes are not acknowledged and read bytes are 0xFF. ``COUNTER_SELECT`` values 196 to 199 and from 232 up
 read 0.
 A write to a shadowed register in the cycle in which the shadow values are applied stays pending.
 ``irq_o`` follows ``ALARM`` one cycle later.
@@ -1430,6 +1567,28 @@ ignored.
      - RO
      - 0
      - 31:0 stub of the word read
+   * - 0x30
+     - COORD_ENABLE
+     - RW
+     - 0
+     - 15:0 slot of link n converted
+   * - 0x31
+     - COORD_ADDR
+     - RW
+     - 0
+     - 7:0 entry, 11:8 table (link), 30 (read only) the last entry read back had a double error, 31
+       auto-increment after each data access, carrying from entry 255 into the next table
+   * - 0x32
+     - COORD_DATA
+     - RW
+     - 0
+     - 11:0 angle (see `Coordinate access`_)
+   * - 0x33
+     - COORD_STATUS
+     - RO, bit 31 RW1C
+     - 0
+     - 7:0 entry, 11:8 table of the first uncorrectable entry found by the scrubber, 31 latched, written
+       1 clears it
    * - 0x40 + n
      - LINK_STATUS n
      - RO
@@ -1498,6 +1657,10 @@ from the first cycle of the next crossing, or from the third cycle of a stretche
      - bit ``n``
      - Row of ``S``: from that row on, link ``n`` is replaced, or no longer replaced, in every row that
        playback injects.
+   * - ``COORD_ENABLE``
+     - bit ``n``
+     - Row of ``S``: from that row on, a slot of link ``n`` is converted, or raw again. The scrubber reads
+       table ``n``, or leaves it out, from the free edges of crossing ``S`` on.
    * - ``SYNC_CONTROL``
      - ``err_consecutive``, ``err_in_span``
      - Row of ``S``: its out-of-sync test uses the new value. The counts of errored crossings gathered
@@ -1547,6 +1710,11 @@ from the first cycle of the next crossing, or from the third cycle of a stretche
        in crossing ``S`` or later, which is the case for a word sampled at the pins at most three core
        cycles before crossing ``S`` starts, or later. An event of a word sampled five or more cycles
        before it does not keep the bit set.
+   * - ``COORD_STATUS``
+     - bit 31 written 1
+     - Cleared with bits 11:0 at the end of the first cycle of ``S``. ``COORD_STATUS`` reads 0 in the
+       second cycle of ``S``. An uncorrectable entry that the scrubber reads in crossing ``S`` or later
+       latches again, and one read before ``S`` does not.
    * - ``COMMAND``
      - 0 realign-all
      - Row of ``S + 1``: every enabled link is masked. The row of ``S`` is delivered through the old
@@ -1588,6 +1756,16 @@ from the first cycle of the next crossing, or from the third cycle of a stretche
      - write
      - The memory is written in crossing ``S``, after the playback read of that crossing. The word is
        played from the row of ``S + 2`` on.
+   * - ``COORD_ADDR``
+     -
+     - The entry is read at the end of the first cycle of ``S`` and is in ``COORD_DATA``, with bit 30 of
+       ``COORD_ADDR``, from the fifth core cycle counted from the first cycle of ``S`` at the latest.
+   * - ``COORD_DATA``
+     - write
+     - The entry at ``COORD_ADDR`` is written at the end of the first cycle of ``S`` and is used from the
+       row of ``S`` on. With ``COORD_ADDR`` bit 31 set, the next entry is read at the next free edge and
+       is in ``COORD_DATA`` from the fifth core cycle counted from the first cycle of ``S + 1`` at the
+       latest.
    * - ``LATENCY_DEPTH``, ``WINDOW_SIZE``
      - shadowed
      - Accept of crossing ``A`` on.
@@ -1630,6 +1808,31 @@ does not disturb it: playback gets the old word and the write lands after it. A 
 double error is returned as stored and counted as uncorrectable. The ECC event of a word read back
 reaches the pattern counters and the alarm register one or two core cycles after the word is loaded into
 ``PATTERN_DATA``.
+
+Coordinate access
+~~~~~~~~~~~~~~~~~
+
+Writing ``COORD_DATA`` writes its bits 11:0, with their check bits, into the entry at ``COORD_ADDR``.
+Writing ``COORD_ADDR`` reads that entry into ``COORD_DATA``, where it is ready before any I2C master can
+read it. With ``COORD_ADDR`` bit 31 set, every read or write of ``COORD_DATA`` moves the address to the
+next entry and reads that entry into ``COORD_DATA``. The address carries from entry 255 into entry 0 of
+the next table, and from table 15 into table 0. A read moves the address when the first byte of
+``COORD_DATA`` is sent. The next entry is then read at the first free edge after that, and is in
+``COORD_DATA`` from the fourth core cycle after that edge at the latest. A write leaves the written
+value in ``COORD_DATA`` until an entry is read into it, and clears ``COORD_ADDR`` bit 30.
+
+An entry read back with a single error is returned corrected. An entry with a double error is returned
+as stored, with ``COORD_ADDR`` bit 30 set. Neither is counted, and the entry is left as it is, because the
+scrubber alone counts and repairs table errors. Any table can be accessed, whether its link is enabled
+or not.
+
+Slow control and the scrubber use the free edges, and the trigger path reads at the row edge (see
+`Coordinate tables`_). At a free edge a slow-control access goes first, then a pending write-back of the
+scrubber, then a scrubber read. An access in crossing ``S`` comes before the trigger-path read of ``S``,
+so an access to the entry that the path reads in the same crossing never disturbs the path. After a write
+in ``S`` the row of ``S`` gets the new angle, and the row of ``S - 1`` got the old one. A slow-control
+write of an entry whose write-back is pending cancels the write-back, so the written angle stays. A read
+of such an entry returns it corrected, or as stored with bit 30 set, and leaves the write-back pending.
 
 Triplicated registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1706,6 +1909,8 @@ clear in the same cycle as an increment wins. ``COMMAND`` bit 3 clears every cou
      - crossings with an errored pair on any locked PRBS checker
    * - 33
      - crossings with a lock loss on any PRBS checker
+   * - 34, 35
+     - memory 6 (coordinate tables) corrected, uncorrectable, counted by the scrubber
 
 A clear by ``COMMAND`` bit 3 or ``COUNTER_CLEAR`` that takes effect in crossing ``S`` holds the counter
 at 0 in every cycle of ``S``, so it counts exactly the events signalled in crossing ``S + 1`` and later.
@@ -1747,8 +1952,8 @@ crossing in which an event is signalled is given below.
      - the crossing in which the pair is delivered
    * - monitor events 32, 33
      - the crossing after the one in which the pair is delivered
-   * - monitor events 0, 7 to 12, 15 to 17, 19, and 3, 4 for a read-back
-     - the cycle of the event, which depends on the output, the I2C accesses or the upset
+   * - monitor events 0, 7 to 12, 15 to 17, 19, 34, 35, and 3, 4 for a read-back
+     - the cycle of the event, which depends on the output, the I2C accesses, the scrubber or the upset
 
 Alarms
 ~~~~~~
@@ -1761,9 +1966,9 @@ Alarms
    * - 0
      - SEU
    * - 1
-     - ECC corrected (any memory)
+     - ECC corrected (any memory, monitor event 1, 3, 5, 7, 9, 11 or 34)
    * - 2
-     - ECC uncorrectable (any memory)
+     - ECC uncorrectable (any memory, monitor event 2, 4, 6, 8, 10, 12 or 35)
    * - 3
      - link out of sync
    * - 4
