@@ -4,7 +4,7 @@ Design review record
 The architecture plan was reviewed before design work by reviewers who had only the requirements and the
 plan, a second time later by reading the plan against the requirements, a third time when the trigger
 latency, the receiver FIFO start, PRBS mode, the spy and the timing copies changed, and a fourth time for
-the latency margin. Each finding below was worked through the plan as a concrete case. The table gives
+the latency margin and the coordinate conversion. Each finding below was worked through the plan as a concrete case. The table gives
 the case, its severity, the fix that the design carries, and the test or run that covers it. A test named
 here is a make target of ``make test`` or ``make regress`` unless the row says otherwise.
 
@@ -253,3 +253,52 @@ link over the bound by up to the receive clock jitter.
      - None needed. Every FIFO restarts and a realign-all runs after a re-phase, so each read point is
        chosen afresh.
      - ``top_rephase`` (latency measured after each re-phase)
+
+Fourth review, coordinate conversion
+------------------------------------
+
+The fourth review also worked the coordinate tables through the changed plan. They convert the position
+of each selected stub into a global angle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - DR-19
+     - A table that was never loaded holds random bits. A scrubber over all 16 tables counted thousands of
+       uncorrectable entries on every pass and saturated the counters, a trigger path that counted its
+       own reads counted one upset at a busy position in every crossing until it was scrubbed, and a
+       real double error could not be located.
+     - medium
+     - The scrubber reads only the tables of enabled links and alone counts table errors, so each upset
+       is counted once. It latches the table and entry of the first uncorrectable entry in
+       ``COORD_STATUS`` and overwrites that entry with the reserved angle.
+     - ``top_coord`` (single and double upsets in enabled and disabled tables, the counters and the
+       latched entry against the model); ``coord``
+   * - DR-20
+     - After a core reset or a change of ``COORD_ENABLE`` the trigger received raw slots where it
+       expected converted ones, or the reverse, and nothing in a slot told them apart.
+     - medium
+     - Stub bit 31 of every slot gives its format, 1 raw and 0 converted. The selector sets it in every
+       raw slot, which changes only pattern words because a competing link word has passed its order
+       check. The angle is 12 bits, so every payload bit outside the position still fits.
+     - ``top_coord`` (enable changes mid-run and a core reset with conversion on, every frame against
+       the model)
+   * - DR-21
+     - An upset of the scrubber's held word after its correction was encoded afresh on write-back into
+       a valid code word with a wrong angle, which no later read could detect.
+     - low
+     - The scrubber writes back the code word as it was read with only the located bit inverted, and
+       writes a constant code word, that of the reserved angle, over a double error.
+     - ``coord`` (upset of the held word, after which the entry decodes with a single or double error
+       and never as a valid wrong angle)
+   * - DR-22
+     - The plan's macro count left out the 16 tables.
+     - low
+     - The physical plan counts 69 macros, 16 of them the 256 x 32 tables.
+     - ``make synth`` (macro count 69)
