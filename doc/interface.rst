@@ -1181,8 +1181,8 @@ the read.
 The write-back of a single error is never encoded afresh, so an upset of the code word that the
 scrubber holds leaves an entry that decodes with a single or double error, never a valid code word with
 a wrong angle. The reserved angle that replaces a double error is what the trigger path gave for that
-entry already, so its slots do not change. The entry is counted once, and software finds it in ``COORD_STATUS`` and loads
-it again. Monitor events 34 and 35 set alarm bits 1 and 2, as the ECC events of every memory do.
+entry already, so its slots do not change. The entry is counted once, and software finds it in
+``COORD_STATUS`` and loads it again.
 
 Triplicated state
 ~~~~~~~~~~~~~~~~~
