@@ -1,11 +1,12 @@
 module sey_selector
   import sey_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-           sey_aligned_if.dst              aligned,
-    output logic              [FrameW-1:0] frame_o,
-    output logic                           strobe_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+           sey_aligned_if.dst                 aligned,
+           sey_coord_if.selector              coord,
+    output logic                 [FrameW-1:0] frame_o,
+    output logic                              strobe_o
 );
 
   localparam int StrobeDelay = 1;
@@ -15,6 +16,11 @@ module sey_selector
   logic  [   NumLinks-1:0][QualityW-1:0] quality;
   logic  [   NumLinks-1:0][   RankW-1:0] rank;
   logic  [   NumSlots-1:0][NumLinks-1:0] select;
+  logic  [   NumSlots-1:0]               filled;
+  logic  [   NumSlots-1:0][LinkIdxW-1:0] chosen_link;
+  stub_t [   NumSlots-1:0]               chosen_stub;
+  logic  [   NumSlots-1:0][  AngleW-1:0] chosen_angle;
+  logic  [   NumSlots-1:0]               chosen_convert;
   slot_t [   NumSlots-1:0]               frame_d;
   slot_t [   NumSlots-1:0]               frame_q;
   logic  [StrobeDelay-1:0]               strobe_q;
@@ -51,10 +57,38 @@ module sey_selector
   // slot multiplexer
   always_comb begin
     for (int slot = 0; slot < NumSlots; slot++) begin
-      frame_d[slot] = '0;
+      filled[slot]      = |select[slot];
+      chosen_link[slot] = '0;
+      chosen_stub[slot] = '0;
       for (int link = 0; link < NumLinks; link++) begin
-        frame_d[slot] |= {SlotW{select[slot][link]}} &
-            {1'b1, LinkIdxW'(link), aligned.row[link].stub};
+        chosen_link[slot] |= {LinkIdxW{select[slot][link]}} & LinkIdxW'(link);
+        chosen_stub[slot] |= {StubW{select[slot][link]}} & aligned.row[link].stub;
+      end
+    end
+  end
+
+  // The angle leaves the table decode late in the cycle, so it takes its own AND-OR through the
+  // slot's one-hot select and meets the stub only in the last mux.
+  always_comb begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      chosen_angle[slot]   = '0;
+      chosen_convert[slot] = 1'b0;
+      for (int link = 0; link < NumLinks; link++) begin
+        chosen_angle[slot] |= {AngleW{select[slot][link]}} & coord.angle[link];
+        chosen_convert[slot] |= select[slot][link] & coord.convert[link];
+      end
+    end
+  end
+
+  // slot format, an empty slot stays all zero
+  always_comb begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      frame_d[slot].valid = filled[slot];
+      frame_d[slot].link  = chosen_link[slot];
+      if (chosen_convert[slot]) begin
+        frame_d[slot].stub = stub_converted(chosen_stub[slot], chosen_angle[slot]);
+      end else begin
+        frame_d[slot].stub = stub_raw(chosen_stub[slot]) & {StubW{filled[slot]}};
       end
     end
   end

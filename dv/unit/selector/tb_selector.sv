@@ -13,11 +13,13 @@ module tb_selector;
   logic frame_strobe;
 
   sey_aligned_if injected ();
+  sey_coord_if coord ();
 
   sey_selector dut (
       .clk_i   (clk),
       .rst_ni  (rst_n),
       .aligned (injected),
+      .coord   (coord),
       .frame_o (frame),
       .strobe_o(frame_strobe)
   );
@@ -32,9 +34,19 @@ module tb_selector;
   int cycle;
   int strobe_cycles[$];
   slot_t [NumSlots-1:0] expected_frames[$];
+  logic [NumLinks-1:0] convert_mask;
+  logic [NumLinks-1:0][AngleW-1:0] angles;
+
+  // A converted slot carries {0, BC0, quality, angle, payload 13:0} and a raw slot the stub with
+  // bit 31 set.
+  function automatic stub_t slot_stub(stub_t stub, logic [AngleW-1:0] angle, logic convert);
+    if (convert) return {1'b0, stub[30], stub[26:23], angle, stub[13:0]};
+    return {1'b1, stub[30:0]};
+  endfunction
 
   // reference: repeated choice of the best remaining valid word, scanning links upwards
-  function automatic slot_t [NumSlots-1:0] reference_frame(aligned_row_t row);
+  function automatic slot_t [NumSlots-1:0] reference_frame(
+      aligned_row_t row, logic [NumLinks-1:0][AngleW-1:0] angle, logic [NumLinks-1:0] convert);
     slot_t [NumSlots-1:0] result;
     logic  [NumLinks-1:0] taken;
     result = '0;
@@ -53,7 +65,7 @@ module tb_selector;
         taken[best] = 1'b1;
         result[slot].valid = 1'b1;
         result[slot].link = 4'(best);
-        result[slot].stub = row[best].stub;
+        result[slot].stub = slot_stub(row[best].stub, angle[best], convert[best]);
       end
     end
     return result;
@@ -83,15 +95,25 @@ module tb_selector;
     end
   endtask
 
+  // Angles change in every cycle and are valid only with the row strobe, as the tables give them.
+  task automatic scramble_angles();
+    for (int link = 0; link < NumLinks; link++) coord.angle[link] <= AngleW'($urandom());
+    coord.convert <= NumLinks'($urandom());
+  endtask
+
   // one crossing of two or, rarely, three cycles; the row is held until the next strobe
   task automatic send_row(aligned_row_t row, int cycles = 2);
+    for (int link = 0; link < NumLinks; link++) angles[link] = AngleW'($urandom());
     injected.row <= row;
     injected.strobe <= 1'b1;
     injected.bx <= 12'(cycle);
     injected.discontinuity <= 1'b0;
-    expected_frames.push_back(reference_frame(row));
+    coord.angle <= angles;
+    coord.convert <= convert_mask;
+    expected_frames.push_back(reference_frame(row, angles, convert_mask));
     @(posedge clk);
     injected.strobe <= 1'b0;
+    scramble_angles();
     repeat (cycles - 1) @(posedge clk);
   endtask
 
@@ -138,6 +160,9 @@ module tb_selector;
     injected.strobe = 1'b0;
     injected.bx = '0;
     injected.discontinuity = 1'b0;
+    coord.angle = '0;
+    coord.convert = '0;
+    convert_mask = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -228,8 +253,31 @@ module tb_selector;
     for (int link = 0; link < NumLinks; link++) row[link] = make_word(StatusValid, link);
     send_row(row);
 
+    // conversion on every link, on none and on some, with every status
+    for (int trial = 0; trial < 60; trial++) begin
+      convert_mask = (trial % 3 == 0) ? '1 : (trial % 3 == 1) ? '0 : NumLinks'($urandom());
+      for (int link = 0; link < NumLinks; link++) begin
+        row[link] = make_word(status_e'($urandom_range(3)), $urandom_range(15));
+      end
+      send_row(row);
+    end
+
+    // bit 31 clear in raw words, and a converted row with nothing valid
+    convert_mask = 16'h00FF;
+    for (int trial = 0; trial < 20; trial++) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        row[link] = make_word(StatusValid, $urandom_range(15));
+        row[link].stub[31] = 1'b0;
+      end
+      send_row(row);
+    end
+    convert_mask = '1;
+    for (int link = 0; link < NumLinks; link++) row[link] = make_word(StatusEmpty, 15);
+    send_row(row);
+
     // random rows
     for (int trial = 0; trial < RandomRows; trial++) begin
+      convert_mask = (trial % 4 == 0) ? '0 : NumLinks'($urandom());
       for (int link = 0; link < NumLinks; link++) begin
         automatic int pick = $urandom_range(9);
         row[link] = make_word(
