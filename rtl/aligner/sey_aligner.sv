@@ -9,6 +9,7 @@ module sey_aligner
            sey_cfg_if.unit           cfg,
            sey_rx_if.aligner         rx,
            sey_aligned_if.src        aligned,
+           sey_coord_if.aligner      coord,
            sey_inject_if.dst         inject,
            sey_align_stat_if.aligner stat,
     output logic                     ecc_single_o,
@@ -231,6 +232,7 @@ module sey_aligner
         .err_in_span_i    (err_in_span_q),
         .counter_clear_i  (stat.counter_clear[link] | {AlignCountersPerLink{cfg.clear_counters}}),
         .word_o           (aligned.row[link]),
+        .position_o       (coord.position[link]),
         .state_o          (lane_state[link]),
         .delay_o          (stat.delay[link]),
         .arrival_o        (lane_arrival[link]),
@@ -475,6 +477,9 @@ module sey_aligner
     end
   end
 
+  // the tables take the positions at the edge that loads the row
+  assign coord.load = tick;
+
   assign aligned.strobe = strobe;
   assign aligned.bx = bx_q;
   assign aligned.discontinuity = strobe & pulse_q.discontinuity;
@@ -507,6 +512,7 @@ module sey_aligner
   for (genvar link = Links; link < NumLinks; link++) begin : g_unused
     assign aligned.row[link]         = '{status: StatusMasked, stub: '0};
     assign aligned.out_of_sync[link] = 1'b0;
+    assign coord.position[link]      = '0;
     assign stat.delay[link]          = '0;
     assign stat.arrival[link]        = '0;
     assign stat.link_state[link]     = '0;

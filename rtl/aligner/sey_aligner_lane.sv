@@ -30,6 +30,7 @@ module sey_aligner_lane
     input  logic          [                     7:0]               err_in_span_i,
     input  logic          [AlignCountersPerLink-1:0]               counter_clear_i,
     output aligned_word_t                                          word_o,
+    output logic          [       StubPositionW-1:0]               position_o,
     output logic          [                     1:0]               state_o,
     output logic          [              DelayW-1:0]               delay_o,
     output logic          [                 BxW-1:0]               arrival_o,
@@ -430,6 +431,7 @@ module sey_aligner_lane
   // aligned word, or the pattern word that replaces it
   aligned_word_t word_q;
   aligned_word_t word_next;
+  aligned_word_t word_d;
 
   always_comb begin
     word_next.stub = delayed.stub;
@@ -444,11 +446,13 @@ module sey_aligner_lane
     end
   end
 
+  assign word_d = inject_i ? inject_word_i : word_next;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       word_q <= '{status: StatusMasked, stub: '0};
     end else if (tick_i) begin
-      word_q <= inject_i ? inject_word_i : word_next;
+      word_q <= word_d;
     end
   end
 
@@ -490,6 +494,7 @@ module sey_aligner_lane
 
   // outputs
   assign word_o = word_q;
+  assign position_o = stub_position(word_d.stub);
   assign state_o = current.state;
   assign delay_o = total_delay;
   assign arrival_o = current.arrival;

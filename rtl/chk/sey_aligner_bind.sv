@@ -6,6 +6,8 @@ bind sey_aligner sey_aligner_chk u_aligner_chk (
     .strobe_i       (aligned.strobe),
     .discontinuity_i(aligned.discontinuity),
     .row_i          (aligned.row),
+    .load_i         (coord.load),
+    .position_i     (coord.position),
     .restart_req_i  (rx.restart_req),
     .state_i        (stat.state),
     .reference_i    (stat.reference_arrival),

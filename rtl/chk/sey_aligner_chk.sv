@@ -1,20 +1,22 @@
 module sey_aligner_chk
   import sey_pkg::*;
 (
-    input logic                                         clk_i,
-    input logic                                         rst_ni,
-    input logic                                         tick_i,
-    input logic                                         write_i,
-    input logic                                         strobe_i,
-    input logic                                         discontinuity_i,
-    input aligned_row_t                                 row_i,
-    input logic         [     NumLinks-1:0]             restart_req_i,
-    input logic         [              1:0]             state_i,
-    input logic         [          BxW-1:0]             reference_i,
-    input logic         [GlobalOffsetW-1:0]             offset_i,
-    input logic         [GlobalOffsetW-1:0]             cfg_offset_i,
-    input logic         [     NumLinks-1:0][       1:0] link_state_i,
-    input logic         [     NumLinks-1:0][DelayW-1:0] delay_i
+    input logic                                                clk_i,
+    input logic                                                rst_ni,
+    input logic                                                tick_i,
+    input logic                                                write_i,
+    input logic                                                strobe_i,
+    input logic                                                discontinuity_i,
+    input aligned_row_t                                        row_i,
+    input logic                                                load_i,
+    input logic         [     NumLinks-1:0][StubPositionW-1:0] position_i,
+    input logic         [     NumLinks-1:0]                    restart_req_i,
+    input logic         [              1:0]                    state_i,
+    input logic         [          BxW-1:0]                    reference_i,
+    input logic         [GlobalOffsetW-1:0]                    offset_i,
+    input logic         [GlobalOffsetW-1:0]                    cfg_offset_i,
+    input logic         [     NumLinks-1:0][              1:0] link_state_i,
+    input logic         [     NumLinks-1:0][       DelayW-1:0] delay_i
 );
 
   localparam logic [1:0] StateRunning = 2'd2;
@@ -84,7 +86,18 @@ module sey_aligner_chk
       reference_i
   ));
 
+  // the tables load with the row register
+  table_load_with_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_i == tick_i);
+
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
+    // position field of payload bits 21:14, stub bits 22:16 and 14
+    table_position_of_row :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        load_i |=> {row_i[link].stub[22:16], row_i[link].stub[14]} == $past(
+        position_i[link]
+    ));
+
     masked_zero_stub :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         row_i[link].status == StatusMasked |-> row_i[link].stub == '0);

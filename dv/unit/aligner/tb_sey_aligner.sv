@@ -83,6 +83,7 @@ module tb_sey_aligner;
   sey_rx_if rx ();
   sey_aligned_if aligned ();
   sey_inject_if inject ();
+  sey_coord_if coord ();
   sey_align_stat_if stat ();
 
   logic ecc_single;
@@ -100,6 +101,7 @@ module tb_sey_aligner;
       .cfg           (cfg),
       .rx            (rx),
       .aligned       (aligned),
+      .coord         (coord),
       .inject        (inject),
       .stat          (stat),
       .ecc_single_o  (ecc_single),

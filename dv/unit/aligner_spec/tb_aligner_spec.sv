@@ -63,6 +63,7 @@ module tb_aligner_spec;
   sey_rx_if rx ();
   sey_aligned_if aligned ();
   sey_inject_if pattern ();
+  sey_coord_if coord ();
   sey_align_stat_if stat ();
 
   logic ecc_single;
@@ -80,6 +81,7 @@ module tb_aligner_spec;
       .cfg           (cfg),
       .rx            (rx),
       .aligned       (aligned),
+      .coord         (coord),
       .inject        (pattern),
       .stat          (stat),
       .ecc_single_o  (ecc_single),
