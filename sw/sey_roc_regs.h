@@ -43,6 +43,10 @@
 #define SEY_REG_SPY_STATUS 0x2Du
 #define SEY_REG_SPY_ADDR 0x2Eu
 #define SEY_REG_SPY_DATA 0x2Fu
+#define SEY_REG_COORD_ENABLE 0x30u
+#define SEY_REG_COORD_ADDR 0x31u
+#define SEY_REG_COORD_DATA 0x32u
+#define SEY_REG_COORD_STATUS 0x33u
 #define SEY_REG_LINK_STATUS_BASE 0x40u
 #define SEY_REG_LINK_LATCHED_BASE 0x50u
 #define SEY_REG_LINK_STATUS(n) (SEY_REG_LINK_STATUS_BASE + ((n) & 0xFu))
@@ -87,6 +91,10 @@
 #define SEY_SPY_STATUS_RESET 0x00000000u
 #define SEY_SPY_ADDR_RESET 0x00000000u
 #define SEY_SPY_DATA_RESET 0x00000000u
+#define SEY_COORD_ENABLE_RESET 0x00000000u
+#define SEY_COORD_ADDR_RESET 0x00000000u
+#define SEY_COORD_DATA_RESET 0x00000000u
+#define SEY_COORD_STATUS_RESET 0x00000000u
 #define SEY_LINK_STATUS_RESET 0x00000000u
 #define SEY_LINK_LATCHED_RESET 0x00000000u
 
@@ -251,6 +259,29 @@
 #define SEY_SPY_AUTO_INCREMENT (1u << 31)
 #define SEY_SPY_DEPTH 64u
 
+/* COORD_ENABLE: one bit per link, as SEY_LINK_BIT, conversion on for that link */
+
+/* COORD_ADDR, the table field takes the carry of the auto-increment */
+#define SEY_COORD_ENTRY_SHIFT 0
+#define SEY_COORD_ENTRY_MASK 0x000000FFu
+#define SEY_COORD_TABLE_SHIFT 8
+#define SEY_COORD_TABLE_MASK 0x00000F00u
+#define SEY_COORD_READ_ERROR (1u << 30)
+#define SEY_COORD_AUTO_INCREMENT (1u << 31)
+#define SEY_COORD_DEPTH 256u
+
+/* COORD_DATA */
+#define SEY_COORD_ANGLE_SHIFT 0
+#define SEY_COORD_ANGLE_MASK 0x00000FFFu
+#define SEY_COORD_ANGLE_RESERVED 0x00000FFFu
+
+/* COORD_STATUS, bit 31 written as 1 clears the latch */
+#define SEY_COORD_STATUS_ENTRY_SHIFT 0
+#define SEY_COORD_STATUS_ENTRY_MASK 0x000000FFu
+#define SEY_COORD_STATUS_TABLE_SHIFT 8
+#define SEY_COORD_STATUS_TABLE_MASK 0x00000F00u
+#define SEY_COORD_STATUS_LATCHED (1u << 31)
+
 /* LINK_STATUS n */
 #define SEY_LINK_DELAY_SHIFT 0
 #define SEY_LINK_DELAY_MASK 0x0000007Fu
@@ -273,7 +304,7 @@
 #define SEY_LATCHED_MASK 0x0000003Fu
 
 /* counter index space behind COUNTER_SELECT */
-/* indices 194 to 199 and from 232 up read 0 */
+/* indices 196 to 199 and from 232 up read 0 */
 #define SEY_NUM_COUNTERS 232u
 #define SEY_RX_COUNTERS_PER_LINK 6u
 #define SEY_CNT_RX_LOSS_OF_SIGNAL 0u
@@ -293,7 +324,7 @@
 #define SEY_CNT_ALIGN(n, k) (SEY_CNT_ALIGN_BASE + SEY_ALIGN_COUNTERS_PER_LINK * (n) + (k))
 
 #define SEY_CNT_MON_BASE 160u
-#define SEY_NUM_MON_EVENTS 34u
+#define SEY_NUM_MON_EVENTS 36u
 #define SEY_MON_SEU 0u
 #define SEY_MON_ECC_CORRECTED(m) (1u + 2u * (m))
 #define SEY_MON_ECC_UNCORRECTABLE(m) (2u + 2u * (m))
@@ -325,6 +356,9 @@
 #define SEY_MON_OUT_OF_RANGE 31u
 #define SEY_MON_PRBS_ERROR 32u
 #define SEY_MON_PRBS_LOCK_LOSS 33u
+/* ECC events of the coordinate tables, which lie outside SEY_MON_ECC_CORRECTED(m) */
+#define SEY_MON_COORD_CORRECTED 34u
+#define SEY_MON_COORD_UNCORRECTABLE 35u
 #define SEY_CNT_MON(e) (SEY_CNT_MON_BASE + (e))
 
 #define SEY_CNT_PRBS_ERROR_BASE 200u

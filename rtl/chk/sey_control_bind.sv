@@ -25,6 +25,7 @@ bind sey_regfile sey_regfile_chk #(
           align_timeout_q,
           guard_q,
           prbs_enable_q,
+          coord_enable_q,
           spy_control_q,
           irq_mask_q,
           counter_select_q
@@ -52,6 +53,7 @@ bind sey_regfile sey_regfile_chk #(
       align_timeout_q,
       guard_q,
       prbs_enable_q,
+      coord_enable_q,
       spy_control_q,
       irq_mask_q,
       counter_select_q
@@ -98,4 +100,17 @@ bind sey_monitor sey_monitor_chk u_monitor_chk (
     .alarm_clear_i  (mon.alarm_clear),
     .irq_mask_i     (mon.irq_mask),
     .irq_i          (irq_o)
+);
+
+bind sey_coord_port sey_coord_port_chk u_coord_port_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .addr_write_i (addr_write_i),
+    .data_write_i (data_write_i),
+    .req_i        (access.req),
+    .we_i         (access.we),
+    .table_index_i(access.table_index),
+    .entry_i      (access.entry),
+    .wdata_i      (access.wdata),
+    .ack_i        (access.ack)
 );

@@ -22,8 +22,14 @@ module sey_monitor_chk
     events = '0;
     case (alarm)
       0: events[0] = 1'b1;
-      1: for (int memory = 0; memory < Memories; memory++) events[1+2*memory] = 1'b1;
-      2: for (int memory = 0; memory < Memories; memory++) events[2+2*memory] = 1'b1;
+      1: begin
+        for (int memory = 0; memory < Memories; memory++) events[1+2*memory] = 1'b1;
+        events[34] = 1'b1;
+      end
+      2: begin
+        for (int memory = 0; memory < Memories; memory++) events[2+2*memory] = 1'b1;
+        events[35] = 1'b1;
+      end
       3: events[21] = 1'b1;
       4: {events[20], events[30]} = 2'b11;
       5: events[22] = 1'b1;

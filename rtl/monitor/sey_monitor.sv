@@ -49,6 +49,8 @@ module sey_monitor
       ecc_corrected |= event_hit[MonEccBase+2*memory];
       ecc_uncorrectable |= event_hit[MonEccBase+2*memory+1];
     end
+    ecc_corrected |= event_hit[MonCoordCorrected];
+    ecc_uncorrectable |= event_hit[MonCoordUncorrectable];
 
     source = '0;
     source[AlarmSeu] = event_hit[MonSeu];

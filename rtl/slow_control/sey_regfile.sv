@@ -45,6 +45,12 @@ module sey_regfile
     output logic                                                       spy_addr_write_o,
     input  logic              [       RegW-1:0]                        spy_addr_i,
     input  logic              [       RegW-1:0]                        spy_data_i,
+    output logic                                                       coord_addr_write_o,
+    output logic                                                       coord_data_write_o,
+    output logic                                                       coord_status_clear_o,
+    input  logic              [       RegW-1:0]                        coord_addr_i,
+    input  logic              [       RegW-1:0]                        coord_data_i,
+    input  logic              [       RegW-1:0]                        coord_status_i,
     output logic                                                       seu_o
 );
 
@@ -82,7 +88,8 @@ module sey_regfile
   localparam logic [SpyControlW-1:0] SpyControlMask = 14'h3F7F;
   localparam int CommandW = CmdBitSpyTrigger + 1;
   localparam int ShadowStatusW = 2;
-  localparam int NumVoters = 18;
+  localparam int CoordStatusClearBit = 31;
+  localparam int NumVoters = 19;
   localparam int LatchedW = NumLinks * RxCountersPerLink;
   localparam int LatchedIndexW = $clog2(LatchedW);
 
@@ -109,6 +116,7 @@ module sey_regfile
     logic [LinkIdxW-1:0]          latched_link;
     logic [RxCountersPerLink-1:0] latched_bits;
     logic [AlarmW-1:0]            alarm_clear;
+    logic                         coord_status_clear;
   } pulse_t;
 
   typedef struct packed {
@@ -153,6 +161,7 @@ module sey_regfile
   logic [TimeoutW-1:0] align_timeout_q;
   logic [AlignGuardW-1:0] guard_q;
   logic [EnableW-1:0] prbs_enable_q;
+  logic [EnableW-1:0] coord_enable_q;
   logic [SpyControlW-1:0] spy_control_q;
   logic [AlarmW-1:0] irq_mask_q;
   logic [CounterSelW-1:0] counter_select_q;
@@ -173,6 +182,7 @@ module sey_regfile
         (addr inside {[RegPatternAddr : RegCounterClear]}) ||
         (addr inside {[RegPrbsEnable : RegPrbsStatus]}) ||
         (addr inside {[RegSpyControl : RegSpyData]}) ||
+        (addr inside {[RegCoordEnable : RegCoordStatus]}) ||
         is_link_page(addr, RegLinkStatusBase) || is_link_page(addr, RegLinkLatchedBase);
   endfunction
 
@@ -337,6 +347,17 @@ module sey_regfile
   );
 
   sey_tmr_reg #(
+      .Width(EnableW)
+  ) u_coord_enable (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegCoordEnable)),
+      .d_i       (write_data[EnableW-1:0]),
+      .q_o       (coord_enable_q),
+      .mismatch_o(mismatch[18])
+  );
+
+  sey_tmr_reg #(
       .Width(SpyControlW)
   ) u_spy_control (
       .clk_i     (clk_i),
@@ -404,6 +425,9 @@ module sey_regfile
       if (write_addr == RegAlarm) begin
         pulse_d.alarm_clear = write_data[AlarmW-1:0];
       end
+      if (write_addr == RegCoordStatus) begin
+        pulse_d.coord_status_clear = write_data[CoordStatusClearBit];
+      end
       if (is_link_page(write_addr, RegLinkLatchedBase)) begin
         pulse_d.latched_clear = 1'b1;
         pulse_d.latched_link  = write_addr[LinkIdxW-1:0];
@@ -469,6 +493,9 @@ module sey_regfile
   assign pattern_addr_write_o = hit(RegPatternAddr);
   assign pattern_data_write_o = hit(RegPatternData);
   assign spy_addr_write_o = hit(RegSpyAddr);
+  assign coord_addr_write_o = hit(RegCoordAddr);
+  assign coord_data_write_o = hit(RegCoordData);
+  assign coord_status_clear_o = pulse_q.coord_status_clear;
   assign access_wdata_o = write_data;
 
   // configuration to the units, with the out-of-range values mapped
@@ -524,6 +551,7 @@ module sey_regfile
 
     cfg.guard = guard_q;
     cfg.prbs_enable = prbs_enable_q;
+    cfg.coord_enable = coord_enable_q;
     cfg.spy_link = spy_control_q[SpyLinkLo+:LinkIdxW];
     cfg.spy_source = spy_source_e'(spy_control_q[SpySourceLo+:SpySourceW]);
     cfg.spy_pretrigger = spy_control_q[SpyPretriggerLo+:SpyAddrW];
@@ -588,6 +616,10 @@ module sey_regfile
       end
       RegSpyAddr: read_value = spy_addr_i;
       RegSpyData: read_value = spy_data_i;
+      RegCoordEnable: read_value[EnableW-1:0] = coord_enable_q;
+      RegCoordAddr: read_value = coord_addr_i;
+      RegCoordData: read_value = coord_data_i;
+      RegCoordStatus: read_value = coord_status_i;
       default: begin
         if (is_link_page(addr_i, RegLinkStatusBase)) begin
           read_value[DelayW-1:0] = link_delay_i[link_sel];

@@ -12,6 +12,7 @@ module sey_slow_control
            sey_rx_mon_if.ctrl               rx_mon,
            sey_align_stat_if.ctrl           align_stat,
            sey_pattern_access_if.ctrl       pattern_access,
+           sey_coord_access_if.ctrl         coord_access,
            sey_prbs_if.ctrl                 prbs,
            sey_spy_if.ctrl                  spy,
            sey_mon_if.ctrl                  mon,
@@ -39,6 +40,12 @@ module sey_slow_control
   logic [RegW-1:0] pattern_data_reg;
 
   logic spy_addr_write;
+  logic coord_addr_write;
+  logic coord_data_write;
+  logic coord_status_clear;
+  logic [RegW-1:0] coord_addr_reg;
+  logic [RegW-1:0] coord_data_reg;
+  logic [RegW-1:0] coord_status_reg;
   logic [RegW-1:0] spy_addr_reg;
   logic [RegW-1:0] spy_data_reg;
 
@@ -46,6 +53,7 @@ module sey_slow_control
   logic regfile_seu;
   logic pattern_seu;
   logic spy_seu;
+  logic coord_seu;
   logic seu_q;
 
   sey_i2c_target u_target (
@@ -109,6 +117,12 @@ module sey_slow_control
       .spy_addr_write_o     (spy_addr_write),
       .spy_addr_i           (spy_addr_reg),
       .spy_data_i           (spy_data_reg),
+      .coord_addr_write_o   (coord_addr_write),
+      .coord_data_write_o   (coord_data_write),
+      .coord_status_clear_o (coord_status_clear),
+      .coord_addr_i         (coord_addr_reg),
+      .coord_data_i         (coord_data_reg),
+      .coord_status_i       (coord_status_reg),
       .seu_o                (regfile_seu)
   );
 
@@ -157,11 +171,26 @@ module sey_slow_control
       .seu_o       (spy_seu)
   );
 
+  sey_coord_port u_coord_port (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .addr_write_i  (coord_addr_write),
+      .data_write_i  (coord_data_write),
+      .data_read_i   (reg_read && reg_addr == RegCoordData),
+      .status_clear_i(coord_status_clear),
+      .wdata_i       (access_wdata),
+      .addr_reg_o    (coord_addr_reg),
+      .data_reg_o    (coord_data_reg),
+      .status_reg_o  (coord_status_reg),
+      .access        (coord_access),
+      .seu_o         (coord_seu)
+  );
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       seu_q <= 1'b0;
     end else begin
-      seu_q <= target_seu | regfile_seu | pattern_seu | spy_seu;
+      seu_q <= target_seu | regfile_seu | pattern_seu | spy_seu | coord_seu;
     end
   end
 

@@ -5,4 +5,5 @@ rtl/slow_control/sey_regfile.sv
 rtl/slow_control/sey_counter_port.sv
 rtl/slow_control/sey_pattern_port.sv
 rtl/slow_control/sey_spy_port.sv
+rtl/slow_control/sey_coord_port.sv
 rtl/slow_control/sey_slow_control.sv

@@ -23,6 +23,7 @@ module sey_cfg_pack
   assign cfg_o.align_timeout         = cfg.align_timeout;
   assign cfg_o.guard                 = cfg.guard;
   assign cfg_o.prbs_enable           = cfg.prbs_enable;
+  assign cfg_o.coord_enable          = cfg.coord_enable;
   assign cfg_o.spy_link              = cfg.spy_link;
   assign cfg_o.spy_source            = cfg.spy_source;
   assign cfg_o.spy_pretrigger        = cfg.spy_pretrigger;

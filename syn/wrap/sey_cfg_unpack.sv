@@ -23,6 +23,7 @@ module sey_cfg_unpack
   assign cfg.align_timeout         = cfg_i.align_timeout;
   assign cfg.guard                 = cfg_i.guard;
   assign cfg.prbs_enable           = cfg_i.prbs_enable;
+  assign cfg.coord_enable          = cfg_i.coord_enable;
   assign cfg.spy_link              = cfg_i.spy_link;
   assign cfg.spy_source            = cfg_i.spy_source;
   assign cfg.spy_pretrigger        = cfg_i.spy_pretrigger;

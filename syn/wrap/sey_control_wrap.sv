@@ -41,6 +41,19 @@ module sey_control_wrap
     input logic pattern_ack_i,
     input stub_t pattern_rdata_i,
     input logic pattern_rdata_error_i,
+    // coordinate table access
+    output logic coord_req_o,
+    output logic coord_we_o,
+    output logic [LinkIdxW-1:0] coord_table_o,
+    output logic [CoordAddrW-1:0] coord_entry_o,
+    output logic [AngleW-1:0] coord_wdata_o,
+    input logic coord_ack_i,
+    input logic [AngleW-1:0] coord_rdata_i,
+    input logic coord_rdata_error_i,
+    output logic coord_status_clear_o,
+    input logic coord_status_latched_i,
+    input logic [LinkIdxW-1:0] coord_status_table_i,
+    input logic [CoordAddrW-1:0] coord_status_entry_i,
     // PRBS checkers
     input logic [NumLinks-1:0] prbs_locked_i,
     input logic [NumLinks-1:0][CounterW-1:0] prbs_error_count_i,
@@ -73,6 +86,7 @@ module sey_control_wrap
   sey_rx_mon_if rx_mon ();
   sey_align_stat_if align_stat ();
   sey_pattern_access_if pattern_access ();
+  sey_coord_access_if coord_access ();
   sey_prbs_if prbs ();
   sey_spy_if spy ();
   sey_mon_if mon ();
@@ -125,6 +139,19 @@ module sey_control_wrap
   assign pattern_access.rdata         = pattern_rdata_i;
   assign pattern_access.rdata_error   = pattern_rdata_error_i;
 
+  assign coord_req_o                  = coord_access.req;
+  assign coord_we_o                   = coord_access.we;
+  assign coord_table_o                = coord_access.table_index;
+  assign coord_entry_o                = coord_access.entry;
+  assign coord_wdata_o                = coord_access.wdata;
+  assign coord_access.ack             = coord_ack_i;
+  assign coord_access.rdata           = coord_rdata_i;
+  assign coord_access.rdata_error     = coord_rdata_error_i;
+  assign coord_status_clear_o         = coord_access.status_clear;
+  assign coord_access.status_latched  = coord_status_latched_i;
+  assign coord_access.status_table    = coord_status_table_i;
+  assign coord_access.status_entry    = coord_status_entry_i;
+
   assign prbs.locked                  = prbs_locked_i;
   assign prbs.error_count             = prbs_error_count_i;
   assign prbs.lock_loss_count         = prbs_lock_loss_count_i;
@@ -162,6 +189,7 @@ module sey_control_wrap
       .rx_mon        (rx_mon),
       .align_stat    (align_stat),
       .pattern_access(pattern_access),
+      .coord_access  (coord_access),
       .prbs          (prbs),
       .spy           (spy),
       .mon           (mon),

@@ -21,6 +21,7 @@ package sey_wrap_pkg;
     logic [15:0]              align_timeout;
     logic [AlignGuardW-1:0]   guard;
     logic [NumLinks-1:0]      prbs_enable;
+    logic [NumLinks-1:0]      coord_enable;
     logic [LinkIdxW-1:0]      spy_link;
     spy_source_e              spy_source;
     logic [SpyAddrW-1:0]      spy_pretrigger;

@@ -58,6 +58,11 @@ static const struct reg_entry reg_table[] = {
     {SEY_REG_SPY_STATUS, KIND_RO, SEY_SPY_STATUS_RESET, 0},
     {SEY_REG_SPY_ADDR, KIND_RW, SEY_SPY_ADDR_RESET, SEY_SPY_WORD_MASK | SEY_SPY_AUTO_INCREMENT},
     {SEY_REG_SPY_DATA, KIND_RO, SEY_SPY_DATA_RESET, 0},
+    {SEY_REG_COORD_ENABLE, KIND_RW, SEY_COORD_ENABLE_RESET, SEY_LINK_BITS_MASK},
+    {SEY_REG_COORD_ADDR, KIND_RW, SEY_COORD_ADDR_RESET,
+     SEY_COORD_ENTRY_MASK | SEY_COORD_TABLE_MASK | SEY_COORD_AUTO_INCREMENT},
+    {SEY_REG_COORD_DATA, KIND_RW, SEY_COORD_DATA_RESET, SEY_COORD_ANGLE_MASK},
+    {SEY_REG_COORD_STATUS, KIND_RO, SEY_COORD_STATUS_RESET, 0},
 };
 
 static const struct reg_entry *find(uint32_t addr) {
@@ -190,6 +195,21 @@ unsigned sey_align_guard(unsigned value) {
   return (value & SEY_ALIGN_GUARD_MASK) >> SEY_ALIGN_GUARD_SHIFT;
 }
 
+unsigned sey_pack_coord_addr(unsigned table, unsigned entry, unsigned auto_increment) {
+  return ((entry << SEY_COORD_ENTRY_SHIFT) & SEY_COORD_ENTRY_MASK) |
+         ((table << SEY_COORD_TABLE_SHIFT) & SEY_COORD_TABLE_MASK) |
+         (auto_increment ? SEY_COORD_AUTO_INCREMENT : 0u);
+}
+
+unsigned sey_pack_coord_status(unsigned latched, unsigned table, unsigned entry) {
+  if (!latched) return 0u;
+  return SEY_COORD_STATUS_LATCHED |
+         ((entry << SEY_COORD_STATUS_ENTRY_SHIFT) & SEY_COORD_STATUS_ENTRY_MASK) |
+         ((table << SEY_COORD_STATUS_TABLE_SHIFT) & SEY_COORD_STATUS_TABLE_MASK);
+}
+
+unsigned sey_coord_read_error(void) { return SEY_COORD_READ_ERROR; }
+
 unsigned sey_pack_pattern_addr(unsigned link, unsigned word, unsigned auto_increment) {
   return ((word << SEY_PATTERN_WORD_SHIFT) & SEY_PATTERN_WORD_MASK) |
          ((link << SEY_PATTERN_LINK_SHIFT) & SEY_PATTERN_LINK_MASK) |
@@ -238,6 +258,8 @@ unsigned sey_alarm_for_event(int event) {
     case SEY_MON_OUT_OF_RANGE: return SEY_ALARM_OUT_OF_RANGE;
     case SEY_MON_PRBS_ERROR: return SEY_ALARM_PRBS;
     case SEY_MON_PRBS_LOCK_LOSS: return SEY_ALARM_PRBS;
+    case SEY_MON_COORD_CORRECTED: return SEY_ALARM_ECC_CORRECTED;
+    case SEY_MON_COORD_UNCORRECTABLE: return SEY_ALARM_ECC_UNCORRECTABLE;
     default: return 0u;
   }
 }

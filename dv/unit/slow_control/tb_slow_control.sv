@@ -41,6 +41,17 @@ module tb_slow_control;
     input int unsigned word,
     input int unsigned auto_increment
   );
+  import "DPI-C" function int unsigned sey_pack_coord_addr(
+    input int unsigned table_index,
+    input int unsigned entry,
+    input int unsigned auto_increment
+  );
+  import "DPI-C" function int unsigned sey_pack_coord_status(
+    input int unsigned latched,
+    input int unsigned table_index,
+    input int unsigned entry
+  );
+  import "DPI-C" function int unsigned sey_coord_read_error();
   import "DPI-C" function int sey_counter_rx(
     input int link,
     input int kind
@@ -122,6 +133,7 @@ module tb_slow_control;
   sey_rx_mon_if rx_mon ();
   sey_align_stat_if align_stat ();
   sey_pattern_access_if pattern_access ();
+  sey_coord_access_if coord_access ();
   sey_prbs_if prbs ();
   sey_spy_if spy ();
   sey_mon_if mon ();
@@ -142,6 +154,7 @@ module tb_slow_control;
       .rx_mon        (rx_mon),
       .align_stat    (align_stat),
       .pattern_access(pattern_access),
+      .coord_access  (coord_access),
       .prbs          (prbs),
       .spy           (spy),
       .mon           (mon),
@@ -262,6 +275,59 @@ module tb_slow_control;
         pattern_wait <= pattern_wait - 1;
       end
     end
+  end
+
+  // coordinate table stand-in, acknowledges after a random wait, with a double error flag per
+  // entry for the read-back and a status latch that the clear pulse empties
+  logic [AngleW-1:0] coord_memory[NumLinks][CoordDepth];
+  bit coord_memory_error[NumLinks][CoordDepth];
+  int coord_wait;
+  int coord_clears;
+  int unsigned coord_clear_crossing;
+  bit coord_clear_phase;
+  bit coord_request_phase;
+  logic coord_request_q;
+
+  initial begin
+    coord_access.ack = 1'b0;
+    coord_access.rdata = '0;
+    coord_access.rdata_error = 1'b0;
+    coord_access.status_latched = 1'b0;
+    coord_access.status_table = '0;
+    coord_access.status_entry = '0;
+    coord_wait = 0;
+    coord_clears = 0;
+    coord_request_q = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    coord_access.ack <= 1'b0;
+    if (coord_access.req && !coord_access.ack) begin
+      if (coord_wait == 0) begin
+        coord_access.ack <= 1'b1;
+        if (coord_access.we) begin
+          coord_memory[coord_access.table_index][coord_access.entry] <= coord_access.wdata;
+        end else begin
+          coord_access.rdata <= coord_memory[coord_access.table_index][coord_access.entry];
+          coord_access.rdata_error <=
+              coord_memory_error[coord_access.table_index][coord_access.entry];
+        end
+        coord_wait <= $urandom_range(0, 3);
+      end else begin
+        coord_wait <= coord_wait - 1;
+      end
+    end
+    if (coord_access.status_clear) coord_access.status_latched <= 1'b0;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && coord_access.status_clear) begin
+      coord_clears++;
+      coord_clear_crossing = crossing;
+      coord_clear_phase = phase_q;
+    end
+    if (rst_n && coord_access.req && !coord_request_q) coord_request_phase = phase_q;
+    coord_request_q = rst_n && coord_access.req && !coord_access.ack;
   end
 
   // spy RAM stand-in: answers not ready at once while the capture runs, and
@@ -406,6 +472,9 @@ module tb_slow_control;
     align_stat.delay = '0;
     align_stat.link_state = '0;
     align_stat.arrival = '0;
+    coord_access.status_latched = 1'b0;
+    coord_access.status_table = '0;
+    coord_access.status_entry = '0;
     status.bx = '0;
     status.evt = '0;
     status.in_use = '0;
@@ -524,6 +593,7 @@ module tb_slow_control;
       8'h0E: check(32'(cfg.guard) == sey_align_guard(value), {what, ": guard"});
       8'h19: check(32'(mon.irq_mask) == (value & sey_alarm_mask()), {what, ": irq_mask"});
       8'h28: check(cfg.prbs_enable == value[15:0], {what, ": prbs_enable"});
+      8'h30: check(cfg.coord_enable == value[15:0], {what, ": coord_enable"});
       8'h2C: begin
         check(32'(cfg.spy_link) == sey_spy_link(value), {what, ": spy_link"});
         check(32'(cfg.spy_source) == sey_spy_source(value), {what, ": spy_source"});
@@ -555,21 +625,22 @@ module tb_slow_control;
 
   // every mapped address, in the order of the map
   function automatic bit is_plain_rw(input int addr);
-    return sey_reg_kind(addr) == KindRw && !(addr inside {32'h20, 32'h21, 32'h2E});
+    return sey_reg_kind(addr) == KindRw && !(addr inside {32'h20, 32'h21, 32'h2E, 32'h31, 32'h32});
   endfunction
 
   task automatic test_reset_values(input string what);
     words_t words;
     bit ok;
-    int ranges[6][2] = '{
+    int ranges[7][2] = '{
         '{8'h00, 8'h0E},
         '{8'h10, 8'h1A},
         '{8'h20, 8'h24},
         '{8'h28, 8'h29},
         '{8'h2C, 8'h2F},
+        '{8'h30, 8'h33},
         '{8'h40, 8'h4F}
     };
-    for (int range = 0; range < 6; range++) begin
+    for (int range = 0; range < 7; range++) begin
       int first = ranges[range][0];
       int count = ranges[range][1] - ranges[range][0] + 1;
       master.read_words(8'(first), count, words, ok);
@@ -596,7 +667,7 @@ module tb_slow_control;
 
   task automatic test_read_write(input string what);
     word_t value;
-    for (int addr = 0; addr < 8'h30; addr++) begin
+    for (int addr = 0; addr < 8'h34; addr++) begin
       if (is_plain_rw(addr)) begin
         value = $urandom();
         if (addr == 8'h0A && value[0]) value[7:0] = 8'd129 + 8'($urandom_range(0, 126));
@@ -734,7 +805,7 @@ module tb_slow_control;
         8'h27,
         8'h2A,
         8'h2B,
-        8'h30,
+        8'h34,
         8'h3F,
         8'h60,
         8'hA5,
@@ -1138,6 +1209,72 @@ module tb_slow_control;
     expect_reg(8'h21, value, {what, ": data register holds the write"});
   endtask
 
+  task automatic test_coord(input string what);
+    word_t values[6];
+    word_t value;
+    int table_index;
+    int entry;
+    int clears;
+    table_index = $urandom_range(0, 14);
+    for (int index = 0; index < 6; index++) values[index] = $urandom();
+
+    // auto-incrementing download that carries from entry 255 into the next table
+    reg_write(8'h31, sey_pack_coord_addr(table_index, 253, 1));
+    check(coord_request_phase == 1'b0, {what, ": address read requested in the first cycle"});
+    for (int index = 0; index < 6; index++) reg_write(8'h32, values[index]);
+    settle();
+    for (int index = 0; index < 6; index++) begin
+      check(coord_memory[table_index+(253+index)/256][(253+index)%256] == values[index][11:0],
+            $sformatf("%s: entry %0d written", what, index));
+    end
+    expect_reg(8'h31, sey_pack_coord_addr(table_index + 1, 3, 1), {
+               what, ": address carried into the next table"});
+    reg_write(8'h31, sey_pack_coord_addr(table_index, 253, 1));
+    for (int index = 0; index < 6; index++) begin
+      expect_reg(8'h32, values[index] & 32'hFFF, $sformatf("%s: entry %0d read", what, index));
+    end
+
+    // the last table wraps to the first
+    reg_write(8'h31, sey_pack_coord_addr(15, 255, 1));
+    reg_write(8'h32, values[0]);
+    settle();
+    check(coord_memory[15][255] == values[0][11:0], {what, ": last entry written"});
+    expect_reg(8'h31, sey_pack_coord_addr(0, 0, 1), {what, ": address wraps to table 0"});
+
+    // a double error read back sets bit 30, a data write clears it
+    entry = $urandom_range(0, 255);
+    coord_memory[table_index][entry] = 12'hA5C;
+    coord_memory_error[table_index][entry] = 1'b1;
+    reg_write(8'h31, sey_pack_coord_addr(table_index, entry, 0));
+    expect_reg(8'h31, sey_pack_coord_addr(table_index, entry, 0) | sey_coord_read_error(), {
+               what, ": double error flagged"});
+    expect_reg(8'h32, 32'hA5C, {what, ": entry returned as stored"});
+    coord_memory_error[table_index][entry] = 1'b0;
+    value = $urandom();
+    reg_write(8'h32, value);
+    check(coord_request_phase == 1'b0, {what, ": write requested in the first cycle"});
+    settle();
+    check(coord_memory[table_index][entry] == value[11:0], {what, ": fixed address write"});
+    expect_reg(8'h31, sey_pack_coord_addr(table_index, entry, 0), {
+               what, ": data write clears the error flag"});
+    expect_reg(8'h32, value & 32'hFFF, {what, ": data register holds the write"});
+
+    // first uncorrectable entry, cleared only by a one in bit 31
+    coord_access.status_table   = 4'(table_index);
+    coord_access.status_entry   = 8'(entry);
+    coord_access.status_latched = 1'b1;
+    expect_reg(8'h33, sey_pack_coord_status(1, table_index, entry), {what, ": status latched"});
+    clears = coord_clears;
+    reg_write(8'h33, 32'h7FFF_FFFF);
+    settle();
+    check(coord_clears == clears, {what, ": zero in bit 31 leaves the status"});
+    reg_write(8'h33, 32'h8000_0000);
+    settle();
+    check(coord_clears == clears + 1 && coord_clear_phase == 1'b0, {
+          what, ": status clear pulsed once in the first cycle of a crossing"});
+    expect_reg(8'h33, sey_pack_coord_status(0, 0, 0), {what, ": status cleared"});
+  endtask
+
   task automatic test_counters(input string what);
     int indices  [18];
     int expected;
@@ -1515,6 +1652,7 @@ module tb_slow_control;
       test_status(name);
       test_prbs(name);
       test_spy(name);
+      test_coord(name);
     end
     test_alarms(name);
     test_spikes(name);
