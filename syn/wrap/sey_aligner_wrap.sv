@@ -17,6 +17,8 @@ module sey_aligner_wrap
     output logic [Links-1:0] restart_req_o,
     output aligned_word_t [Links-1:0] row_o,
     output logic strobe_o,
+    output logic coord_load_o,
+    output logic [Links-1:0][StubPositionW-1:0] coord_position_o,
     output logic [BxW-1:0] bx_o,
     output logic discontinuity_o,
     output logic [Links-1:0] row_out_of_sync_o,
@@ -45,6 +47,7 @@ module sey_aligner_wrap
   sey_cfg_if cfg ();
   sey_rx_if rx ();
   sey_aligned_if aligned ();
+  sey_coord_if coord ();
   sey_inject_if inject ();
   sey_align_stat_if stat ();
 
@@ -69,6 +72,10 @@ module sey_aligner_wrap
       .timing  (timing)
   );
 
+  // the table side of the coordinate interface is tied
+  assign coord.angle   = '0;
+  assign coord.convert = '0;
+
   // the links past Links are left out and idle
   always_comb begin
     rx.word                       = '0;
@@ -87,6 +94,8 @@ module sey_aligner_wrap
 
   assign row_o               = aligned.row[Links-1:0];
   assign strobe_o            = aligned.strobe;
+  assign coord_load_o        = coord.load;
+  assign coord_position_o    = coord.position[Links-1:0];
   assign bx_o                = aligned.bx;
   assign discontinuity_o     = aligned.discontinuity;
   assign row_out_of_sync_o   = aligned.out_of_sync[Links-1:0];
@@ -112,6 +121,7 @@ module sey_aligner_wrap
       .cfg           (cfg),
       .rx            (rx),
       .aligned       (aligned),
+      .coord         (coord),
       .inject        (inject),
       .stat          (stat),
       .ecc_single_o  (ecc_single_o),
