@@ -14,6 +14,8 @@ rtl/if/sey_inject_if.sv
 rtl/if/sey_prbs_if.sv
 rtl/if/sey_spy_if.sv
 rtl/if/sey_timing_if.sv
+rtl/if/sey_coord_if.sv
+rtl/if/sey_coord_access_if.sv
 rtl/prim/sey_secded_enc.sv
 rtl/prim/sey_secded_dec.sv
 rtl/prim/sey_tmr_reg.sv
@@ -50,6 +52,7 @@ rtl/slow_control/sey_regfile.sv
 rtl/slow_control/sey_counter_port.sv
 rtl/slow_control/sey_pattern_port.sv
 rtl/slow_control/sey_spy_port.sv
+rtl/slow_control/sey_coord_port.sv
 rtl/slow_control/sey_slow_control.sv
 rtl/monitor/sey_monitor.sv
 rtl/top/sey_roc_top.sv

@@ -39,6 +39,7 @@ module sey_roc_top
   sey_timing_if latency_timing ();
   sey_timing_if matcher_timing ();
   sey_timing_if control_timing ();
+  sey_timing_if coord_timing ();
   sey_cfg_if cfg ();
   sey_rx_if rx ();
   sey_rx_mon_if rx_mon ();
@@ -48,6 +49,8 @@ module sey_roc_top
   sey_spy_if spy ();
   sey_align_stat_if align_stat ();
   sey_pattern_access_if pattern_access ();
+  sey_coord_if coord ();
+  sey_coord_access_if coord_access ();
   sey_row_if latency_row ();
   sey_ring_if ring ();
   sey_ebuf_if ebuf ();
@@ -130,6 +133,7 @@ module sey_roc_top
   logic latency_timing_seu;
   logic matcher_timing_seu;
   logic control_timing_seu;
+  logic coord_timing_seu;
 
   sey_fast_cmd_copy u_aligner_timing (
       .clk_i (clk_core_i),
@@ -171,12 +175,21 @@ module sey_roc_top
       .seu_o (control_timing_seu)
   );
 
+  sey_fast_cmd_copy u_coord_timing (
+      .clk_i (clk_core_i),
+      .rst_ni(rst_n),
+      .source(timing),
+      .timing(coord_timing),
+      .seu_o (coord_timing_seu)
+  );
+
   // quiet comes from the trigger matcher, and every other copy shows it too
   assign timing.quiet = matcher_timing.quiet;
   assign aligner_timing.quiet = timing.quiet;
   assign pattern_timing.quiet = timing.quiet;
   assign latency_timing.quiet = timing.quiet;
   assign control_timing.quiet = timing.quiet;
+  assign coord_timing.quiet = timing.quiet;
 
   // alignment
   logic align_ecc_single;
@@ -194,6 +207,7 @@ module sey_roc_top
       .cfg           (cfg),
       .rx            (rx),
       .aligned       (aligned),
+      .coord         (coord),
       .inject        (inject),
       .stat          (align_stat),
       .ecc_single_o  (align_ecc_single),
@@ -235,10 +249,28 @@ module sey_roc_top
       .seu_o           (pattern_seu)
   );
 
+  // coordinate tables, read at the row edge and decoded in the cycle the selector ranks the row
+  logic coord_ecc_single;
+  logic coord_ecc_double;
+  logic coord_seu;
+
+  sey_coord_lut u_coord_lut (
+      .clk_i       (clk_core_i),
+      .rst_ni      (rst_n),
+      .timing      (coord_timing),
+      .cfg         (cfg),
+      .coord       (coord),
+      .access      (coord_access),
+      .ecc_single_o(coord_ecc_single),
+      .ecc_double_o(coord_ecc_double),
+      .seu_o       (coord_seu)
+  );
+
   sey_selector u_selector (
       .clk_i   (clk_core_i),
       .rst_ni  (rst_n),
       .aligned (aligned),
+      .coord   (coord),
       .frame_o (trig_frame_o),
       .strobe_o(trig_strobe_o)
   );
@@ -335,6 +367,7 @@ module sey_roc_top
       .rx_mon        (rx_mon),
       .align_stat    (align_stat),
       .pattern_access(pattern_access),
+      .coord_access  (coord_access),
       .prbs          (prbs),
       .spy           (spy),
       .mon           (mon),
@@ -358,10 +391,10 @@ module sey_roc_top
   // monitor events
   always_comb begin
     mon.event_pulse = '0;
-    mon.event_pulse[MonSeu] = |{rx_seu, fcmd_seu, align_seu, pattern_seu, latency_seu,
+    mon.event_pulse[MonSeu] = |{rx_seu, fcmd_seu, align_seu, pattern_seu, coord_seu, latency_seu,
                                 matcher_seu, ebuf_seu, builder_seu, control_seu, rx_timing_seu,
-                                aligner_timing_seu, pattern_timing_seu, latency_timing_seu,
-                                matcher_timing_seu, control_timing_seu};
+                                aligner_timing_seu, pattern_timing_seu, coord_timing_seu,
+                                latency_timing_seu, matcher_timing_seu, control_timing_seu};
     mon.event_pulse[MonEccBase+2*MemDelay] = align_ecc_single;
     mon.event_pulse[MonEccBase+2*MemDelay+1] = align_ecc_double;
     mon.event_pulse[MonEccBase+2*MemPattern] = pattern_ecc_single;
@@ -397,6 +430,8 @@ module sey_roc_top
     mon.event_pulse[MonEccBase+2*MemSpy+1] = spy_ecc_double;
     mon.event_pulse[MonPrbsError] = prbs_error;
     mon.event_pulse[MonPrbsLockLoss] = prbs_lock_loss;
+    mon.event_pulse[MonCoordCorrected] = coord_ecc_single;
+    mon.event_pulse[MonCoordUncorrectable] = coord_ecc_double;
   end
 
 endmodule
