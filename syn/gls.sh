@@ -12,8 +12,8 @@ seed=${SEY_GLS_SEED:-1}
 reset_timeout=${SEY_GLS_RESET_TIMEOUT:-3600}
 smoke_timeout=${SEY_GLS_SMOKE_TIMEOUT:-14400}
 libs=$PDK_ROOT/ihp-sg13g2/libs.ref
-macros=(RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_256x48_c2_bm_bist RM_IHPSG13_1P_256x64_c2_bm_bist
-  RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist)
+macros=(RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_256x32_c2_bm_bist RM_IHPSG13_1P_256x48_c2_bm_bist
+  RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist)
 
 case $what in
   reset | smoke | all) ;;

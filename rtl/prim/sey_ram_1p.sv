@@ -11,7 +11,7 @@ module sey_ram_1p #(
     output logic [        Width-1:0] rdata_o
 );
 
-  localparam int MacroW = (Depth == 256 && Width <= 48) ? 48 : 64;
+  localparam int MacroW = (Depth == 256 && Width <= 32) ? 32 : (Depth == 256 && Width <= 48) ? 48 : 64;
   localparam int Tiles = (Width + MacroW - 1) / MacroW;
   localparam int PaddedW = Tiles * MacroW;
 
@@ -41,6 +41,26 @@ module sey_ram_1p #(
 
     if (Depth == 64) begin : gen_macro
       RM_IHPSG13_1P_64x64_c2_bm_bist u_macro (
+          .A_CLK      (clk_i),
+          .A_MEN      (enable),
+          .A_WEN      (write),
+          .A_REN      (read),
+          .A_ADDR     (addr_i),
+          .A_DIN      (wdata[Low+:MacroW]),
+          .A_DLY      (1'b1),
+          .A_DOUT     (rdata[Low+:MacroW]),
+          .A_BM       (wmask[Low+:MacroW]),
+          .A_BIST_CLK (1'b0),
+          .A_BIST_EN  (1'b0),
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR('0),
+          .A_BIST_DIN ('0),
+          .A_BIST_BM  ('0)
+      );
+    end else if (Depth == 256 && MacroW == 32) begin : gen_macro
+      RM_IHPSG13_1P_256x32_c2_bm_bist u_macro (
           .A_CLK      (clk_i),
           .A_MEN      (enable),
           .A_WEN      (write),

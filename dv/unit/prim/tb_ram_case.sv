@@ -10,7 +10,7 @@ module tb_ram_case #(
 );
 
   localparam int AddrW = $clog2(Depth);
-  localparam int MacroW = (Depth == 256 && Width <= 48) ? 48 : 64;
+  localparam int MacroW = (Depth == 256 && Width <= 32) ? 32 : (Depth == 256 && Width <= 48) ? 48 : 64;
   localparam int Tiles = (Width + MacroW - 1) / MacroW;
   localparam int LastTileW = Width - (Tiles - 1) * MacroW;
 

@@ -1,6 +1,6 @@
 module tb_sey_ram_1p;
 
-  localparam int Cases = 6;
+  localparam int Cases = 8;
 
   logic clk = 1'b0;
   int passed[Cases];
@@ -49,6 +49,26 @@ module tb_sey_ram_1p;
       .passed_o(passed[3]),
       .failed_o(failed[3]),
       .done_o  (done[3])
+  );
+
+  tb_ram_case #(
+      .Depth(256),
+      .Width(18)
+  ) u_case_256x18 (
+      .clk_i   (clk),
+      .passed_o(passed[6]),
+      .failed_o(failed[6]),
+      .done_o  (done[6])
+  );
+
+  tb_ram_case #(
+      .Depth(256),
+      .Width(32)
+  ) u_case_256x32 (
+      .clk_i   (clk),
+      .passed_o(passed[7]),
+      .failed_o(failed[7]),
+      .done_o  (done[7])
   );
 
   tb_ram_case #(
