@@ -20,12 +20,13 @@ module sey_sram_1p_model #(
   logic [Bits-1:0] rdata_q;
   logic [Bits-1:0] merged;
 
+  // one chunk wider than the word, to avoid a shift by the whole width of a 32-bit word
   function automatic logic [Bits-1:0] random_word();
-    logic [Bits-1:0] word = '0;
+    logic [Bits+ChunkW-1:0] word = '0;
     for (int low = 0; low < Bits; low += ChunkW) begin
-      word = (word << ChunkW) | Bits'($urandom());
+      word = (word << ChunkW) | (Bits + ChunkW)'($urandom());
     end
-    return word;
+    return word[Bits-1:0];
   endfunction
 
   task automatic flip_bit(input int addr, input int bit_index);
