@@ -2,6 +2,8 @@ rtl/pkg/sey_pkg.sv
 rtl/if/sey_align_stat_if.sv
 rtl/if/sey_aligned_if.sv
 rtl/if/sey_cfg_if.sv
+rtl/if/sey_coord_if.sv
+rtl/if/sey_coord_access_if.sv
 rtl/if/sey_ebuf_if.sv
 rtl/if/sey_mon_if.sv
 rtl/if/sey_pattern_access_if.sv
@@ -31,6 +33,7 @@ rtl/aligner/sey_aligner.sv
 rtl/pattern/sey_prbs_check.sv
 rtl/pattern/sey_spy.sv
 rtl/pattern/sey_pattern.sv
+rtl/coord/sey_coord_lut.sv
 rtl/selector/sey_selector.sv
 rtl/latency_buffer/sey_latency_buffer.sv
 rtl/readout/trigger_matcher/sey_trigger_matcher_runs.sv

@@ -1,0 +1,1 @@
+rtl/coord/sey_coord_lut.sv
