@@ -8,6 +8,8 @@ rtl/chk/sey_prbs_check_chk.sv
 rtl/chk/sey_prbs_check_bind.sv
 rtl/chk/sey_spy_chk.sv
 rtl/chk/sey_spy_bind.sv
+rtl/chk/sey_coord_lut_chk.sv
+rtl/chk/sey_coord_lut_bind.sv
 rtl/chk/sey_selector_chk.sv
 rtl/chk/sey_selector_bind.sv
 rtl/chk/sey_latency_buffer_chk.sv
