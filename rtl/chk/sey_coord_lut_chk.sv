@@ -120,6 +120,8 @@ module sey_coord_lut_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_i |=> !ack_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_i |-> $past(access_serve_i, 2));
   assert property (@(posedge clk_i) disable iff (!rst_ni) access_serve_i |-> req_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access_serve_i |=> !access_serve_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_i |-> !access_serve_i);
 
   // the path reads every table at the row edge, in the last cycle of a crossing
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> phase_i);

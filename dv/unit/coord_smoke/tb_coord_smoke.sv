@@ -333,6 +333,20 @@ module tb_coord_smoke;
     check(singles == expected_singles + 1, "check-bit upset counted once");
     expected_singles++;
 
+    // a slow-control write at the first free edge after the check cancels the write-back
+    sey_sram_model_pkg::flip(macro_id[3], 150, 4);
+    expected_singles++;
+    while (!ecc_single) begin
+      @(posedge clk);
+      #1;
+    end
+    write_entry(3, 150, 12'h5a5);
+    wait_crossings(CoordDepth * LoadedTables + 64);
+    read_entry(3, 150, value, error);
+    check(value == 12'h5a5 && !error, $sformatf(
+          "write over a pending write-back kept, read %h", value));
+    check(singles == expected_singles, "the overwritten entry is clean");
+
     // upsets in a table that is off are neither counted nor repaired
     stored_word(LoadedTables + 1, 5, saved[2]);
     sey_sram_model_pkg::flip(macro_id[LoadedTables+1], 5, 3);
