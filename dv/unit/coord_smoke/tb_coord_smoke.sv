@@ -51,6 +51,7 @@ module tb_coord_smoke;
   bit known[NumLinks][CoordDepth];
   bit reserved[NumLinks][CoordDepth];
   int macro_id[NumLinks];
+  int forced_position[NumLinks];
 
   // crossings: phase 0, an occasional middle cycle, then the last cycle with the row load
   logic [NumLinks-1:0] enable_at_load;
@@ -91,7 +92,8 @@ module tb_coord_smoke;
       timing.phase = 1'b1;
       coord.load = 1'b1;
       for (int link = 0; link < NumLinks; link++) begin
-        coord.position[link] = StubPositionW'($urandom());
+        coord.position[link] = forced_position[link] >= 0 ? StubPositionW'(forced_position[link]) :
+            StubPositionW'($urandom());
       end
       crossings++;
     end
@@ -224,6 +226,7 @@ module tb_coord_smoke;
     logic [AngleW-1:0] value;
     logic [63:0] saved[NumLinks];
     logic [63:0] word;
+    int checks_before;
     bit error;
 
     passed = 0;
@@ -248,6 +251,7 @@ module tb_coord_smoke;
         reserved[link][index] = 0;
       end
       macro_id[link] = -1;
+      forced_position[link] = -1;
     end
     repeat (4) @(posedge clk);
     #1;
@@ -361,9 +365,18 @@ module tb_coord_smoke;
     entry = 200;
     first_bit = 1;
     second_bit = 9;
+    // the table is off while the path reads the upset entry, so the scrubber cannot rewrite it first
+    cfg.coord_enable[table_index] = 1'b0;
     sey_sram_model_pkg::flip(macro_id[table_index], entry, first_bit);
     sey_sram_model_pkg::flip(macro_id[table_index], entry, second_bit);
     reserved[table_index][entry] = 1;
+    forced_position[table_index] = entry;
+    checks_before = path_checks;
+    wait_crossings(4);
+    forced_position[table_index] = -1;
+    check(path_checks >= checks_before + 3 && path_mismatches == 0,
+          "reserved angle on the path for an uncorrectable entry");
+    cfg.coord_enable[table_index] = 1'b1;
     wait_crossings(CoordDepth * LoadedTables + 64);
     check(doubles == expected_doubles + 1, $sformatf(
           "double upset counted once: %0d events, expected %0d", doubles, expected_doubles + 1));
