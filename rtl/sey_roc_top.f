@@ -16,8 +16,6 @@ rtl/if/sey_inject_if.sv
 rtl/if/sey_prbs_if.sv
 rtl/if/sey_spy_if.sv
 rtl/if/sey_timing_if.sv
-rtl/if/sey_coord_if.sv
-rtl/if/sey_coord_access_if.sv
 rtl/prim/sey_secded_enc.sv
 rtl/prim/sey_secded_dec.sv
 rtl/prim/sey_tmr_reg.sv
