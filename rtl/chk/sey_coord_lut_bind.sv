@@ -4,6 +4,7 @@ bind sey_coord_lut sey_coord_lut_chk #(
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .phase_i          (timing.phase),
+    .xing_i           (timing.xing),
     .load_i           (coord.load),
     .position_i       (coord.position),
     .coord_enable_i   (cfg.coord_enable),

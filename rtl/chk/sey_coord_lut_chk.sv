@@ -6,6 +6,7 @@ module sey_coord_lut_chk
     input logic                                     clk_i,
     input logic                                     rst_ni,
     input logic                                     phase_i,
+    input logic                                     xing_i,
     input logic                                     load_i,
     input logic [  NumLinks-1:0][StubPositionW-1:0] position_i,
     input logic [  NumLinks-1:0]                    coord_enable_i,
@@ -36,6 +37,7 @@ module sey_coord_lut_chk
 );
 
   logic                  free;
+  logic                  holding_q;
   logic                  visited_q;
   logic [  LinkIdxW-1:0] visit_table_q;
   logic [CoordAddrW-1:0] visit_entry_q;
@@ -96,6 +98,17 @@ module sey_coord_lut_chk
     end
   end
 
+  // from a row edge to the end of the strobe cycle that uses its entries
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      holding_q <= 1'b0;
+    end else if (load_i) begin
+      holding_q <= 1'b1;
+    end else if (xing_i) begin
+      holding_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (checking_i) begin
       word_q <= ram_rdata_i[visit_table_q][CoordWordW-1:0];
@@ -123,9 +136,12 @@ module sey_coord_lut_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) access_serve_i |=> !access_serve_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_i |-> !access_serve_i);
 
-  // the path reads every table at the row edge, in the last cycle of a crossing
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> phase_i);
+  // The path reads every table at the row edge, which ends the cycle after phase 0, and no
+  // table is used again until the strobe cycle ends. In a stretched crossing that edge ends the
+  // middle cycle, and the row waits through the last one.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> !xing_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> &ram_req_i && ram_we_i == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) holding_q && !xing_i |-> ram_req_i == '0);
   for (genvar link = 0; link < Links; link++) begin : g_path
     assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |->
                      ram_addr_i[link] == position_i[link]);

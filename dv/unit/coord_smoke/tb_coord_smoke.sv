@@ -62,40 +62,55 @@ module tb_coord_smoke;
   int path_checks;
   int path_mismatches;
 
+  // The aligner loads its row in the cycle after phase 0, which is the middle cycle of a
+  // stretched crossing. Half of the stretched crossings load in their last cycle instead.
+  bit middle_load;
+  bit row_loaded;
+
+  task automatic present_row();
+    coord.load = 1'b1;
+    for (int link = 0; link < NumLinks; link++) begin
+      coord.position[link] = forced_position[link] >= 0 ? StubPositionW'(forced_position[link]) :
+          StubPositionW'($urandom());
+    end
+    row_loaded = 1'b1;
+    crossings++;
+  endtask
+
   initial begin
     timing.phase = 1'b1;
     timing.xing = 1'b0;
     coord.load = 1'b0;
     coord.position = '0;
     strobe = 1'b0;
+    row_loaded = 1'b0;
     crossings = 0;
     @(posedge rst_n);
     forever begin
       @(posedge clk);
       #1;
-      strobe = coord.load;
+      strobe = row_loaded;
+      row_loaded = 1'b0;
       timing.xing = 1'b1;
       timing.phase = 1'b0;
       coord.load = 1'b0;
       stretch_next = $urandom_range(99) < StretchPercent;
+      middle_load = stretch_next && $urandom_range(1) == 1;
       if (stretch_next) begin
         @(posedge clk);
         #1;
         strobe = 1'b0;
         timing.xing = 1'b0;
         timing.phase = 1'b0;
+        if (middle_load) present_row();
       end
       @(posedge clk);
       #1;
       strobe = 1'b0;
       timing.xing = 1'b0;
       timing.phase = 1'b1;
-      coord.load = 1'b1;
-      for (int link = 0; link < NumLinks; link++) begin
-        coord.position[link] = forced_position[link] >= 0 ? StubPositionW'(forced_position[link]) :
-            StubPositionW'($urandom());
-      end
-      crossings++;
+      coord.load = 1'b0;
+      if (!middle_load) present_row();
     end
   end
 
