@@ -181,7 +181,12 @@ module sey_coord_lut_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_serve_i |->
                    ram_we_i == (Links'(1) << visit_table_q) &&
                    ram_addr_i[visit_table_q] == visit_entry_q && !stale_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_serve_i |->
+  // a write-back right after its check takes the word from the macro, a later one the held word
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_serve_i && checking_i |->
+                   ram_wdata_i[CoordWordW-1:0] == reserved_code || $countones(
+      ram_wdata_i[CoordWordW-1:0] ^ ram_rdata_i[visit_table_q][CoordWordW-1:0]
+  ) == 1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_serve_i && !checking_i |->
                    ram_wdata_i[CoordWordW-1:0] == (reserved_i ? reserved_code : held_i));
 
   // one event per check

@@ -42,6 +42,10 @@ module sey_coord_lut
   logic                                            free;
   logic                                            access_serve;
   logic                                            access_write;
+  logic                                            found;
+  logic                                            writeback_due;
+  logic                                            writeback_reserved;
+  logic          [ CoordWordW-1:0]                 writeback_word;
   logic                                            writeback_serve;
   logic                                            scrub_read;
   logic                                            cancel;
@@ -110,15 +114,20 @@ module sey_coord_lut
   logic                                            ecc_single_q;
   logic                                            ecc_double_q;
 
-  // Free edges end the first cycle of a crossing and the middle cycle of a stretched one. The
-  // row edge is excluded as well, so a misplaced load can never share an edge with an access.
+  // Free edges end the first cycle of a crossing and the middle cycle of a stretched one. A row
+  // edge is never free, because a row loaded at the end of a middle cycle must stay on the macro
+  // outputs through the last cycle to its strobe.
   assign free = ~timing.phase & ~coord.load;
 
-  // free-edge arbitration: slow control, then write-back, then scrubber read
+  // Free-edge arbitration: slow control, then write-back, then scrubber read. The middle edge of
+  // a stretched crossing can directly follow a scrubber read, so an error found in the check
+  // cycle is written back at that edge without waiting to become pending.
+  assign found = scrub.checking & (check_single | check_double);
+  assign writeback_due = scrub.pending | found;
   assign access_serve = free & access.req & ~access_state.served & ~access_state.ack;
   assign access_write = access_serve & access.we;
-  assign writeback_serve = free & ~access_serve & scrub.pending;
-  assign scrub_read = free & ~access_serve & ~scrub.pending & ~scrub.checking & (|enabled);
+  assign writeback_serve = free & ~access_serve & writeback_due;
+  assign scrub_read = free & ~access_serve & ~writeback_due & (|enabled);
 
   // access handshake
   always_comb begin
@@ -206,7 +215,7 @@ module sey_coord_lut
     end else if (writeback_serve) begin
       op_table = scrub.table_index;
       op_entry = scrub.entry;
-      op_code  = scrub.reserved ? reserved_code : held_q;
+      op_code  = writeback_reserved ? reserved_code : writeback_word;
     end else begin
       op_table = read_table;
       op_entry = read_entry;
@@ -214,8 +223,11 @@ module sey_coord_lut
     end
   end
 
-  assign op_valid  = access_serve | writeback_serve | scrub_read;
-  assign op_write  = access_write | writeback_serve;
+  assign writeback_reserved = scrub.pending ? scrub.reserved : check_double;
+  assign writeback_word = scrub.pending ? held_q : repaired;
+
+  assign op_valid = access_serve | writeback_serve | scrub_read;
+  assign op_write = access_write | writeback_serve;
   assign ram_wdata = MacroWordW'(op_code);
 
   sey_secded_enc #(
