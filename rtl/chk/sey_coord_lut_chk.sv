@@ -24,9 +24,10 @@ module sey_coord_lut_chk
     input logic                                     writeback_serve_i,
     input logic                                     scrub_read_i,
     input logic                                     checking_i,
-    input logic                                     pending_i,
     input logic                                     reserved_i,
     input logic [CoordWordW-1:0]                    held_i,
+    input logic [CoordWordW-1:0]                    repaired_i,
+    input logic                                     check_single_i,
     input logic [     Links-1:0]                    ram_req_i,
     input logic [     Links-1:0]                    ram_we_i,
     input logic [     Links-1:0][   CoordAddrW-1:0] ram_addr_i,
@@ -42,7 +43,6 @@ module sey_coord_lut_chk
   logic [  LinkIdxW-1:0] visit_table_q;
   logic [CoordAddrW-1:0] visit_entry_q;
   logic                  stale_q;
-  logic [CoordWordW-1:0] word_q;
   logic [  LinkIdxW-1:0] request_table;
   logic [  LinkIdxW-1:0] expected_table;
   logic [CoordAddrW-1:0] expected_entry;
@@ -109,12 +109,6 @@ module sey_coord_lut_chk
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (checking_i) begin
-      word_q <= ram_rdata_i[visit_table_q][CoordWordW-1:0];
-    end
-  end
-
   sey_secded_enc #(
       .DataW (AngleW),
       .CheckW(CoordCheckW)
@@ -170,12 +164,14 @@ module sey_coord_lut_chk
                    ram_addr_i[request_table] == expected_entry);
   assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_read_i |=> checking_i);
 
-  // the held word is the word read with one bit inverted
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      checking_i
-  ) && pending_i && !reserved_i |-> $countones(
-      held_i ^ word_q
+  // The word loaded for a write-back is the word read with the located bit inverted. It is
+  // checked as it is loaded, because a testbench may upset the held copy afterwards.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checking_i && check_single_i |->
+                   $countones(
+      repaired_i ^ ram_rdata_i[visit_table_q][CoordWordW-1:0]
   ) == 1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checking_i && !check_single_i |->
+                   repaired_i == ram_rdata_i[visit_table_q][CoordWordW-1:0]);
 
   // write-back only to the entry last visited, never after slow control wrote it
   assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_serve_i |->
