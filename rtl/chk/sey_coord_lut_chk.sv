@@ -124,11 +124,19 @@ module sey_coord_lut_chk
   ) && (!we_i || $stable(
       wdata_i
   )));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_i |=> !ack_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_i |-> $past(access_serve_i, 2));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_i |=> !ack_i || (access_serve_i &&
+                                                                              we_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_i |->
+                   (access_serve_i && we_i) || ($past(
+      access_serve_i, 2
+  ) && !$past(
+      we_i, 2
+  )));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access_serve_i |-> ack_i == we_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) access_serve_i |-> req_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) access_serve_i |=> !access_serve_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_i |-> !access_serve_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access_serve_i && !we_i |=>
+                   !access_serve_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_i && !we_i |-> !access_serve_i);
 
   // The path reads every table at the row edge, which ends the cycle after phase 0, and no
   // table is used again until the strobe cycle ends. In a stretched crossing that edge ends the

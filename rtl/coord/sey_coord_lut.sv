@@ -17,9 +17,8 @@ module sey_coord_lut
   localparam int MacroWordW = 32;
 
   typedef struct packed {
-    logic                served;
-    logic                write;
-    logic                ack;
+    logic reading;
+    logic ack;
     logic [LinkIdxW-1:0] table_index;
   } access_state_t;
 
@@ -124,17 +123,16 @@ module sey_coord_lut
   // cycle is written back at that edge without waiting to become pending.
   assign found = scrub.checking & (check_single | check_double);
   assign writeback_due = scrub.pending | found;
-  assign access_serve = free & access.req & ~access_state.served & ~access_state.ack;
+  assign access_serve = free & access.req & ~access_state.reading & ~access_state.ack;
   assign access_write = access_serve & access.we;
   assign writeback_serve = free & ~access_serve & writeback_due;
   assign scrub_read = free & ~access_serve & ~writeback_due & (|enabled);
 
   // access handshake
   always_comb begin
-    access_state_d        = access_state;
-    access_state_d.served = access_serve;
-    access_state_d.write  = access_write;
-    access_state_d.ack    = access_state.served;
+    access_state_d         = access_state;
+    access_state_d.reading = access_serve & ~access.we;
+    access_state_d.ack     = access_state.reading;
     if (access_serve) begin
       access_state_d.table_index = access.table_index;
     end
@@ -375,7 +373,7 @@ module sey_coord_lut
 
   // access read-back, decoded in the acknowledge cycle
   always_ff @(posedge clk_i) begin
-    if (access_state.served && !access_state.write) begin
+    if (access_state.reading) begin
       access_code_q <= read_word;
     end
   end
@@ -390,7 +388,9 @@ module sey_coord_lut
       .double_o(access_double)
   );
 
-  assign access.ack         = access_state.ack;
+  // A write is acknowledged as it is served, so the read of an auto-increment step that follows
+  // it can be requested in time for the next free edge.
+  assign access.ack         = access_state.ack | access_write;
   assign access.rdata       = access_double ? access_code_q[AngleW-1:0] : access_angle;
   assign access.rdata_error = access_double;
 

@@ -179,12 +179,14 @@ module tb_coord_smoke;
     access.table_index = LinkIdxW'(table_index);
     access.entry = CoordAddrW'(entry);
     access.wdata = value;
+    // a write is acknowledged in the cycle of its free edge, so the acknowledge is sampled late
     waited = 1;
     forever begin
+      @(negedge clk);
+      if (access.ack) break;
       @(posedge clk);
       #2;
       waited++;
-      if (access.ack) break;
     end
     rdata = access.rdata;
     error = access.rdata_error;
