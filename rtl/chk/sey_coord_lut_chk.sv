@@ -6,6 +6,7 @@ module sey_coord_lut_chk
     input logic                                     clk_i,
     input logic                                     rst_ni,
     input logic                                     phase_i,
+    input logic                                     xing_i,
     input logic                                     load_i,
     input logic [  NumLinks-1:0][StubPositionW-1:0] position_i,
     input logic [  NumLinks-1:0]                    coord_enable_i,
@@ -23,9 +24,10 @@ module sey_coord_lut_chk
     input logic                                     writeback_serve_i,
     input logic                                     scrub_read_i,
     input logic                                     checking_i,
-    input logic                                     pending_i,
     input logic                                     reserved_i,
     input logic [CoordWordW-1:0]                    held_i,
+    input logic [CoordWordW-1:0]                    repaired_i,
+    input logic                                     check_single_i,
     input logic [     Links-1:0]                    ram_req_i,
     input logic [     Links-1:0]                    ram_we_i,
     input logic [     Links-1:0][   CoordAddrW-1:0] ram_addr_i,
@@ -36,11 +38,11 @@ module sey_coord_lut_chk
 );
 
   logic                  free;
+  logic                  holding_q;
   logic                  visited_q;
   logic [  LinkIdxW-1:0] visit_table_q;
   logic [CoordAddrW-1:0] visit_entry_q;
   logic                  stale_q;
-  logic [CoordWordW-1:0] word_q;
   logic [  LinkIdxW-1:0] request_table;
   logic [  LinkIdxW-1:0] expected_table;
   logic [CoordAddrW-1:0] expected_entry;
@@ -96,9 +98,14 @@ module sey_coord_lut_chk
     end
   end
 
+  // from a row edge to the end of the strobe cycle that uses its entries
   always_ff @(posedge clk_i) begin
-    if (checking_i) begin
-      word_q <= ram_rdata_i[visit_table_q][CoordWordW-1:0];
+    if (!rst_ni) begin
+      holding_q <= 1'b0;
+    end else if (load_i) begin
+      holding_q <= 1'b1;
+    end else if (xing_i) begin
+      holding_q <= 1'b0;
     end
   end
 
@@ -117,15 +124,26 @@ module sey_coord_lut_chk
   ) && (!we_i || $stable(
       wdata_i
   )));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_i |=> !ack_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_i |-> $past(access_serve_i, 2));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_i |=> !ack_i || (access_serve_i &&
+                                                                              we_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_i |->
+                   (access_serve_i && we_i) || ($past(
+      access_serve_i, 2
+  ) && !$past(
+      we_i, 2
+  )));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access_serve_i |-> ack_i == we_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) access_serve_i |-> req_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) access_serve_i |=> !access_serve_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_i |-> !access_serve_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access_serve_i && !we_i |=>
+                   !access_serve_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_i && !we_i |-> !access_serve_i);
 
-  // the path reads every table at the row edge, in the last cycle of a crossing
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> phase_i);
+  // The path reads every table at the row edge, which ends the cycle after phase 0, and no
+  // table is used again until the strobe cycle ends. In a stretched crossing that edge ends the
+  // middle cycle, and the row waits through the last one.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> !xing_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> &ram_req_i && ram_we_i == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) holding_q && !xing_i |-> ram_req_i == '0);
   for (genvar link = 0; link < Links; link++) begin : g_path
     assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |->
                      ram_addr_i[link] == position_i[link]);
@@ -154,18 +172,25 @@ module sey_coord_lut_chk
                    ram_addr_i[request_table] == expected_entry);
   assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_read_i |=> checking_i);
 
-  // the held word is the word read with one bit inverted
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      checking_i
-  ) && pending_i && !reserved_i |-> $countones(
-      held_i ^ word_q
+  // The word loaded for a write-back is the word read with the located bit inverted. It is
+  // checked as it is loaded, because a testbench may upset the held copy afterwards.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checking_i && check_single_i |->
+                   $countones(
+      repaired_i ^ ram_rdata_i[visit_table_q][CoordWordW-1:0]
   ) == 1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checking_i && !check_single_i |->
+                   repaired_i == ram_rdata_i[visit_table_q][CoordWordW-1:0]);
 
   // write-back only to the entry last visited, never after slow control wrote it
   assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_serve_i |->
                    ram_we_i == (Links'(1) << visit_table_q) &&
                    ram_addr_i[visit_table_q] == visit_entry_q && !stale_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_serve_i |->
+  // a write-back right after its check takes the word from the macro, a later one the held word
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_serve_i && checking_i |->
+                   ram_wdata_i[CoordWordW-1:0] == reserved_code || $countones(
+      ram_wdata_i[CoordWordW-1:0] ^ ram_rdata_i[visit_table_q][CoordWordW-1:0]
+  ) == 1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_serve_i && !checking_i |->
                    ram_wdata_i[CoordWordW-1:0] == (reserved_i ? reserved_code : held_i));
 
   // one event per check
