@@ -8,5 +8,7 @@ coord_SOURCES := rtl/pkg/sey_pkg.sv $(sort $(wildcard rtl/if/*.sv)) $(sort $(wil
   rtl/chk/selector_chk.f) dv/seu/tb_seu_pkg.sv dv/seu/tb_seu_tmr_tap.sv dv/seu/tb_seu_bind.sv \
   dv/unit/coord/tb_coord_pkg.sv dv/unit/coord/tb_coord_tap.sv dv/unit/coord/tb_coord_bind.sv \
   dv/unit/coord/tb_coord.sv
-# every voted register of the unit gets an upset tap
-coord_VFLAGS := -Wall -Idv/unit/coord $(LINT_WAIVERS) dv/unit/coord/tb_coord.vlt +define+SEY_SEU_TAPS
+# every voted register of the unit gets an upset tap, and the held code word of the scrubber is
+# upset by its name
+coord_VFLAGS := -Wall -Idv/unit/coord $(LINT_WAIVERS) dv/unit/coord/tb_coord.vlt +define+SEY_SEU_TAPS \
+  +define+COORD_HELD_WORD=dut.held_q

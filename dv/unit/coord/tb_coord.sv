@@ -56,6 +56,25 @@ module tb_coord;
     logic [MacroW-1:0] word;
   } edge_op_t;
 
+  // scrubber state before a read, restored when the design made no read at that edge
+  typedef struct {
+    int                scrub_table;
+    int                scrub_entry;
+    bit                writeback_valid;
+    int                writeback_table;
+    int                writeback_entry;
+    int                writeback_read_cycle;
+    logic [MacroW-1:0] writeback_word;
+    bit                status_latched;
+    int                status_table;
+    int                status_entry;
+    int                status_settle;
+    int                last_visit;
+    int                extra_at_visit;
+    int                singles;
+    int                doubles;
+  } scrub_state_t;
+
   typedef struct {
     int                errors;
     logic [AngleW-1:0] angle;
@@ -113,6 +132,7 @@ module tb_coord;
   end
 
   bit trace;
+  int trace_from;
   int passed;
   int failed;
   int cycle;
@@ -244,7 +264,6 @@ module tb_coord;
   int status_table;
   int status_entry;
   int status_settle;
-  int last_double_read;
 
   // expectations
   path_t path_queue[$];
@@ -252,6 +271,8 @@ module tb_coord;
   int single_due[$];
   int double_due[$];
   edge_op_t previous_op;
+  scrub_state_t before_scrub;
+  int idle_edges;
   bit previous_free;
   bit previous_load;
   logic [MacroW-1:0] written_over;
@@ -385,6 +406,27 @@ module tb_coord;
     extra_at_visit[link][entry] = extra_total;
   endfunction
 
+  function automatic void unread_scrub();
+    last_visit[previous_op.table_index][previous_op.entry] = before_scrub.last_visit;
+    extra_at_visit[previous_op.table_index][previous_op.entry] = before_scrub.extra_at_visit;
+    if (singles_expected != before_scrub.singles) void'(single_due.pop_back());
+    if (doubles_expected != before_scrub.doubles) void'(double_due.pop_back());
+    scrub_table = before_scrub.scrub_table;
+    scrub_entry = before_scrub.scrub_entry;
+    writeback_valid = before_scrub.writeback_valid;
+    writeback_table = before_scrub.writeback_table;
+    writeback_entry = before_scrub.writeback_entry;
+    writeback_read_cycle = before_scrub.writeback_read_cycle;
+    writeback_word = before_scrub.writeback_word;
+    status_latched = before_scrub.status_latched;
+    status_table = before_scrub.status_table;
+    status_entry = before_scrub.status_entry;
+    status_settle = before_scrub.status_settle;
+    singles_expected = before_scrub.singles;
+    doubles_expected = before_scrub.doubles;
+    scrub_reads--;
+  endfunction
+
   // the macro ports of the edge that ended the previous cycle against the reference
   function automatic void compare_edge();
     int active_taps[$];
@@ -393,6 +435,32 @@ module tb_coord;
       if (tb_coord_pkg::enable[tap] && (tb_coord_pkg::write[tap] || tb_coord_pkg::read[tap])) begin
         active_taps.push_back(tap);
       end
+    end
+    if (trace && cycle >= trace_from) begin
+      string line;
+      line = $sformatf(
+          "trace cycle %0d: %s t%0d e%0d free %0b load %0b req %0b ack %0b:",
+          cycle - 1,
+          previous_op.op.name(),
+          previous_op.table_index,
+          previous_op.entry,
+          previous_free,
+          previous_load,
+          access.req,
+          access.ack
+      );
+      foreach (active_taps[index]) begin
+        line = {
+          line,
+          $sformatf(
+              " %s%0d@%0d",
+              tb_coord_pkg::write[active_taps[index]] ? "w" : "r",
+              table_of_tap[active_taps[index]],
+              tb_coord_pkg::address[active_taps[index]]
+          )
+        };
+      end
+      $display("%s", line);
     end
     if (previous_load) begin
       foreach (active_taps[index]) begin
@@ -420,6 +488,24 @@ module tb_coord;
               tb_coord_pkg::write[tap] ? "wrote" : "read",
               tb_coord_pkg::address[tap]
               ));
+      end
+      return;
+    end
+    // the design left idle a free edge at which the reference made a scrubber read or write-back
+    if (previous_op.op inside {OpScrub, OpWriteBack} && active_taps.size() == 0) begin
+      if (idle_edges == 0) begin
+        $display("FAIL cycle %0d crossing %0d: no %s of table %0d entry %0d at a free edge %s",
+                 cycle, crossing, previous_op.op.name(), previous_op.table_index,
+                 previous_op.entry, "with no other access, counted once at the end");
+      end
+      idle_edges++;
+      if (previous_op.op == OpScrub) begin
+        unread_scrub();
+      end else begin
+        image[previous_op.table_index][previous_op.entry] = written_over;
+        writeback_valid = 1'b1;
+        writebacks--;
+        extra_total--;
       end
       return;
     end
@@ -518,17 +604,32 @@ module tb_coord;
     end else if (cfg.coord_enable != '0) begin
       int link;
       decoded_t decoded;
+      before_scrub.scrub_table = scrub_table;
+      before_scrub.scrub_entry = scrub_entry;
+      before_scrub.writeback_valid = writeback_valid;
+      before_scrub.writeback_table = writeback_table;
+      before_scrub.writeback_entry = writeback_entry;
+      before_scrub.writeback_read_cycle = writeback_read_cycle;
+      before_scrub.writeback_word = writeback_word;
+      before_scrub.status_latched = status_latched;
+      before_scrub.status_table = status_table;
+      before_scrub.status_entry = status_entry;
+      before_scrub.status_settle = status_settle;
+      before_scrub.singles = singles_expected;
+      before_scrub.doubles = doubles_expected;
       link = lowest_enabled(cfg.coord_enable, scrub_table);
       if (link == None) begin
         scrub_entry = (scrub_entry + 1) % CoordDepth;
         link = lowest_enabled(cfg.coord_enable, 0);
       end
+      before_scrub.last_visit = last_visit[link][scrub_entry];
+      before_scrub.extra_at_visit = extra_at_visit[link][scrub_entry];
       op.op = OpScrub;
       op.table_index = link;
       op.entry = scrub_entry;
       scrub_reads++;
-      scrub_table = lowest_enabled(cfg.coord_enable, link + 1);
-      if (scrub_table == None) begin
+      scrub_table = link + 1;
+      if (scrub_table == NumLinks) begin
         scrub_table = 0;
         scrub_entry = (scrub_entry + 1) % CoordDepth;
       end
@@ -551,7 +652,6 @@ module tb_coord;
         writeback_word = encode(AngleReserved);
         double_due.push_back(cycle);
         doubles_expected++;
-        last_double_read = cycle;
         if (trace)
           $display("trace cycle %0d: double at table %0d entry %0d", cycle, link, op.entry);
         if (!status_latched) begin
@@ -707,7 +807,7 @@ module tb_coord;
       if (access.status_clear) begin
         if (trace) $display("trace cycle %0d: status clear", cycle);
         status_latched = 1'b0;
-        status_settle  = cycle + 2;
+        status_settle  = cycle + 1;
       end
       previous_free = timing.xing || !timing.phase;
       previous_load = coord.load;
@@ -1032,9 +1132,8 @@ module tb_coord;
     run(CoordDepth * enabled + extra);
   endtask
 
-  // the clear lands in a cycle that no uncorrectable event of an earlier read can still reach
+  // a double error read before the crossing of the clear stays cleared, even when its event is late
   task automatic clear_status();
-    while (cycle + 1 - last_double_read <= EventLatency + 1) run_crossing();
     access.status_clear <= 1'b1;
     run_crossing();
   endtask

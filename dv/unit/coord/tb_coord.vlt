@@ -23,3 +23,6 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/unit/coord/tb_coord_cases.svh" -match "*'
 
 // a tap number fits in a few bits
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/coord/tb_coord_tap.sv" -match "*'tap_id'*"
+
+// the request counts of the upset taps start at zero and are advanced by the requester and the taps
+lint_off -rule PROCASSINIT -file "*dv/seu/tb_seu_pkg.sv"

@@ -193,12 +193,15 @@
             "no write-back of table %0d entry %0d to upset", link, entry));
       // the read was at the last crossing's first edge, and the write-back is due at the end of
       // the coming first cycle
+      // the unit's own checker holds the held word to the word read, so it is off meanwhile
       flip_at = $urandom_range(CoordWordW - 1);
       #1;
+      $assertoff;
       `COORD_HELD_WORD[flip_at] = ~`COORD_HELD_WORD[flip_at];
       writeback_word[flip_at] = ~writeback_word[flip_at];
       drive_cycle(KindXing);
       drive_cycle(KindLast);
+      $asserton;
       run(2);
       sey_sram_model_pkg::dump(sram_of_table[link], contents);
       decoded = decode(contents[entry][MacroW-1:0]);
@@ -215,12 +218,14 @@
 
   initial begin
     trace = $test$plusargs("trace");
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
     passed = 0;
     failed = 0;
     cycle = 0;
     crossing = 0;
     reset_q = 1'b1;
     held_word_trials = 0;
+    idle_edges = 0;
     build_columns();
     rst_n = 1'b0;
     timing.xing = 1'b0;
@@ -252,7 +257,6 @@
     mapped = 1'b0;
     worst_margin = 1 << 30;
     seu_allowed_until = 0;
-    last_double_read = -100;
     race_on_find = RaceOff;
     interval_mask = '0;
     for (int link = 0; link < NumLinks; link++) begin
@@ -452,6 +456,7 @@
     compare_tables("end");
     expect_counts("end", -1, -1);
 
+    check(idle_edges == 0, $sformatf("%0d free edges left idle against the reference", idle_edges));
     check(rows_checked > 30000 && converted_slots > 20000 && reserved_slots > 20,
           "too few rows, converted slots or reserved angles");
     check(writebacks > 50 && writebacks_cancelled > 10 && reads_checked > 500,
@@ -464,6 +469,7 @@
              races_placed, held_word_trials);
     $display("smallest visit margin %0d crossings, voter reports %0d cycles", worst_margin,
              seu_seen);
+    $display("free edges left idle against the reference %0d", idle_edges);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_coord failed");
     $finish;
