@@ -330,6 +330,8 @@ module tb_coord;
   int race_other_entry;
   int cycles_in_reset;
   int races_placed;
+  int path_singles;
+  int path_doubles;
 
   function automatic int lowest_enabled(logic [NumLinks-1:0] mask, int from);
     for (int link = from; link < NumLinks; link++) begin
@@ -677,6 +679,7 @@ module tb_coord;
       end
     end
     if (ecc_double) begin
+      if (trace) $display("trace cycle %0d: uncorrectable event", cycle);
       doubles_seen++;
       if (double_due.size() > 0 && cycle > double_due[0] && cycle <= double_due[0] + EventLatency)
       begin
@@ -706,6 +709,8 @@ module tb_coord;
     status_settle = cycle + 2;
     path_queue.delete();
     frame_queue.delete();
+    singles_expected -= single_due.size();
+    doubles_expected -= double_due.size();
     single_due.delete();
     double_due.delete();
     served = 1'b0;
@@ -816,7 +821,11 @@ module tb_coord;
       if (coord.load) begin
         path_t path;
         for (int link = 0; link < NumLinks; link++) begin
+          int errors;
           path.angle[link] = path_angle(image[link][coord.position[link]]);
+          errors = errors_of(link, int'(coord.position[link]));
+          if (cfg.coord_enable[link] && errors == 1) path_singles++;
+          if (cfg.coord_enable[link] && errors == 2) path_doubles++;
         end
         path.convert = cfg.coord_enable;
         path_queue.push_back(path);
@@ -1138,14 +1147,19 @@ module tb_coord;
     run_crossing();
   endtask
 
+  // events of the last reads may still be on their way
   task automatic expect_counts(string when, int singles, int doubles);
-    check(singles_seen - singles_expected == 0 && doubles_seen - doubles_expected == 0, $sformatf(
+    int reference_singles;
+    int reference_doubles;
+    reference_singles = singles_expected - single_due.size();
+    reference_doubles = doubles_expected - double_due.size();
+    check(singles_seen == reference_singles && doubles_seen == reference_doubles, $sformatf(
           "%s: events %0d/%0d, reference %0d/%0d",
           when,
           singles_seen,
           doubles_seen,
-          singles_expected,
-          doubles_expected
+          reference_singles,
+          reference_doubles
           ));
     if (singles >= 0) begin
       check(

@@ -117,7 +117,7 @@
     race_on_find = mode;
     wait_crossings = 0;
     while (race_on_find != RaceOff && wait_crossings < 2 * enabled + 4) begin
-      run_crossing(($urandom_range(3) == 0) ? 3 : 2);
+      run_crossing();
       wait_crossings++;
     end
     check(race_on_find == RaceOff, $sformatf(
@@ -226,6 +226,8 @@
     reset_q = 1'b1;
     held_word_trials = 0;
     idle_edges = 0;
+    path_singles = 0;
+    path_doubles = 0;
     build_columns();
     rst_n = 1'b0;
     timing.xing = 1'b0;
@@ -413,7 +415,8 @@
       requests.delete();
       cfg.coord_enable <= '0;
       enable_pending = 1'b0;
-      repeat ($urandom_range(1, 4)) drive_cycle(KindIdle);
+      // the reset synchronizer holds a core reset for two cycles at least
+      repeat ($urandom_range(2, 4)) drive_cycle(KindIdle);
       if (trial % 3 == 0) write_entry($urandom_range(NumLinks - 1), $urandom_range(CoordDepth - 1),
                                       AngleW'($urandom()));
       else read_entry($urandom_range(NumLinks - 1), $urandom_range(CoordDepth - 1));
@@ -453,12 +456,17 @@
     set_enable('1);
     drain();
     settle();
+    set_enable('0);
+    run(4);
     compare_tables("end");
     expect_counts("end", -1, -1);
 
     check(idle_edges == 0, $sformatf("%0d free edges left idle against the reference", idle_edges));
     check(rows_checked > 30000 && converted_slots > 20000 && reserved_slots > 20,
           "too few rows, converted slots or reserved angles");
+    check(path_singles > 0 && path_doubles > 0, $sformatf(
+          "converted row reads of entries with a single and a double error: %0d and %0d",
+          path_singles, path_doubles));
     check(writebacks > 50 && writebacks_cancelled > 10 && reads_checked > 500,
           "too few write-backs, cancelled write-backs or read-backs");
     $display("rows %0d, converted slots %0d, reserved angles %0d, reads %0d, writes %0d",
@@ -469,6 +477,8 @@
              races_placed, held_word_trials);
     $display("smallest visit margin %0d crossings, voter reports %0d cycles", worst_margin,
              seu_seen);
+    $display("converted row reads of entries with a single error %0d, a double error %0d",
+             path_singles, path_doubles);
     $display("free edges left idle against the reference %0d", idle_edges);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_coord failed");
