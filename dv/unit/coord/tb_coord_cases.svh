@@ -127,6 +127,36 @@
     run(3);
   endtask
 
+  // a double error read at the first edge of the crossing before the clear stays cleared, and one
+  // read at the first edge of the clear's own crossing latches
+  task automatic status_clear_race(bit same_crossing);
+    int link;
+    int entry;
+    drain();
+    if (access.status_latched) clear_status();
+    run(2);
+    link  = lowest_enabled(cfg.coord_enable, scrub_table);
+    entry = scrub_entry;
+    if (link == None) begin
+      link  = lowest_enabled(cfg.coord_enable, 0);
+      entry = (scrub_entry + 1) % CoordDepth;
+    end
+    if (writeback_valid || !clean_entry(link, entry)) begin
+      run(2);
+      return;
+    end
+    plant(link, entry, 2);
+    if (!same_crossing) run_crossing();
+    clear_status();
+    run(4);
+    check(access.status_latched == same_crossing, $sformatf(
+          "status %0b after a clear in the crossing %s the read of table %0d entry %0d",
+          access.status_latched, same_crossing ? "of" : "after", link, entry));
+    clear_races++;
+  endtask
+
+  int clear_races;
+
   // one copy of one bit of a voted register of the table unit, for one cycle
   int voted[$];
 
@@ -226,6 +256,7 @@
     reset_q = 1'b1;
     held_word_trials = 0;
     idle_edges = 0;
+    clear_races = 0;
     path_singles = 0;
     path_doubles = 0;
     build_columns();
@@ -379,6 +410,11 @@
             writebacks_cancelled - cancelled));
     end
     expect_new("write-back races", race_singles, race_doubles);
+    clear_status();
+
+    // a status clear against the uncorrectable entry found just before it, and at its own edge
+    for (int trial = 0; trial < 8; trial++) status_clear_race(trial % 2 == 1);
+    check(clear_races >= 6, $sformatf("only %0d status clear races placed", clear_races));
     clear_status();
 
     // stretched crossings: every middle cycle is a free edge
