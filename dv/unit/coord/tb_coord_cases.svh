@@ -451,6 +451,9 @@
       requests.delete();
       cfg.coord_enable <= '0;
       enable_pending = 1'b0;
+      // a request held through the reset is neither acknowledged nor made until the reset ends
+      if (trial % 4 == 1) write_entry($urandom_range(NumLinks - 1), $urandom_range(CoordDepth - 1),
+                                      AngleW'($urandom()));
       // the reset synchronizer holds a core reset for two cycles at least
       repeat ($urandom_range(2, 4)) drive_cycle(KindIdle);
       if (trial % 3 == 0) write_entry($urandom_range(NumLinks - 1), $urandom_range(CoordDepth - 1),
