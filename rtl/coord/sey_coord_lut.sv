@@ -17,9 +17,8 @@ module sey_coord_lut
   localparam int MacroWordW = 32;
 
   typedef struct packed {
-    logic                served;
-    logic                write;
-    logic                ack;
+    logic reading;
+    logic ack;
     logic [LinkIdxW-1:0] table_index;
   } access_state_t;
 
@@ -42,6 +41,10 @@ module sey_coord_lut
   logic                                            free;
   logic                                            access_serve;
   logic                                            access_write;
+  logic                                            found;
+  logic                                            writeback_due;
+  logic                                            writeback_reserved;
+  logic          [ CoordWordW-1:0]                 writeback_word;
   logic                                            writeback_serve;
   logic                                            scrub_read;
   logic                                            cancel;
@@ -110,22 +113,26 @@ module sey_coord_lut
   logic                                            ecc_single_q;
   logic                                            ecc_double_q;
 
-  // Free edges end the first cycle of a crossing and the middle cycle of a stretched one. The
-  // row edge is excluded as well, so a misplaced load can never share an edge with an access.
+  // Free edges end the first cycle of a crossing and the middle cycle of a stretched one. A row
+  // edge is never free, because a row loaded at the end of a middle cycle must stay on the macro
+  // outputs through the last cycle to its strobe.
   assign free = ~timing.phase & ~coord.load;
 
-  // free-edge arbitration: slow control, then write-back, then scrubber read
-  assign access_serve = free & access.req & ~access_state.served & ~access_state.ack;
+  // Free-edge arbitration: slow control, then write-back, then scrubber read. The middle edge of
+  // a stretched crossing can directly follow a scrubber read, so an error found in the check
+  // cycle is written back at that edge without waiting to become pending.
+  assign found = scrub.checking & (check_single | check_double);
+  assign writeback_due = scrub.pending | found;
+  assign access_serve = free & access.req & ~access_state.reading & ~access_state.ack;
   assign access_write = access_serve & access.we;
-  assign writeback_serve = free & ~access_serve & scrub.pending;
-  assign scrub_read = free & ~access_serve & ~scrub.pending & ~scrub.checking & (|enabled);
+  assign writeback_serve = free & ~access_serve & writeback_due;
+  assign scrub_read = free & ~access_serve & ~writeback_due & (|enabled);
 
   // access handshake
   always_comb begin
-    access_state_d        = access_state;
-    access_state_d.served = access_serve;
-    access_state_d.write  = access_write;
-    access_state_d.ack    = access_state.served;
+    access_state_d         = access_state;
+    access_state_d.reading = access_serve & ~access.we;
+    access_state_d.ack     = access_state.reading;
     if (access_serve) begin
       access_state_d.table_index = access.table_index;
     end
@@ -206,7 +213,7 @@ module sey_coord_lut
     end else if (writeback_serve) begin
       op_table = scrub.table_index;
       op_entry = scrub.entry;
-      op_code  = scrub.reserved ? reserved_code : held_q;
+      op_code  = writeback_reserved ? reserved_code : writeback_word;
     end else begin
       op_table = read_table;
       op_entry = read_entry;
@@ -214,8 +221,11 @@ module sey_coord_lut
     end
   end
 
-  assign op_valid  = access_serve | writeback_serve | scrub_read;
-  assign op_write  = access_write | writeback_serve;
+  assign writeback_reserved = scrub.pending ? scrub.reserved : check_double;
+  assign writeback_word = scrub.pending ? held_q : repaired;
+
+  assign op_valid = access_serve | writeback_serve | scrub_read;
+  assign op_write = access_write | writeback_serve;
   assign ram_wdata = MacroWordW'(op_code);
 
   sey_secded_enc #(
@@ -363,7 +373,7 @@ module sey_coord_lut
 
   // access read-back, decoded in the acknowledge cycle
   always_ff @(posedge clk_i) begin
-    if (access_state.served && !access_state.write) begin
+    if (access_state.reading) begin
       access_code_q <= read_word;
     end
   end
@@ -378,7 +388,9 @@ module sey_coord_lut
       .double_o(access_double)
   );
 
-  assign access.ack         = access_state.ack;
+  // A write is acknowledged as it is served, so the read of an auto-increment step that follows
+  // it can be requested in time for the next free edge.
+  assign access.ack         = access_state.ack | access_write;
   assign access.rdata       = access_double ? access_code_q[AngleW-1:0] : access_angle;
   assign access.rdata_error = access_double;
 
