@@ -814,10 +814,10 @@ module tb_coord;
         status_latched = 1'b0;
         status_settle  = cycle + 1;
       end
-      previous_free = timing.xing || !timing.phase;
+      previous_free = (timing.xing || !timing.phase) && !coord.load;
       previous_load = coord.load;
       previous_position = coord.position;
-      if (timing.xing || !timing.phase) op = free_edge();
+      if ((timing.xing || !timing.phase) && !coord.load) op = free_edge();
       if (coord.load) begin
         path_t path;
         for (int link = 0; link < NumLinks; link++) begin
@@ -879,6 +879,8 @@ module tb_coord;
 
   // stimulus: one cycle of timing, row register and access port
   aligned_row_t row_loading;
+  bit load_in_middle;
+  int middle_loads;
   aligned_row_t row_shown;
   bit row_loaded;
 
@@ -892,6 +894,7 @@ module tb_coord;
   endfunction
 
   task automatic drive_cycle(kind_e kind);
+    bit loading;
     timing.xing <= kind == KindXing;
     timing.phase <= kind == KindLast || kind == KindIdle;
     aligned.strobe <= kind == KindXing && row_loaded;
@@ -900,8 +903,9 @@ module tb_coord;
       aligned.bx  <= BxW'(crossing);
     end
     if (kind == KindXing) row_loaded = 1'b0;
-    coord.load <= kind == KindLast;
-    if (kind == KindLast) begin
+    loading = load_in_middle ? kind == KindMiddle : kind == KindLast;
+    coord.load <= loading;
+    if (loading) begin
       for (int link = 0; link < NumLinks; link++) begin
         coord.position[link] <= position_of(row_loading[link].stub);
       end
@@ -989,9 +993,14 @@ module tb_coord;
       if (race == RaceWriteInMiddle) cycles = 3;
       requests.push_back(request);
     end
+    // the aligner loads its row in the cycle after the first, so in the middle cycle of a
+    // stretched crossing, and the row still waits for the next first cycle
+    load_in_middle = cycles == 3 && race != RaceWriteInMiddle && $urandom_range(1) == 1;
+    if (load_in_middle) middle_loads++;
     drive_cycle(KindXing);
     if (cycles == 3) drive_cycle(KindMiddle);
     drive_cycle(KindLast);
+    load_in_middle = 1'b0;
   endtask
 
   task automatic run(int count, int stretch_one_in = 30);

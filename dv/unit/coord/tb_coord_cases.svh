@@ -256,6 +256,8 @@
     reset_q = 1'b1;
     held_word_trials = 0;
     idle_edges = 0;
+    load_in_middle = 1'b0;
+    middle_loads = 0;
     clear_races = 0;
     path_singles = 0;
     path_doubles = 0;
@@ -518,7 +520,8 @@
              seu_seen);
     $display("converted row reads of entries with a single error %0d, a double error %0d",
              path_singles, path_doubles);
-    $display("free edges left idle against the reference %0d", idle_edges);
+    $display("free edges left idle against the reference %0d, rows loaded in a middle cycle %0d",
+             idle_edges, middle_loads);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_coord failed");
     $finish;
