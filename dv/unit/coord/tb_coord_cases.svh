@@ -223,15 +223,12 @@
             "no write-back of table %0d entry %0d to upset", link, entry));
       // the read was at the last crossing's first edge, and the write-back is due at the end of
       // the coming first cycle
-      // the unit's own checker holds the held word to the word read, so it is off meanwhile
       flip_at = $urandom_range(CoordWordW - 1);
       #1;
-      $assertoff;
       `COORD_HELD_WORD[flip_at] = ~`COORD_HELD_WORD[flip_at];
       writeback_word[flip_at] = ~writeback_word[flip_at];
       drive_cycle(KindXing);
       drive_cycle(KindLast);
-      $asserton;
       run(2);
       sey_sram_model_pkg::dump(sram_of_table[link], contents);
       decoded = decode(contents[entry][MacroW-1:0]);
