@@ -416,7 +416,7 @@
     check(clear_races >= 6, $sformatf("only %0d status clear races placed", clear_races));
     clear_status();
 
-    // stretched crossings: every middle cycle is a free edge
+    // stretched crossings, with the row loaded in the middle or the last cycle
     set_enable(16'h3003);
     for (int trial = 0; trial < 300; trial++) begin
       run_crossing(3, trial % 5 == 0 ? RaceWriteInMiddle : RaceNone);
