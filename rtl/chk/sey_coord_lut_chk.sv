@@ -205,9 +205,9 @@ module sey_coord_lut_chk
       {status_table_i, status_entry_i}
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !status_latched_i && !ecc_double_i |=> !status_latched_i);
+                   (!status_latched_i && !ecc_double_i) || status_clear_i |=> !status_latched_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ecc_double_i && (!status_latched_i || status_clear_i) |=>
+                   ecc_double_i && !status_latched_i && !status_clear_i |=>
                    status_latched_i && status_table_i == $past(
       visit_table_q
   ) && status_entry_i == $past(

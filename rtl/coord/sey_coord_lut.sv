@@ -343,13 +343,13 @@ module sey_coord_lut
     end
   end
 
-  // first uncorrectable entry, found a cycle after its check
+  // First uncorrectable entry, found a cycle after its check. The event of a clear's own cycle
+  // comes from a read before the clear's crossing, so the clear wins over it.
   always_comb begin
     status_d = status;
     if (access.status_clear) begin
-      status_d.latched = 1'b0;
-    end
-    if (ecc_double_q && !status_d.latched) begin
+      status_d = '0;
+    end else if (ecc_double_q && !status.latched) begin
       status_d.latched     = 1'b1;
       status_d.table_index = scrub.table_index;
       status_d.entry       = scrub.entry;
