@@ -617,13 +617,16 @@ word of link ``n`` carries it converted (see `Trigger slot and frame`_), with th
 the position of the stub addresses. The slots of the other links are raw. Conversion changes neither the
 choice of links nor their order in the frame.
 
-The tables are read at the row edge, the core edge that ends the last cycle of crossing ``w`` and loads
-the row of ``w``. At that edge each table takes the position of the word of its link as the word enters
-the row, after pattern injection, so an injected pattern word is converted like a link word. In the first
-cycle of crossing ``w + 1`` the 16 entries are decoded while the selector ranks the row, and the angle of
-each chosen link is placed in its slot. The frame is presented in the phase-1 cycle of ``w + 1`` as
-without conversion, so conversion adds no latency. The enable is taken with the row at the same edge, so
-the row of ``w`` is converted for the links whose ``COORD_ENABLE`` bit is set in crossing ``w``.
+The tables are read at the row edge of crossing ``w``, the core edge that loads the row of ``w``. It ends
+the cycle after the first cycle of ``w``, which is the last cycle of a normal crossing and the middle
+cycle of a stretched one. At that edge each table takes the position of the word of its link as the word
+enters the row, after pattern injection, so an injected pattern word is converted like a link word. In a
+stretched crossing the entries stay on the macro outputs through the third cycle, because no table is
+accessed at the end of it. In the first cycle of crossing ``w + 1`` the 16 entries are decoded while the
+selector ranks the row, and the angle of each chosen link is placed in its slot. The frame is presented
+in the phase-1 cycle of ``w + 1`` as without conversion, so conversion adds no latency. The enable is
+taken with the row at the same edge, so the row of ``w`` is converted for the links whose
+``COORD_ENABLE`` bit is set in crossing ``w``.
 
 A single error in an entry is corrected on the trigger path and is not counted. An entry with a double
 error gives its slot the angle 0xFFF, and the other slots and links are not affected. The angle 0xFFF is
@@ -1137,10 +1140,11 @@ The coordinate table of link ``n`` is one single-port 256 x 32 macro, memory 6. 
 check bits of the Hsiao code above, and bits 31:18 are written 0 and ignored on read. The tables are not
 cleared by any reset.
 
-Every table is read for the trigger path at the row edge, the edge that ends the last cycle of each
-crossing (see `Coordinate conversion`_). The other edges at which a table can be accessed are the free
-edges, at the end of the first cycle of every crossing and at the end of the middle cycle of a stretched
-crossing. One table access is made at a free edge, the first of the following that has work:
+Every table is read for the trigger path at the row edge, the edge that ends the cycle after the first
+cycle of each crossing (see `Coordinate conversion`_). The only other edge at which a table can be
+accessed is the free edge, which ends the first cycle of the crossing. A stretched crossing also has one
+free edge, because its middle cycle ends with the row edge and no table is accessed at the end of its
+third cycle. One table access is made at a free edge, the first of the following that has work:
 
 1. a slow-control read or write (see `Coordinate access`_),
 2. a pending write-back of the scrubber,
@@ -1152,10 +1156,11 @@ in the order ``(t, e)``, ``(t + 1, e)`` to ``(15, e)``, then ``(0, e + 1)`` and 
 enabled, with entry 255 followed by entry 0. The position then moves to the one after the entry read.
 So entry ``e`` of every enabled table is read in ascending table order before entry ``e + 1`` of any.
 With no bit of ``COORD_ENABLE`` set the scrubber reads nothing. A core reset sets the position to table
-0 and entry 0, so the first entry read after it is entry 0 of the lowest enabled table. With ``k``
-tables enabled and ``COORD_ENABLE`` unchanged, every entry of an enabled table is read by the scrubber
-at least once in every ``256 * k`` crossings, plus one crossing for each slow-control access and each
-write-back made in between.
+0 and entry 0, so the first entry read after it is entry 0 of the lowest enabled table. Every free edge
+that makes no slow-control access or write-back makes a scrubber read while a bit of ``COORD_ENABLE``
+is set. With ``k`` tables enabled and ``COORD_ENABLE`` unchanged, every entry of an enabled table is
+therefore read by the scrubber at least once in every ``256 * k`` crossings, plus one crossing for each
+slow-control access and each write-back made in between.
 
 .. list-table:: Scrubber outcome
    :header-rows: 1
@@ -1173,10 +1178,12 @@ write-back made in between.
      - monitor event 35. Its table and entry are latched in ``COORD_STATUS`` when bit 31 is clear.
      - the code word of the reserved angle 0xFFF
 
-A write-back is made at the next free edge not taken by slow control. The scrubber reads nothing while
-a write-back is pending, so at most one is pending. A slow-control write of the same entry made before
-the write-back cancels it. A write-back is made even when the enable bit of its table was cleared after
-the read.
+An entry read at the free edge of crossing ``c`` is checked in the cycle after that edge. The monitor
+event of an error is signalled in the second cycle after that edge, and an uncorrectable entry is latched
+in ``COORD_STATUS`` at the end of that cycle. The write-back is made at the free edge of ``c + 1``, or at
+the first later free edge not taken by slow control. The scrubber reads nothing while a write-back is pending, so at most one is pending. A
+slow-control write of the same entry made before the write-back cancels it. A write-back is made even
+when the enable bit of its table was cleared after the read.
 
 The write-back of a single error is never encoded afresh, so an upset of the code word that the
 scrubber holds leaves an entry that decodes with a single or double error, never a valid code word with
@@ -1660,7 +1667,7 @@ from the first cycle of the next crossing, or from the third cycle of a stretche
    * - ``COORD_ENABLE``
      - bit ``n``
      - Row of ``S``: from that row on, a slot of link ``n`` is converted, or raw again. The scrubber reads
-       table ``n``, or leaves it out, from the free edges of crossing ``S`` on.
+       table ``n``, or leaves it out, from the free edge of crossing ``S`` on.
    * - ``SYNC_CONTROL``
      - ``err_consecutive``, ``err_in_span``
      - Row of ``S``: its out-of-sync test uses the new value. The counts of errored crossings gathered
