@@ -1199,8 +1199,10 @@ pointers, credits and run entries, the crossing phase, the crossing and event co
 delays, delay selects, arrivals, reference and row discontinuity flag, the playback row stage of the
 pattern injector, every configuration register, the register file's staging and command
 pulses, the address and pending accesses of the pattern and coordinate access ports, the position, state
-and pending write-back (valid, table and entry) of the coordinate scrubber, the I2C target, the alarm
-register and the framing bits (crossing word, last word) of the ring words on their way to the builder.
+and pending write-back (valid, kind, table and entry) of the coordinate scrubber, the access handshake of
+the coordinate tables, the coordinate enable taken with the row, ``COORD_STATUS``, the I2C target, the
+alarm register and the framing bits (crossing word, last word) of the ring words on their way to the
+builder.
 The voted value is written back into all three copies every cycle, so an upset copy is corrected at the
 next edge and the vote never shows it.
 
@@ -1270,9 +1272,23 @@ edge, and nothing but the one SEU count reveals it. The outcome depends on the s
      - playback starts, stops or jumps to another address
      - the next command
    * - coordinate scrubber position, state and pending write-back
-     - entries read out of order or skipped for one pass, or one write-back lost or made into another
-       entry, which then holds the angle of the entry read, or the reserved angle, as a valid code word
+     - entries read out of order or skipped for one pass, one table error counted wrongly, or one
+       write-back lost or made into another entry, which then holds the angle of the entry read, or the
+       reserved angle, as a valid code word
      - a write of that entry through ``COORD_DATA``
+   * - coordinate access port and the access handshake of the tables
+     - one access lost, repeated, made at another entry or made as a write, so an entry can hold the
+       last angle written as a valid code word, or one read-back wrong. ``COORD_ADDR`` and its
+       auto-increment bit can change.
+     - a write of ``COORD_ADDR``, and of the entry wrongly written
+   * - coordinate enable taken with the row
+     - the slots of one link in one trigger frame converted or left raw against its enable bit, with stub
+       bit 31 giving the format that each slot has
+     - automatic at the next row
+   * - ``COORD_STATUS``
+     - an uncorrectable entry not reported, or a wrong table and entry reported. Monitor event 35 and
+       alarm bit 2 are not affected.
+     - a write-one-to-clear of bit 31, which does not bring back a lost report
    * - latency buffer pointers and row count
      - the reads of up to ``D`` crossings return rows of other crossings, or are marked stale or not
      - automatic after ``D`` crossings
@@ -1319,15 +1335,12 @@ stops the block.
        then readmitted, or the wait of a realign-all ended by a timeout
    * - selector output
      - one trigger frame, or ``trig_strobe_o`` missing or added in one crossing
-   * - coordinate enable taken with the row
-     - one slot of one trigger frame converted or left raw against its enable bit, with stub bit 31
-       giving the format that the slot has
    * - code word held by the coordinate scrubber for a write-back
      - the entry written back with a single or double error, which a later scrubber read corrects, or
        counts and replaces with the reserved angle
-   * - ``COORD_STATUS``
-     - an uncorrectable entry not reported, or a wrong table and entry reported. Monitor event 35 and
-       alarm bit 2 are not affected.
+   * - uncorrectable event register of the coordinate scrubber
+     - monitor event 35 and alarm bit 2 raised or missed once, and the last entry read latched in
+       ``COORD_STATUS`` or not latched
    * - latency buffer, matcher, ring and builder data registers
      - one word, one header field or one flag of the fragments whose windows hold it. An upset of the CRC
        register gives a wrong CRC word.
