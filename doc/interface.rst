@@ -1732,9 +1732,11 @@ from the first cycle of the next crossing, or from the third cycle of a stretche
        before it does not keep the bit set.
    * - ``COORD_STATUS``
      - bit 31 written 1
-     - Cleared with bits 11:0 at the end of the first cycle of ``S``. ``COORD_STATUS`` reads 0 in the
-       second cycle of ``S``. An uncorrectable entry that the scrubber reads in crossing ``S`` or later
-       latches again, and one read before ``S`` does not.
+     - Cleared with bits 11:0 at the end of the first cycle of ``S``. ``COORD_STATUS`` reads 0 from the
+       second cycle of ``S`` until an entry latches. The clear wins over an uncorrectable event signalled
+       in the first cycle of ``S``, which comes from a scrubber read before ``S``, so no entry read before
+       ``S`` is latched after the clear. The first uncorrectable entry read at the free edge of ``S`` or
+       later latches.
    * - ``COMMAND``
      - 0 realign-all
      - Row of ``S + 1``: every enabled link is masked. The row of ``S`` is delivered through the old
