@@ -1781,13 +1781,14 @@ from the first cycle of the next crossing, or from the third cycle of a stretche
    * - ``COORD_ADDR``
      -
      - The entry is read at the end of the first cycle of ``S`` and is in ``COORD_DATA``, with bit 30 of
-       ``COORD_ADDR``, from the fifth core cycle counted from the first cycle of ``S`` at the latest.
+       ``COORD_ADDR``, from the fourth core cycle counted from the first cycle of ``S``.
    * - ``COORD_DATA``
      - write
      - The entry at ``COORD_ADDR`` is written at the end of the first cycle of ``S`` and is used from the
-       row of ``S`` on. With ``COORD_ADDR`` bit 31 set, the next entry is read at the next free edge and
-       is in ``COORD_DATA`` from the fifth core cycle counted from the first cycle of ``S + 1`` at the
-       latest.
+       row of ``S`` on. ``COORD_DATA`` shows the written value from the first cycle of ``S``. With
+       ``COORD_ADDR`` bit 31 set, ``COORD_ADDR`` shows the next entry from the first cycle of ``S``, and
+       that entry is read at the end of the first cycle of ``S + 1`` and is in ``COORD_DATA`` from the
+       fourth core cycle counted from the first cycle of ``S + 1``.
    * - ``LATENCY_DEPTH``, ``WINDOW_SIZE``
      - shadowed
      - Accept of crossing ``A`` on.
@@ -1838,10 +1839,8 @@ Writing ``COORD_DATA`` writes its bits 11:0, with their check bits, into the ent
 Writing ``COORD_ADDR`` reads that entry into ``COORD_DATA``, where it is ready before any I2C master can
 read it. With ``COORD_ADDR`` bit 31 set, every read or write of ``COORD_DATA`` moves the address to the
 next entry and reads that entry into ``COORD_DATA``. The address carries from entry 255 into entry 0 of
-the next table, and from table 15 into table 0. A read moves the address when the first byte of
-``COORD_DATA`` is sent. The next entry is then read at the first free edge after that, and is in
-``COORD_DATA`` from the fourth core cycle after that edge at the latest. A write leaves the written
-value in ``COORD_DATA`` until an entry is read into it, and clears ``COORD_ADDR`` bit 30.
+the next table, and from table 15 into table 0. A write leaves the written value in ``COORD_DATA`` until
+an entry is read into it, and clears ``COORD_ADDR`` bit 30.
 
 An entry read back with a single error is returned corrected. An entry with a double error is returned
 as stored, with ``COORD_ADDR`` bit 30 set. Neither is counted, and the entry is left as it is, because the
@@ -1855,6 +1854,12 @@ so an access to the entry that the path reads in the same crossing never disturb
 in ``S`` the row of ``S`` gets the new angle, and the row of ``S - 1`` got the old one. A slow-control
 write of an entry whose write-back is pending cancels the write-back, so the written angle stays. A read
 of such an entry returns it corrected, or as stored with bit 30 set, and leaves the write-back pending.
+
+A write takes only its own free edge, so the read of the next entry that follows it with bit 31 set is
+made at the free edge of the next crossing (see `Configuration timing`_). An entry read at a free edge is
+in ``COORD_DATA``, with ``COORD_ADDR`` bit 30, from the third core cycle after that edge. A read of
+``COORD_DATA`` moves the address at the end of the cycle in which its value is captured for the first
+byte (see `I2C`_). With bit 31 set, the next entry is then read at the first free edge after that edge.
 
 Triplicated registers
 ~~~~~~~~~~~~~~~~~~~~~
