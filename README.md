@@ -9,7 +9,7 @@ Fast commands, I2C slow control and a monitor complete the block. The flow is Op
 an 80 MHz core clock and an 80 MHz receive clock per link.
 
 ```
- rx links x16 --> link receiver x16 --+--> aligner (delay lines, output mux) --+--> best-stub selector --> trigger frame
+ rx links x16 --> link receiver x16 --+--> aligner (delay lines, output mux) --+--> coordinate tables --> best-stub selector --> trigger frame
  (own clocks)     (status, pairing,   |        ^ pattern words                 |
                    async FIFO)        |        |                               +--> latency buffer --> trigger matcher
                                       +--> pattern unit (PRBS checkers, <-rows-+                              |
@@ -23,8 +23,8 @@ an 80 MHz core clock and an 80 MHz receive clock per link.
 ```
 
 The specification is [doc/interface.rst](doc/interface.rst). The review record is
-[doc/design_review.rst](doc/design_review.rst). Software sees the register map in
-[sw/sey_roc_regs.h](sw/sey_roc_regs.h).
+[doc/design_review.rst](doc/design_review.rst). Software sees the register map, the coordinate table
+registers included, in [sw/sey_roc_regs.h](sw/sey_roc_regs.h).
 
 This is not release 1.0, because the netlist of this release runs one crossing ahead of the RTL in
 `make gls_reset`, for a reason not yet found (known issues).
@@ -46,6 +46,11 @@ This is not release 1.0, because the netlist of this release runs one crossing a
   counters, and a 64-word SECDED spy of one link's aligned words with five trigger sources and a
   pre-trigger depth of 0 to 63 rows.
 - Best-stub selector: top four stubs by quality, ties to the lower link, one cycle plus the output register.
+- Coordinate conversion: a 256-entry table of 12-bit global angles per link, each in its own 256 x 32
+  SECDED macro, replaces the 8-bit position of an enabled link's stub in its trigger slot with no added
+  latency, and stub bit 31 of every slot gives its format. A scrubber over the enabled tables writes back
+  single errors, replaces an uncorrectable entry with the reserved angle and latches the first one in
+  `COORD_STATUS`.
 - 1,024-crossing SECDED latency buffer with shadowed depth and stale-row marking.
 - Trigger matcher with up to eight overlapping windows of 1 to 8 crossings, rows written once into a
   512-row ring, 60 window credits and 4 run entries for accepts that find no credit.
@@ -56,11 +61,13 @@ This is not release 1.0, because the netlist of this release runs one crossing a
 - Fast-command decoder: extended Hamming (8,4) with single-error correction, triplicated crossing-phase
   flywheel that re-phases by stretching a crossing, crossing and event counters, shadow-register apply.
 - I2C target (standard, fast and fast-mode-plus, oversampled in the core clock), triplicated register file
-  with background correction, indirect access to the pattern memories, the spy memory and every counter.
-- Monitor with 34 event counters, an 18-bit sticky alarm register and `irq_o`.
-- Every state machine and all control state triplicated through one voted register primitive, a voted
-  copy of the crossing strobe for every unit and link receiver, and reset synchronizers that assert at
-  once, so every output is 0 from the first core edge with `rst_core_ni` low.
+  with background correction, indirect access to the pattern memories, the coordinate tables, the spy
+  memory and every counter.
+- Monitor with 36 event counters, an 18-bit sticky alarm register and `irq_o`.
+- Every state machine and all control state triplicated through one voted register primitive (353
+  registers of 3,446 bits in `make elab`), a voted copy of the crossing strobe for every unit and link
+  receiver, and reset synchronizers that assert at once, so every output is 0 from the first core edge
+  with `rst_core_ni` low.
 
 ## Build and test
 
@@ -132,8 +139,9 @@ row. The targets are the specification's.
 
 Each unit is laid out through its wrapper in `syn/wrap/` by the stock OpenROAD flow to a routed layout
 with extracted parasitics, from one config (`syn/config.mk`) and SDC (`syn/constraint.sdc`), at 80 MHz
-with 4 ns maximum and 1 ns minimum delay on every port (`make pnr UNIT=<unit>`). The full top (about
-186,000 cells after buffering, 53 SRAM macros) is past the 40,000-cell limit for one layout. The aligner
+with 4 ns maximum and 1 ns minimum delay on every port (`make pnr UNIT=<unit>`). The full top is past
+the 40,000-cell limit for one layout. Its last synthesis, made before the coordinate tables were added,
+gave about 186,000 cells after buffering and 53 SRAM macros, and the tables add 16 macros. The aligner
 and the pattern unit are laid out with their `Links` parameter at 4 of 16 in the wrapper, so every
 per-link path is there and only the trees across links are narrower. The target is no negative slack,
 every net routed and no router DRC or antenna violation.
