@@ -1232,6 +1232,7 @@ module tb_top;
   `include "tb_top_link_disabled.svh"
   `include "tb_top_soak.svh"
   `include "tb_top_rx_overflow.svh"
+  `include "tb_top_coord.svh"
 
   // the design is reset from the first core edge with the reset pin low, and undefined before it
   initial begin
@@ -1273,6 +1274,7 @@ module tb_top;
       "smoke": test_smoke();
       "throughput": test_throughput();
       "latency": test_latency();
+      "latency_coord": test_latency(1'b1);
       "word_errors": test_word_errors();
       "consecutive": test_consecutive();
       "lock_loss": test_lock_loss();
@@ -1309,6 +1311,7 @@ module tb_top;
       "link_disabled": test_link_disabled();
       "soak": test_soak();
       "rx_overflow": test_rx_overflow();
+      "coord": test_coord();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -119,14 +119,17 @@ task automatic bring_up_short_orbit();
   realign_all();
 endtask
 
-// the receive clock phase swept over the core period, every link at its own phase in each step
-task automatic test_latency();
+// the receive clock phase swept over the core period, every link at its own phase in each step;
+// with convert set, each step is measured again with coordinate conversion on for every link
+task automatic test_latency(input bit convert = 1'b0);
   longint points[$];
   longint phase[NumLinks];
   real mn[NumLinks], mx[NumLinks];
   int unsigned seed;
+  int unsigned rng;
   int rotate, slots;
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  rng = seed * 32'h1B87_3593 + 32'h6A09_E667;
   for (int d = -100; d <= 100; d += 10) points.push_back((CorePeriodPs + d) % CorePeriodPs);
   for (int d = -100; d <= 100; d += 10) points.push_back(CorePeriodPs / 2 + d);
   for (int j = 1; j <= 9; j++) points.push_back(100 + 605 * j);
@@ -141,6 +144,10 @@ task automatic test_latency();
   for (int n = 0; n < NumLinks; n++) set_phase(n, points[(n*points.size()/slots+rotate)%points.size()],
                                                SweepJitterPs);
   bring_up_short_orbit();
+  if (convert) begin
+    coord_checking = 1'b1;
+    coord_fill_all(rng);
+  end
   for (int step = 0; step < SweepSteps; step++) begin
     if (step > 0) begin
       for (int n = 0; n < NumLinks; n++)
@@ -154,8 +161,17 @@ task automatic test_latency();
     tready_low_pct = 10;
     wait_x(400);
     latency_report($sformatf("step %0d", step), 1'b1, LatencyLimit, mn, mx);
+    if (convert) coord_latency_step(step, mn, mx);
   end
   latency_summary();
+  if (convert) begin
+    logic [31:0] v;
+    coord_report();
+    rd_counter(CoordCounterCorrected, v);
+    check(v[15:0] == 0, $sformatf("%0d corrected table words counted after the fill", v[15:0]));
+    rd_counter(CoordCounterUncorrectable, v);
+    check(v[15:0] == 0, $sformatf("%0d uncorrectable table words counted after the fill", v[15:0]));
+  end
   check(latest_max <= LatencyLimit + 1e-9, $sformatf(
         "latest link latency %.4f crossings, at most %.1f", latest_max, LatencyLimit));
   check(other_max <= LatencyLimit + 1e-9, $sformatf(
