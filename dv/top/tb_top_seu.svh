@@ -37,9 +37,12 @@ localparam int SeuDescriptorDouble = 9;
 localparam int SeuDescriptorBoth = 10;
 localparam int SeuSpySingle = 11;
 localparam int SeuSpyDouble = 12;
-localparam int SeuKinds = 13;
+localparam int SeuCoordSingle = 13;
+localparam int SeuCoordDouble = 14;
+localparam int SeuKinds = 15;
 localparam int SeuSpyLink = 6;
 localparam int SeuSpyPretrigger = 8;
+localparam logic [NumLinks-1:0] SeuCoordEnabled = 16'h0011;
 
 // macro model instances by the number they registered with, -1 until found
 int seu_delay[NumLinks] = '{default: -1};
@@ -49,6 +52,9 @@ int seu_ring[SeuRowTiles] = '{default: -1};
 int seu_descriptor[SeuDescriptorCopies][SeuDescriptorTiles] = '{default: -1};
 logic [63:0] seu_rows[SeuRowTiles][];
 int seu_spy = -1;
+int seu_coord_macros = 0;
+bit seu_coord_used[CoordEntries];
+bit seu_coord_enabled_double = 1'b0;
 int seu_unknown_macros = 0;
 int seu_done[SeuKinds];
 int seu_skipped[SeuKinds];
@@ -73,7 +79,9 @@ string seu_kind_names[SeuKinds] = '{
     "descriptor double in one copy",
     "descriptor double in both copies",
     "spy single",
-    "spy double"
+    "spy double",
+    "coordinate-table single",
+    "coordinate-table double"
 };
 
 // the number in brackets after key in an instance path, -1 without one
@@ -104,7 +112,10 @@ task automatic seu_sort_macros();
     words = sey_sram_model_pkg::words[i];
     tile  = seu_path_index(path, "gen_tile");
     if (tile < 0) tile = 0;
-    if (seu_path_has(path, "u_aligner") && words == SeuDelayWords) begin
+    // the coordinate tables are the only 256 x 32 macros, told apart later by their contents
+    if (words == CoordMacroWords && sey_sram_model_pkg::bits[i] == CoordMacroBits) begin
+      seu_coord_macros++;
+    end else if (seu_path_has(path, "u_aligner") && words == SeuDelayWords) begin
       link = seu_path_index(path, "g_link");
       if (link >= 0 && link < NumLinks && tile < SeuDelayTiles) seu_delay[link] = i;
       else seu_unknown_macros++;
@@ -139,6 +150,8 @@ task automatic seu_sort_macros();
     for (int t = 0; t < SeuDescriptorTiles; t++)
       check(seu_descriptor[c][t] >= 0, $sformatf("descriptor copy %0d macro %0d", c, t));
   if (seu_spy < 0) $display("[tb] no spy memory in this design, so memory 5 is not upset");
+  check(seu_coord_macros == CoordTables, $sformatf(
+        "%0d coordinate-table macros, expected %0d", seu_coord_macros, CoordTables));
   check(seu_unknown_macros == 0, "every macro model placed");
 endtask
 
@@ -558,6 +571,36 @@ task automatic seu_episode(input int kind);
   accept_ppm = saved_ppm;
 endtask
 
+// coordinate tables: singles anywhere, one double in an enabled table so that COORD_STATUS latches a
+// known entry, the other doubles in disabled tables, which are neither scrubbed nor counted
+
+task automatic seu_coord_upset(input int errors);
+  int link, entry, first, second;
+  bit enabled;
+  link = int'(xorshift(seu_rng) % NumLinks);
+  if (errors == 2) begin
+    while (SeuCoordEnabled[link] == seu_coord_enabled_double) link = (link + 1) % NumLinks;
+    seu_coord_enabled_double = 1'b1;
+  end
+  enabled = SeuCoordEnabled[link];
+  entry = int'(xorshift(seu_rng) % CoordDepth);
+  while (seu_coord_used[coord_index(link, entry)]) entry = (entry + 1) % CoordDepth;
+  seu_coord_used[coord_index(link, entry)] = 1'b1;
+  first = int'(xorshift(seu_rng) % CoordCodeW);
+  if (errors == 1) begin
+    coord_upset(link, entry, first, -1);
+    if (enabled) coord_expect_corrected++;
+  end else begin
+    second = (first + 1 + int'(xorshift(seu_rng) % (CoordCodeW - 1))) % CoordCodeW;
+    coord_upset(link, entry, first, second);
+    if (enabled) begin
+      coord_expect_uncorrectable++;
+      coord_expect_status = CoordStatusLatched | 32'((link << CoordAddrW) | entry);
+    end
+  end
+  seu_done[errors==1?SeuCoordSingle : SeuCoordDouble]++;
+endtask
+
 // triplicated registers
 
 function automatic bit seu_core_edge(input longint edge_ps);
@@ -648,11 +691,17 @@ task automatic test_seu();
   // pattern words to upset and read back; playback stays off
   wr(RegPatternAddr, 32'h8000_0000 | 32'(SeuPatternLink << 8));
   for (int i = 0; i < SeuPatternWords; i++) wr(RegPatternData, xorshift(seu_rng));
+
+  // every coordinate table filled, conversion on for some links
+  coord_checking = 1'b1;
+  coord_fill_all(seu_rng);
+  coord_set_enable(SeuCoordEnabled);
   wait_x(sm_active(ActDepth) + 16);
 
   // counts from here on; the writes above read words never written
   wr(RegCommand, 32'(1 << CmdBitClearCounters), 1'b0);
   wr(RegAlarm, 32'h3FFFF, 1'b0);
+  wr(RegCoordStatus, CoordStatusLatched);
   sm_seu_clear();
 
   tready_low_pct = 10;
@@ -693,7 +742,10 @@ task automatic test_seu();
         SeuDescriptorSingle,
         SeuDescriptorSingle,
         SeuDescriptorDouble,
-        SeuDescriptorBoth
+        SeuDescriptorBoth,
+        SeuCoordSingle,
+        SeuCoordSingle,
+        SeuCoordDouble
     };
     while (kinds.size() > 0 && w_now - start < crossings) begin
       pick = int'(xorshift(seu_rng) % kinds.size());
@@ -702,6 +754,7 @@ task automatic test_seu();
       case (kind)
         SeuDelaySingle, SeuDelayDouble: seu_delay_upset(kind == SeuDelaySingle ? 1 : 2);
         SeuLatencySingle, SeuLatencyDouble: seu_latency_upset(kind == SeuLatencySingle ? 1 : 2);
+        SeuCoordSingle, SeuCoordDouble: seu_coord_upset(kind == SeuCoordSingle ? 1 : 2);
         default: seu_episode(kind);
       endcase
       wait_x(SeuDelayReach + int'(xorshift(seu_rng) % 80));
@@ -715,6 +768,7 @@ task automatic test_seu();
   wait_x(sm_active(ActDepth) + 16);
   check(sm_seu_delay_open(w_now + SeuDelayReach + 1) == 0,
         "every delay-line upset reached its row");
+  coord_wait_scrub_pass($countones(SeuCoordEnabled));
 
   for (int k = 0; k < SeuKinds; k++) begin
     $display("[tb] %s: %0d upsets, %0d skipped", seu_kind_names[k], seu_done[k], seu_skipped[k]);
@@ -726,6 +780,8 @@ task automatic test_seu();
   $display("[tb] %0d triplicated registers, %0d single-copy upsets (%0d core side, %0d rx side)",
            tb_seu_pkg::paths.size(), seu_tmr_core + seu_tmr_rx, seu_tmr_core, seu_tmr_rx);
   seu_check_counters();
+  coord_expect_registers("at the end of the campaign", 1'b0);
+  coord_report();
 endtask
 
 // The specification gives no guarantee of one fragment per accept until a core reset after a
