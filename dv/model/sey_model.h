@@ -154,6 +154,42 @@ enum {
   SM_ACT_REF_GUARD
 };
 
+/* coordinate conversion tables */
+#define SM_COORD_ENTRIES 256
+#define SM_ANGLE_BITS 12
+#define SM_ANGLE_RESERVED 0xFFFu
+/* code word of an entry as the testbench flips it: angle in bits 11:0, check bits in 17:12 */
+#define SM_COORD_WORD_MASK 0x3FFFFu
+
+/* slow-control accesses, each taking effect in crossing w */
+void sm_coord_write(int link, int entry, uint32_t angle, int64_t w);
+void sm_coord_enable(uint32_t mask, int64_t w);
+/* COORD_DATA and COORD_ADDR bit 30 of a read; returns 1 when exact, 2 when the scrubber may or may
+   not have rewritten a double error by then (both values given), 0 when the entry is not known */
+int sm_coord_read(int link, int entry, int64_t w, uint32_t *data, int *double_error, uint32_t *data_alt,
+                  int *double_alt);
+/* a read compared with the model; returns the number of failed checks */
+int sm_coord_check_read(int link, int entry, int64_t w, uint32_t data, int double_error);
+
+/* bits flipped in the stored code word, seen by every read from crossing w on */
+void sm_coord_upset(int link, int entry, uint32_t flips, int64_t w);
+
+/* the path: angle of row w, and the slot stub of a link word of row w with the bits the model knows */
+int sm_coord_angle(int64_t w, int link, int entry, uint32_t *angle);
+uint32_t sm_coord_slot_stub(int64_t w, int link, uint32_t stub, uint32_t *known);
+uint32_t sm_coord_enabled(int64_t w);
+
+/* scrubber: counters 194 and 195 since their last clear and COORD_STATUS, as bounds and candidates */
+void sm_coord_counters_clear(int64_t w);
+void sm_coord_status_clear(int64_t w);
+int64_t sm_coord_scrub_bound(int64_t w_from, int64_t w_to);
+void sm_coord_counts(int64_t w, int *corrected_min, int *corrected_max, int *uncorrectable_min,
+                     int *uncorrectable_max);
+int sm_coord_status_candidates(int64_t w);
+uint32_t sm_coord_status_candidate(int index);
+/* counters and COORD_STATUS read in crossing w; returns the number of failed checks */
+int sm_coord_check(int64_t w, uint32_t corrected, uint32_t uncorrectable, uint32_t status);
+
 /* readmission range of a searching link from its new delay, measured from pin times */
 void sm_guard_range(double autod, int timing_known, int max_delay, int *in_range, int *out_range);
 int sm_guard_exact(double autod, int timing_known);
