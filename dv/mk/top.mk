@@ -38,7 +38,7 @@ TOP_ARGS_soak = $(if $(SOAK_ROUNDS),+soak_rounds=$(SOAK_ROUNDS))
 TOP_TB := dv/seu/tb_seu_pkg.sv dv/seu/tb_seu_tmr_tap.sv dv/seu/tb_seu_bind.sv dv/top/tb_top_pkg.sv \
   dv/top/tb_link_driver.sv dv/top/tb_fcmd_driver.sv dv/top/tb_i2c_master.sv dv/top/tb_axis_sink.sv \
   dv/top/tb_trig_monitor.sv dv/top/tb_top.sv
-TOP_CSOURCES := dv/model/sey_model.c dv/model/sey_model_pattern.c dv/model/sey_model_guard.c \
+TOP_CSOURCES := dv/model/sey_model.c dv/model/sey_model_pattern.c dv/model/sey_model_coord.c dv/model/sey_model_guard.c \
   dv/model/sey_model_rx.c dv/model/sey_model_prbs.c dv/model/sey_model_spy.c dv/model/sey_model_seu.c \
   dv/model/sey_model_dpi.c
 # lint owns the warnings of the design, so they do not stop the test build
@@ -110,6 +110,6 @@ COVERAGE_NONE += top_model
 top_model:
 	@mkdir -p $(TOP_BUILD)
 	@gcc -std=c11 -O2 -Wall -Wextra -Werror -Isw -Idv/model dv/model/sey_model.c dv/model/sey_model_pattern.c \
-	  dv/model/sey_model_guard.c dv/model/sey_model_rx.c dv/model/sey_model_prbs.c dv/model/sey_model_spy.c \
+	  dv/model/sey_model_coord.c dv/model/sey_model_guard.c dv/model/sey_model_rx.c dv/model/sey_model_prbs.c dv/model/sey_model_spy.c \
 	  dv/model/sey_model_seu.c dv/model/sey_model_test.c -lz -lm -o $(TOP_BUILD)/model_test
 	@$(TOP_BUILD)/model_test

@@ -430,6 +430,7 @@ void sm_init(void) {
   m.verbose = v;
   config_reset();
   smp_init();
+  smc_init();
   smr_init();
   sm_prbs_init();
   sm_spy_init();
@@ -464,6 +465,7 @@ void sm_core_reset(int64_t w, int64_t t_ps) {
   m.nsampled = 0;
   config_reset();
   smp_core_reset();
+  smc_core_reset(w);
   smr_core_reset();
   sm_prbs_core_reset();
   sm_spy_core_reset();
@@ -902,6 +904,7 @@ static void compute_row(int64_t w, int64_t t) {
 
 void sm_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
   smp_reg_write(addr, value, w_lo, w_hi);
+  smc_reg_write(addr, value, w_lo, w_hi);
   sm_prbs_reg_write(addr, value, w_lo, w_hi);
   sm_spy_reg_write(addr, value, w_lo, w_hi);
   if (m.nwrites >= 64) {
@@ -1801,6 +1804,9 @@ static uint64_t get_bits(const uint32_t *v, int lo, int width) {
 
 static int slot_before(int qa, int la, int qb, int lb) { return qa > qb || (qa == qb && la < lb); }
 
+/* a converted slot, bit 31 clear, carries the quality in bits 29:26 */
+static int slot_quality(uint32_t stub) { return (int)((stub >> ((stub >> 31) ? 23 : 26)) & 0xF); }
+
 static int top4(const int *cand, const uint32_t *stub, int *out) {
   int n = 0;
   int used[SM_LINKS] = {0};
@@ -1918,7 +1924,8 @@ static void learn_from_frame(int64_t t_edge_ps, const uint32_t *frame) {
   int64_t w = m.w_last - 1;
   for (int64_t j = 0; j < HIST; j++) {
     inst_t *e = &L(link)->hist[j];
-    if (!e->present || e->stub != stub) continue;
+    uint32_t known;
+    if (!e->present || ((sm_coord_slot_stub(w, link, e->stub, &known) ^ stub) & known)) continue;
     /* bx of row w, counted back from the current crossing */
     int bx_w = ((m.bx - 1) % m.orbit + m.orbit) % m.orbit;
     int ref_bx = ((bx_w - e->k) % m.orbit + m.orbit) % m.orbit;
@@ -1974,14 +1981,15 @@ static int sm_frame_body(int64_t t_edge_ps, const uint32_t *frame) {
     s[i].valid = (int)((v >> 36) & 1);
     s[i].link = (int)((v >> 32) & 0xF);
     s[i].stub = (uint32_t)(v & 0xFFFFFFFFu);
-    s[i].q = (int)((s[i].stub >> 23) & 0xF);
+    s[i].q = slot_quality(s[i].stub);
     if (!s[i].valid) {
       if (v != 0) fails += failf("row %lld slot %d not valid but not zero", (long long)w, i);
       seen_zero = 1;
       continue;
     }
     if (seen_zero) fails += failf("row %lld slot %d valid after an empty slot", (long long)w, i);
-    if (!((s[i].stub >> 27) & 1)) fails += failf("row %lld slot %d carries a stub with valid 0", (long long)w, i);
+    if ((s[i].stub >> 31) && !((s[i].stub >> 27) & 1))
+      fails += failf("row %lld slot %d carries a stub with valid 0", (long long)w, i);
     if (in_frame[s[i].link]) fails += failf("row %lld link %d in two slots", (long long)w, s[i].link);
     in_frame[s[i].link] = 1;
     if (nvalid > 0 && !slot_before(s[nvalid - 1].q, s[nvalid - 1].link, s[i].q, s[i].link))
@@ -2003,10 +2011,12 @@ static int sm_frame_body(int64_t t_edge_ps, const uint32_t *frame) {
     int l = s[i].link;
     uint8_t ok = eff_ok(r, l);
     if (ok & SM_OK_VALID_ANY) {
-      qstub[l] = s[i].stub;
+      qstub[l] = (uint32_t)s[i].q << 23;
     } else if ((ok & SM_OK_EXACT) && r->status[l] == SM_ST_VALID) {
-      if (s[i].stub != r->stub[l]) {
-        fails += failf("row %lld link %d stub %08x, model %08x", (long long)w, l, s[i].stub, r->stub[l]);
+      uint32_t known;
+      uint32_t expect = sm_coord_slot_stub(w, l, r->stub[l], &known);
+      if ((s[i].stub ^ expect) & known) {
+        fails += failf("row %lld link %d stub %08x, model %08x", (long long)w, l, s[i].stub, expect);
         if (fail_printed[0] < 12) explain_stub(r, l, s[i].stub);
       }
     } else {

@@ -190,6 +190,18 @@ uint32_t sm_coord_status_candidate(int index);
 /* counters and COORD_STATUS read in crossing w; returns the number of failed checks */
 int sm_coord_check(int64_t w, uint32_t corrected, uint32_t uncorrectable, uint32_t status);
 
+/* register path: sm_reg_write passes COORD_ENABLE, COORD_ADDR, COORD_DATA, the COORD_STATUS clear
+   and the counter clears to the calls above, so a testbench that reports every register write adds
+   only the COORD_DATA reads */
+void sm_coord_data_read(int64_t w);
+uint32_t sm_coord_addr_reg(void);
+int sm_coord_check_regs(uint32_t addr_value, uint32_t data_value);
+
+/* hooks in the reference model */
+void smc_init(void);
+void smc_core_reset(int64_t w);
+void smc_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi);
+
 /* readmission range of a searching link from its new delay, measured from pin times */
 void sm_guard_range(double autod, int timing_known, int max_delay, int *in_range, int *out_range);
 int sm_guard_exact(double autod, int timing_known);

@@ -550,8 +550,9 @@ static uint64_t frame_slot(const uint32_t *frame, int slot) {
   return v;
 }
 
-/* the frame a row gives under one timing; 0 when a link of the row is not known exactly */
-static int predict(const ambiguous_t *a, const overlay_t *o, uint64_t *slot) {
+/* the frame a row gives under one timing, with the bits known of each slot; 0 when a link of the row is
+   not known exactly */
+static int predict(const ambiguous_t *a, const overlay_t *o, uint64_t *slot, uint64_t *known) {
   uint32_t stub[SM_LINKS];
   int valid[SM_LINKS];
   for (int n = 0; n < SM_LINKS; n++) {
@@ -576,9 +577,12 @@ static int predict(const ambiguous_t *a, const overlay_t *o, uint64_t *slot) {
       if (best < 0 || ((stub[n] >> 23) & 0xF) > ((stub[best] >> 23) & 0xF)) best = n;
     }
     slot[s] = 0;
+    known[s] = ~0ull;
     if (best < 0) continue;
     used[best] = 1;
-    slot[s] = (1ull << 36) | ((uint64_t)best << 32) | stub[best];
+    uint32_t bits;
+    slot[s] = (1ull << 36) | ((uint64_t)best << 32) | sm_coord_slot_stub(a->w, best, stub[best], &bits);
+    known[s] = ~0ull << 32 | bits;
   }
   return 1;
 }
@@ -591,8 +595,12 @@ int smp_frame(int64_t w, const uint32_t *frame) {
   for (int c = 0; c < p.ncand; c++) {
     if (!p.alive[c]) continue;
     before++;
-    uint64_t expect[SM_SLOTS];
-    if (predict(a, &a->ov[c], expect) && memcmp(expect, seen, sizeof seen) != 0)
+    uint64_t expect[SM_SLOTS], known[SM_SLOTS];
+    int differ = 0;
+    if (predict(a, &a->ov[c], expect, known))
+      for (int s = 0; s < SM_SLOTS; s++)
+        if ((expect[s] ^ seen[s]) & known[s]) differ = 1;
+    if (differ)
       p.alive[c] = 0;
     else
       after++;
