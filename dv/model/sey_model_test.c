@@ -151,6 +151,37 @@ static void handover(void) {
   expect(f == 0, "hand-over of a consistent alignment passes its checks");
 }
 
+/* coordinate tables as the test loads them, and link words it places into single rows */
+#define PLACED 16
+static uint16_t coord_table[SM_LINKS][SM_COORD_ENTRIES];
+static uint8_t coord_double[SM_LINKS][SM_COORD_ENTRIES];
+static uint32_t coord_on;
+static struct {
+  int64_t w;
+  int link;
+  uint32_t stub;
+} placed[PLACED];
+static int nplaced;
+
+static int stub_position(uint32_t stub) { return (int)((((stub >> 16) & 0x7F) << 1) | ((stub >> 14) & 1)); }
+
+/* the slot stub of a link word: {0, BC0, quality, angle, stub 13:0} when converted, else bit 31 set */
+static uint32_t coord_slot(int n, uint32_t stub) {
+  if (!((coord_on >> n) & 1)) return stub | 0x80000000u;
+  int e = stub_position(stub);
+  uint32_t angle = coord_double[n][e] ? 0xFFFu : coord_table[n][e];
+  return (stub & 0x40000000u) | ((stub & 0x07800000u) << 3) | (angle << 14) | (stub & 0x3FFFu);
+}
+
+static int row_status(int n, int64_t w, uint32_t *stub) {
+  for (int i = 0; i < nplaced; i++)
+    if (placed[i].w == w && placed[i].link == n) {
+      *stub = placed[i].stub;
+      return SM_ST_VALID;
+    }
+  return truth_status(n, w, stub);
+}
+
 /* the frame of row w, with one link left out of the row (-1 none) */
 static int frame_for_row_except(int64_t w, uint32_t *fr, int except) {
   memset(fr, 0, 5 * sizeof(uint32_t));
@@ -160,7 +191,7 @@ static int frame_for_row_except(int64_t w, uint32_t *fr, int except) {
     int best = -1, bq = -1;
     for (int n = 0; n < SM_LINKS; n++) {
       uint32_t st;
-      if (n == except || used[n] || truth_status(n, w, &st) != SM_ST_VALID) continue;
+      if (n == except || used[n] || row_status(n, w, &st) != SM_ST_VALID) continue;
       int q = (int)((st >> 23) & 15);
       if (q > bq) {
         bq = q;
@@ -170,8 +201,8 @@ static int frame_for_row_except(int64_t w, uint32_t *fr, int except) {
     if (best < 0) break;
     used[best] = 1;
     uint32_t st;
-    truth_status(best, w, &st);
-    uint64_t slot = (1ull << 36) | ((uint64_t)best << 32) | st;
+    row_status(best, w, &st);
+    uint64_t slot = (1ull << 36) | ((uint64_t)best << 32) | coord_slot(best, st);
     for (int b = 0; b < 37; b++)
       if ((slot >> b) & 1) fr[(37 * s + b) / 32] |= 1u << ((37 * s + b) % 32);
     nslots++;
@@ -1359,6 +1390,372 @@ static void test_runs(void) {
   sm_set_verbose(0);
 }
 
+/* coordinate conversion */
+
+static uint32_t frame_pending[SM_FRAME_WORDS];
+static int64_t frame_pending_w = -1;
+static int flip_slot = -1;
+static uint32_t flip_stub;
+
+static void place(int64_t w, int link, uint32_t stub) {
+  int k = 0;
+  for (int i = 0; i < nplaced; i++)
+    if (placed[i].w >= w_now - 4) placed[k++] = placed[i];
+  nplaced = k;
+  if (nplaced < PLACED) {
+    placed[nplaced].w = w;
+    placed[nplaced].link = link;
+    placed[nplaced].stub = stub;
+    nplaced++;
+  }
+}
+
+static void set_slot_stub(uint32_t *fr, int slot, uint32_t stub) {
+  for (int b = 0; b < 32; b++) {
+    int bit = 37 * slot + b;
+    uint32_t mask = 1u << (bit % 32);
+    fr[bit / 32] = ((stub >> b) & 1) ? fr[bit / 32] | mask : fr[bit / 32] & ~mask;
+  }
+}
+
+static uint32_t slot_stub(const uint32_t *fr, int slot) {
+  uint32_t v = 0;
+  for (int b = 0; b < 32; b++) {
+    int bit = 37 * slot + b;
+    v |= ((fr[bit / 32] >> (bit % 32)) & 1) << b;
+  }
+  return v;
+}
+
+/* one crossing: placed words go into the new row, and the frame of the row before is checked; returns
+   the failures of that frame */
+static int coord_step(void) {
+  step(0, 0);
+  int64_t w = w_now - 1;
+  for (int i = 0; i < nplaced; i++)
+    if (placed[i].w == w) sm_row_set(w, placed[i].link, SM_ST_VALID, placed[i].stub, SM_OK_EXACT);
+  int fails = 0;
+  if (frame_pending_w == w - 1) {
+    if (flip_slot >= 0) set_slot_stub(frame_pending, flip_slot, flip_stub);
+    flip_slot = -1;
+    int before = sm_failed();
+    sm_frame(t_of(w), frame_pending);
+    fails = sm_failed() - before;
+  }
+  frame_for_row(w, frame_pending);
+  frame_pending_w = w;
+  return fails;
+}
+
+static int coord_steps(int count) {
+  int fails = 0;
+  for (int i = 0; i < count; i++) fails += coord_step();
+  return fails;
+}
+
+static void coord_load(int link, int64_t w) {
+  for (int e = 0; e < SM_COORD_ENTRIES; e++) {
+    uint16_t angle = (uint16_t)((link * 0x1F3 + e * 0x2B + 0x11) & 0xFFF);
+    if (angle == 0xFFF) angle = 0x123;
+    sm_coord_write(link, e, angle, w);
+    coord_table[link][e] = angle;
+    coord_double[link][e] = 0;
+  }
+}
+
+/* a valid word of quality 15 at position e, so that link 0 takes slot 0 */
+static uint32_t placed_stub(int e, uint32_t low) {
+  return 0x6F800000u | ((uint32_t)(e >> 1) << 16) | ((uint32_t)(e & 1) << 14) | (low & 0x3FFFu);
+}
+
+static int read_is(int link, int entry, uint32_t data, int flag, uint32_t data_alt, int flag_alt, int outcome) {
+  uint32_t d, da;
+  int f, fa;
+  int o = sm_coord_read(link, entry, w_now, &d, &f, &da, &fa);
+  return o == outcome && d == data && f == flag && da == data_alt && fa == flag_alt;
+}
+
+static int status_is(uint32_t a, uint32_t b) {
+  int n = sm_coord_status_candidates(w_now);
+  if (b == 0xFFFFFFFFu) return n == 1 && sm_coord_status_candidate(0) == a;
+  return n == 2 && ((sm_coord_status_candidate(0) == a && sm_coord_status_candidate(1) == b) ||
+                    (sm_coord_status_candidate(0) == b && sm_coord_status_candidate(1) == a));
+}
+
+static void wait_pass(int64_t from) {
+  while (w_now <= from + sm_coord_scrub_bound(from, w_now) + 2) coord_step();
+}
+
+static void test_coord_path(void) {
+  uint32_t known;
+  int fails = coord_steps(20);
+  expect(fails == 0, "frames with conversion off carry the link words");
+
+  /* slot formats */
+  coord_load(3, w_now);
+  sm_coord_enable(1u << 3, w_now);
+  coord_on = 1u << 3;
+  fails = coord_steps(2);
+  int64_t w = w_now - 1;
+  expect(coord_slot(3, 0xED5BD234u) == 0x6AAF1234u + ((uint32_t)(coord_table[3][0xB7] - 0xABC) << 14),
+         "the test's own conversion of a hand-built word");
+  coord_table[3][0xB7] = 0xABC;
+  sm_coord_write(3, 0xB7, 0xABC, w_now);
+  fails += coord_steps(1);
+  w = w_now - 1;
+  expect(sm_coord_slot_stub(w, 3, 0xED5BD234u, &known) == 0x6AAF1234u && known == 0xFFFFFFFFu,
+         "a converted slot is {0, BC0, quality, angle, stub 13:0}");
+  expect(sm_coord_slot_stub(w, 4, 0x6D5BD234u, &known) == 0xED5BD234u && known == 0xFFFFFFFFu,
+         "a raw slot has bit 31 forced to 1");
+  expect(sm_coord_slot_stub(w, 5, 0xED5BD234u, &known) == 0xED5BD234u, "a raw link word is unchanged");
+  sm_coord_enable(1u << 5, w_now);
+  expect(sm_coord_slot_stub(w_now, 5, 0xED5BD234u, &known) == (0x6800D234u & ~(0xFFFu << 14)) &&
+             known == ~(0xFFFu << 14),
+         "the angle of an entry never written is not known");
+  sm_coord_enable(1u << 3, w_now);
+  fails += coord_steps(20);
+  expect(fails == 0, "frames with link 3 converted");
+
+  /* raw forcing of a word with bit 31 clear, as pattern playback gives it */
+  sm_coord_enable(0, w_now);
+  coord_on = 0;
+  place(w_now + 1, 0, 0x6FDBD234u);
+  place(w_now + 2, 0, 0x6FDBD234u);
+  fails = coord_steps(3);
+  expect(fails == 0 && slot_stub(frame_pending, 0) == 0xEFDBD234u, "a raw slot of a word with bit 31 clear");
+  flip_slot = 0;
+  flip_stub = 0x6FDBD234u;
+  expect(coord_step() > 0, "a raw slot with bit 31 clear is reported");
+
+  /* enable change at a crossing */
+  coord_load(0, w_now);
+  fails = coord_steps(2);
+  int e = 0x5A;
+  int64_t S = w_now + 1;
+  place(S - 1, 0, placed_stub(e, 0x0F0F));
+  place(S, 0, placed_stub(e, 0x0F0F));
+  fails += coord_steps(1);
+  sm_coord_enable(1u, S);
+  coord_on = 1u;
+  fails += coord_steps(1);
+  expect(slot_stub(frame_pending, 0) == (0x7C000F0Fu | (uint32_t)coord_table[0][e] << 14),
+         "the row of the enable's crossing is converted");
+  uint32_t raw_before = sm_coord_slot_stub(S - 1, 0, placed_stub(e, 0x0F0F), &known);
+  expect(raw_before == (placed_stub(e, 0x0F0F) | 0x80000000u), "the row before the enable's crossing is raw");
+  fails += coord_steps(1);
+  expect(fails == 0, "frames around an enable change");
+  place(w_now + 1, 0, placed_stub(e, 0x0F0F));
+  place(w_now + 2, 0, placed_stub(e, 0x0F0F));
+  coord_steps(1);
+  S = w_now + 1;
+  coord_steps(1);
+  sm_coord_enable(0, S);
+  flip_slot = 0;
+  flip_stub = 0x7C000F0Fu | (uint32_t)coord_table[0][e] << 14;
+  coord_on = 0;
+  fails = coord_step();
+  expect(fails == 0, "the row before the enable's crossing is still converted");
+  flip_slot = 0;
+  flip_stub = 0x7C000F0Fu | (uint32_t)coord_table[0][e] << 14;
+  expect(coord_step() > 0, "a converted slot in the row of the crossing that turned conversion off is reported");
+  sm_coord_enable(1u, w_now);
+  coord_on = 1u;
+  coord_steps(2);
+
+  /* a write in the crossing of use: the row of that crossing takes the new angle */
+  e = 0x3C;
+  S = w_now + 1;
+  place(S - 1, 0, placed_stub(e, 0x1111));
+  place(S, 0, placed_stub(e, 0x1111));
+  uint16_t old_angle = coord_table[0][e];
+  coord_steps(1);
+  sm_coord_write(0, e, 0x777, S);
+  coord_table[0][e] = 0x777;
+  flip_slot = 0;
+  flip_stub = 0x7C001111u | 0x777u << 14;
+  expect(coord_step() > 0, "the row before a write's crossing with the new angle is reported");
+  uint32_t angle = 0;
+  uint32_t seen = slot_stub(frame_pending, 0);
+  fails = coord_steps(1);
+  expect(fails == 0 && seen == (0x7C001111u | 0x777u << 14) &&
+             sm_coord_angle(S - 1, 0, e, &angle) && angle == old_angle && sm_coord_angle(S, 0, e, &angle) &&
+             angle == 0x777,
+         "a write is used from the row of its crossing on");
+  fails = coord_steps(2);
+
+  /* a double error gives the reserved angle from the row that reads it */
+  e = 0x81;
+  S = w_now + 1;
+  place(S - 1, 0, placed_stub(e, 0x2222));
+  place(S, 0, placed_stub(e, 0x2222));
+  fails += coord_steps(1);
+  sm_coord_upset(0, e, 0x00003u, S);
+  coord_double[0][e] = 1;
+  fails += coord_steps(1);
+  seen = slot_stub(frame_pending, 0);
+  fails += coord_steps(1);
+  expect(fails == 0 && seen == (0x7C002222u | 0xFFFu << 14) && sm_coord_angle(S, 0, e, &angle) &&
+             angle == 0xFFF && sm_coord_angle(S - 1, 0, e, &angle) && angle == coord_table[0][e],
+         "a double error converts to 0xFFF from the row of the upset on");
+  expect(read_is(0, e, coord_table[0][e] ^ 3u, 1, 0xFFF, 0, 2),
+         "a double error in an enabled table reads as stored or as the scrubber's 0xFFF");
+  int before = sm_failed();
+  sm_coord_check_read(0, e, w_now, 0xFFF, 0);
+  sm_coord_check_read(0, e, w_now, coord_table[0][e] ^ 3u, 1);
+  expect(sm_failed() == before, "both reads of a double error under scrub are taken");
+  sm_coord_check_read(0, e, w_now, coord_table[0][e] ^ 3u, 0);
+  expect(sm_failed() == before + 1, "a double error read without bit 30 is reported");
+  fails = coord_steps(4);
+  expect(fails == 0, "frames after a double error");
+}
+
+static void test_coord_scrub(void) {
+  sm_coord_enable(0, w_now);
+  coord_on = 0;
+  coord_load(0, w_now);
+  coord_load(1, w_now);
+  coord_load(2, w_now);
+  coord_steps(2);
+  /* the double error left in table 0 may have been found before the load, so both are cleared */
+  sm_coord_counters_clear(w_now);
+  sm_coord_status_clear(w_now);
+  int fails = coord_steps(2);
+
+  /* a double error in table 0 alone is found within one pass and latched */
+  sm_coord_enable(1u, w_now);
+  coord_on = 1u;
+  int64_t on = w_now;
+  coord_steps(5);
+  int64_t u0 = w_now;
+  sm_coord_upset(0, 0x40, 0x01001u, u0);
+  coord_double[0][0x40] = 1;
+  int cmin, cmax, umin, umax;
+  sm_coord_counts(w_now, &cmin, &cmax, &umin, &umax);
+  expect(cmin == 0 && cmax == 0 && umin == 0 && umax == 1, "a double error not yet certainly visited counts 0 or 1");
+  expect(status_is(0, 0x80000040u), "COORD_STATUS is 0 or the entry before the pass");
+  wait_pass(u0);
+  sm_coord_counts(w_now, &cmin, &cmax, &umin, &umax);
+  expect(cmin == 0 && cmax == 0 && umin == 1 && umax == 1, "one uncorrectable after one pass over one table");
+  expect(status_is(0x80000040u, 0xFFFFFFFFu), "COORD_STATUS latches table 0 entry 0x40");
+  expect(read_is(0, 0x40, 0xFFF, 0, 0xFFF, 0, 1), "after the visit the entry reads 0xFFF without bit 30");
+  int before = sm_failed();
+  expect(sm_coord_check(w_now, 0, 1, 0x80000040u) == 0 && sm_failed() == before, "counters and status as predicted");
+  expect(sm_coord_check(w_now, 1, 1, 0x80000040u) == 1 && sm_coord_check(w_now, 0, 1, 0x80000041u) == 1 &&
+             sm_coord_check(w_now, 0, 0, 0x80000040u) == 1,
+         "a wrong counter or status entry is reported");
+  expect(on < u0, "the table was enabled before the upset");
+
+  /* upsets in tables 1 and 2 while they are disabled: seen by reads, counted only once enabled */
+  sm_coord_upset(1, 0x10, 1u << 15, w_now);
+  sm_coord_upset(2, 0x20, 0x00810u, w_now);
+  sm_coord_upset(2, 0x30, 1u << 2, w_now);
+  coord_double[2][0x20] = 1;
+  fails += coord_steps(2);
+  expect(read_is(1, 0x10, coord_table[1][0x10], 0, coord_table[1][0x10], 0, 1),
+         "a single error reads back corrected without bit 30");
+  expect(read_is(2, 0x20, coord_table[2][0x20] ^ 0x810u, 1, coord_table[2][0x20] ^ 0x810u, 1, 1),
+         "a double error in a disabled table reads as stored with bit 30");
+  sm_coord_write(2, 0x30, 0x456, w_now);
+  coord_table[2][0x30] = 0x456;
+  fails += coord_steps(2);
+  int64_t on3 = w_now;
+  sm_coord_enable(7u, on3);
+  coord_on = 7u;
+  fails += coord_steps(2);
+  sm_coord_counts(w_now, &cmin, &cmax, &umin, &umax);
+  expect(cmin == 0 && cmax == 1 && umin == 1 && umax == 2, "upsets in newly enabled tables may or may not be counted yet");
+  wait_pass(on3);
+  sm_coord_counts(w_now, &cmin, &cmax, &umin, &umax);
+  expect(cmin == 1 && cmax == 1 && umin == 2 && umax == 2,
+         "after one pass over three tables: the single counted once, the rewritten one not at all, two doubles");
+  expect(status_is(0x80000040u, 0xFFFFFFFFu), "COORD_STATUS keeps the first double error");
+  expect(read_is(2, 0x20, 0xFFF, 0, 0xFFF, 0, 1) && read_is(2, 0x30, 0x456, 0, 0x456, 0, 1),
+         "the scrubbed double reads 0xFFF, the rewritten entry its new angle");
+  before = sm_failed();
+  sm_coord_check(w_now, 1, 2, 0x80000040u);
+  expect(sm_failed() == before, "counters and status after three tables");
+
+  /* two double errors in one pass after a clear: either entry may be latched */
+  sm_coord_status_clear(w_now);
+  fails += coord_steps(1);
+  expect(status_is(0, 0xFFFFFFFFu), "nothing latched after the clear");
+  int64_t u1 = w_now;
+  sm_coord_upset(1, 0x91, 0x00006u, u1);
+  sm_coord_upset(2, 0x05, 0x30000u, u1);
+  coord_double[1][0x91] = 1;
+  coord_double[2][0x05] = 1;
+  wait_pass(u1);
+  expect(status_is(0x80000191u, 0x80000205u), "two doubles in one pass leave both entries as candidates");
+  sm_coord_counts(w_now, &cmin, &cmax, &umin, &umax);
+  expect(cmin == 1 && cmax == 1 && umin == 4 && umax == 4, "four uncorrectable in all");
+  before = sm_failed();
+  sm_coord_check(w_now, 1, 4, 0x80000040u);
+  expect(sm_failed() == before + 1, "an entry latched before the clear is reported");
+  sm_coord_check(w_now, 1, 4, 0x80000205u);
+  expect(sm_failed() == before + 1 && status_is(0x80000205u, 0xFFFFFFFFu), "the status seen settles the candidates");
+
+  /* a counter clear */
+  sm_coord_counters_clear(w_now);
+  coord_steps(2);
+  sm_coord_counts(w_now, &cmin, &cmax, &umin, &umax);
+  expect(cmin == 0 && cmax == 0 && umin == 0 && umax == 0, "no counts after the clear");
+  expect(fails == 0, "frames while tables are scrubbed");
+
+  /* a table with entries never written cannot be predicted */
+  sm_coord_enable(0x27u, w_now);
+  coord_steps(2);
+  before = sm_failed();
+  sm_coord_check(w_now, 0, 0, 0x80000205u);
+  expect(sm_failed() == before + 1, "a scrubbed table the model does not know fails the check");
+  sm_coord_enable(7u, w_now);
+}
+
+static void test_coord_regs(void) {
+  int64_t S = w_now;
+  sm_reg_write(0x31, 0x800000FEu, S, S);
+  int before = sm_failed();
+  sm_coord_check_regs(0x800000FEu, coord_table[0][0xFE]);
+  sm_coord_data_read(w_now);
+  sm_coord_check_regs(0x800000FFu, coord_table[0][0xFF]);
+  sm_coord_data_read(w_now);
+  sm_coord_check_regs(0x80000100u, coord_table[1][0x00]);
+  expect(sm_failed() == before, "COORD_ADDR auto-increments from entry 255 into the next table");
+  sm_reg_write(0x31, 0x00000220u, w_now, w_now);
+  sm_coord_check_regs(0x40000220u, coord_table[2][0x20]);
+  expect(sm_failed() == before + 1, "a scrubbed double error read back with bit 30 is reported");
+  sm_coord_check_regs(0x00000220u, 0xFFF);
+  expect(sm_failed() == before + 1, "a scrubbed double error reads 0xFFF");
+  coord_step();
+  sm_reg_write(0x31, 0x80000300u, w_now, w_now);
+  sm_reg_write(0x32, 0xABCu, w_now, w_now);
+  coord_table[3][0] = 0xABC;
+  coord_step();
+  sm_coord_check_regs(0x80000301u, coord_table[3][1]);
+  uint32_t angle;
+  expect(sm_failed() == before + 1 && sm_coord_angle(w_now, 3, 0, &angle) && angle == 0xABC,
+         "a COORD_DATA write lands at COORD_ADDR and steps on");
+  sm_reg_write(0x33, 0x80000000u, w_now, w_now);
+  expect(status_is(0, 0xFFFFFFFFu), "a write of bit 31 clears COORD_STATUS");
+  (void)S;
+}
+
+static void test_coord(void) {
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  global_offset = 0;
+  start_system();
+  test_coord_path();
+  test_coord_scrub();
+  test_coord_regs();
+  int fails = coord_steps(4);
+  expect(fails == 0, "frames after the register accesses");
+  sm_core_reset(w_now, t_of(w_now));
+  expect(sm_coord_enabled(w_now) == 0 && status_is(0, 0xFFFFFFFFu), "a core reset clears COORD_ENABLE and COORD_STATUS");
+  coord_on = 0;
+  nplaced = 0;
+  frame_pending_w = -1;
+}
+
 int main(void) {
   test_prbs_predictor();
   test_prbs_checker();
@@ -1375,6 +1772,7 @@ int main(void) {
   test_spy();
   test_seu();
   test_runs();
+  test_coord();
   sm_report();
   printf("%d passed, %d failed\n", passed, failed + 0);
   return failed ? 1 : 0;
