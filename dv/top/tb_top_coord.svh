@@ -17,11 +17,32 @@ localparam int CoordCounterUncorrectable = CounterBaseMonitor + MonCoordUncorrec
 localparam logic [31:0] CoordAddrIncrement = 32'h8000_0000;
 localparam logic [31:0] CoordStatusLatched = 32'h8000_0000;
 
-// angle history of every entry as the path should read it, newest last; a loose step is an upset
-// whose row is known only to within one crossing
+import "DPI-C" function void sm_coord_write(
+  input int link,
+  input int entry,
+  input int unsigned angle,
+  input longint w
+);
+import "DPI-C" function void sm_coord_upset(
+  input int link,
+  input int entry,
+  input int unsigned flips,
+  input longint w
+);
+import "DPI-C" function int sm_coord_check_regs(
+  input int unsigned addr_value,
+  input int unsigned data_value
+);
+import "DPI-C" function int sm_coord_check(
+  input longint w,
+  input int unsigned corrected,
+  input int unsigned uncorrectable,
+  input int unsigned status
+);
+
+// angle history of every entry as the path should read it, newest last
 longint coord_history_w[CoordEntries][$];
 logic [AngleW-1:0] coord_history_angle[CoordEntries][$];
-bit coord_history_loose[CoordEntries][$];
 
 // enable mask history, from the first row each mask converts
 longint coord_enable_w[$];
@@ -107,41 +128,20 @@ function automatic void coord_angle_at(input int link, input int entry, input lo
   end
 endfunction
 
-function automatic bit coord_loose_near(input int link, input int entry, input longint w);
-  int key;
-  key = coord_index(link, entry);
-  foreach (coord_history_w[key][i])
-  if (coord_history_loose[key][i] && coord_history_w[key][i] >= w - 1 &&
-      coord_history_w[key][i] <= w + 1)
-    return 1'b1;
-  return 1'b0;
-endfunction
-
 function automatic void coord_history_push(input int link, input int entry, input longint w,
-                                           input logic [AngleW-1:0] angle, input bit loose);
+                                           input logic [AngleW-1:0] angle);
   int key;
   key = coord_index(link, entry);
   coord_history_w[key].push_back(w);
   coord_history_angle[key].push_back(angle);
-  coord_history_loose[key].push_back(loose);
 endfunction
 
 // whether a converted slot stub fits the raw stub and the entry's angle in the row of w
 function automatic bit coord_fits(input int link, input logic [31:0] raw, input logic [31:0] slot,
                                   input longint w, output bit known);
-  bit known_near;
   logic [AngleW-1:0] angle;
-  int entry;
-  entry = int'(coord_position(raw));
-  coord_angle_at(link, entry, w, known, angle);
-  if (!known) return 1'b0;
-  if (slot == coord_converted(raw, angle)) return 1'b1;
-  if (!coord_loose_near(link, entry, w)) return 1'b0;
-  for (longint r = w - 1; r <= w + 1; r++) begin
-    coord_angle_at(link, entry, r, known_near, angle);
-    if (known_near && slot == coord_converted(raw, angle)) return 1'b1;
-  end
-  return 1'b0;
+  coord_angle_at(link, int'(coord_position(raw)), w, known, angle);
+  return known && slot == coord_converted(raw, angle);
 endfunction
 
 function automatic void coord_slot_fail(input string what);
@@ -262,7 +262,7 @@ task automatic coord_write(input logic [AngleW-1:0] angle);
   fork
     begin
       @(u_i2c.write_sampled);
-      coord_history_push(link, entry, u_i2c.write_sampled_w + 1, angle, 1'b0);
+      coord_history_push(link, entry, u_i2c.write_sampled_w + 1, angle);
     end
   join_none
   wr(RegCoordData, 32'(angle));
@@ -303,19 +303,20 @@ task automatic coord_readback(input int link, input int entry, input logic [Angl
         ));
   check(d[1] == 32'(angle), $sformatf(
         "table %0d entry %0d read back as %08x %s, expected %03x", link, entry, d[1], when, angle));
+  void'(sm_coord_check_regs(d[0], d[1]));
 endtask
 
 // with strict_alarm clear, another memory may have set the ECC alarm bits too
 task automatic coord_expect_registers(input string when, input bit strict_alarm = 1'b1);
-  logic [31:0] v;
+  logic [31:0] v, corrected, uncorrectable, status;
   bit set_corrected, set_uncorrectable;
-  rd_counter(CoordCounterCorrected, v);
-  check(v[15:0] == 16'(coord_expect_corrected), $sformatf(
-        "table corrected count %0d %s, expected %0d", v[15:0], when, coord_expect_corrected));
-  rd_counter(CoordCounterUncorrectable, v);
-  check(v[15:0] == 16'(coord_expect_uncorrectable), $sformatf(
+  rd_counter(CoordCounterCorrected, corrected);
+  check(corrected == 32'(coord_expect_corrected), $sformatf(
+        "table corrected count %0d %s, expected %0d", corrected, when, coord_expect_corrected));
+  rd_counter(CoordCounterUncorrectable, uncorrectable);
+  check(uncorrectable == 32'(coord_expect_uncorrectable), $sformatf(
         "table uncorrectable count %0d %s, expected %0d",
-        v[15:0],
+        uncorrectable,
         when,
         coord_expect_uncorrectable
         ));
@@ -330,16 +331,15 @@ task automatic coord_expect_registers(input string when, input bit strict_alarm 
     check((v[AlarmEccCorrected] || !set_corrected) && (v[AlarmEccUncorrectable] || !set_uncorrectable),
           $sformatf("ALARM %05x %s, ECC bits expected at least %0d and %0d", v[AlarmW-1:0], when,
                     set_corrected, set_uncorrectable));
-  rd(RegCoordStatus, v);
-  if (coord_expect_status[31])
-    check(v == coord_expect_status, $sformatf(
-          "COORD_STATUS %08x %s, expected %08x", v, when, coord_expect_status));
-  else check(v[31] == 1'b0, $sformatf("COORD_STATUS %08x %s, expected nothing latched", v, when));
+  rd(RegCoordStatus, status);
+  check(status == coord_expect_status, $sformatf(
+        "COORD_STATUS %08x %s, expected %08x", status, when, coord_expect_status));
+  void'(sm_coord_check(w_now, corrected, uncorrectable, status));
 endtask
 
 task automatic coord_clear_events();
-  wr(RegCounterClear, 32'(CoordCounterCorrected), 1'b0);
-  wr(RegCounterClear, 32'(CoordCounterUncorrectable), 1'b0);
+  wr(RegCounterClear, 32'(CoordCounterCorrected));
+  wr(RegCounterClear, 32'(CoordCounterUncorrectable));
   wr(RegAlarm, 32'((1 << AlarmEccCorrected) | (1 << AlarmEccUncorrectable)), 1'b0);
   wr(RegCoordStatus, CoordStatusLatched);
   coord_expect_corrected = 0;
@@ -398,15 +398,27 @@ function automatic int coord_unloaded_macro();
   return -1;
 endfunction
 
-// Upsets land between two core edges, so the row that first reads a double error is known only to
-// within one crossing. A single error leaves the path's angle unchanged.
+// the negedge in the first cycle of a crossing, after the row edge of the crossing before and ahead of
+// every table access of this one
+task automatic coord_first_cycle();
+  do @(negedge clk_core); while (!(longint'($time) > t_now_crossing &&
+                                   longint'($time) < t_now_crossing + CorePeriodPs));
+endtask
+
+// Every read from the crossing of the upset on sees it. A single error leaves the path's angle
+// unchanged, and a double error gives the reserved angle.
 task automatic coord_upset(input int link, input int entry, input int first, input int second);
   bit known;
   logic [AngleW-1:0] angle;
+  logic [CoordCodeW-1:0] flips;
+  coord_first_cycle();
+  coord_angle_at(link, entry, w_now, known, angle);
+  flips = CoordCodeW'(1) << first;
+  if (second >= 0) flips |= CoordCodeW'(1) << second;
   sey_sram_model_pkg::flip(coord_macro[link], entry, first);
   if (second >= 0) sey_sram_model_pkg::flip(coord_macro[link], entry, second);
-  if (second >= 0) coord_history_push(link, entry, w_now, CoordReserved, 1'b1);
-  coord_angle_at(link, entry, w_now - 2, known, angle);
+  if (second >= 0) coord_history_push(link, entry, w_now, CoordReserved);
+  sm_coord_upset(link, entry, 32'(flips), w_now);
   $display("[tb] table %0d entry %0d (angle %03x): bit %0d%s flipped in crossing %0d", link, entry,
            angle, first, second >= 0 ? $sformatf(" and bit %0d", second) : "", w_now);
 endtask
@@ -645,7 +657,8 @@ endtask
 
 // Every table is filled through the macro models, because 4,096 I2C writes would take about nine
 // million crossings. Entry 0 of each table is written over I2C first, so that each macro is told apart
-// by its contents, and the register writes of the fill are passed to the model as if sampled now.
+// by its contents. The fill is made in the first cycle of a crossing and given to the model as writes
+// of that crossing.
 task automatic coord_fill_all(inout int unsigned rng);
   logic [63:0] image[];
   logic [AngleW-1:0] first_angle[NumLinks];
@@ -677,10 +690,10 @@ task automatic coord_fill_all(inout int unsigned rng);
   if (found != NumLinks) return;
 
   flips = 0;
+  coord_first_cycle();
+  w = w_now;
   for (int n = 0; n < NumLinks; n++) begin
     sey_sram_model_pkg::dump(coord_macro[n], image);
-    w = w_now + 2;
-    sm_reg_write(int'(RegCoordAddr), CoordAddrIncrement | 32'((n << CoordAddrW) | 1), w, w);
     for (int e = 1; e < CoordDepth; e++) begin
       angle  = coord_random_angle(rng);
       wanted = coord_code_word(angle);
@@ -689,19 +702,12 @@ task automatic coord_fill_all(inout int unsigned rng);
         sey_sram_model_pkg::flip(coord_macro[n], e, b);
         flips++;
       end
-      coord_history_push(n, e, w, angle, 1'b0);
-      sm_reg_write(int'(RegCoordData), 32'(angle), w, w);
-      // the model queues at most 64 register writes
-      if (e % 48 == 0) begin
-        wait_x(1);
-        w = w_now + 2;
-      end
+      coord_history_push(n, e, w, angle);
+      sm_coord_write(n, e, 32'(angle), w);
     end
-    wait_x(1);
   end
-  $display("[tb] %0d tables filled through their macro models, %0d bits flipped", NumLinks, flips);
-  // the model and the design agree on COORD_ADDR again
-  coord_set_addr(0, 0, 1'b0);
+  $display("[tb] %0d tables filled through their macro models in crossing %0d, %0d bits flipped",
+           NumLinks, w, flips);
   for (int n = 0; n < NumLinks; n += 5) begin
     bit known;
     int entry;

@@ -701,6 +701,8 @@ task automatic test_seu();
   // counts from here on; the writes above read words never written
   wr(RegCommand, 32'(1 << CmdBitClearCounters), 1'b0);
   wr(RegAlarm, 32'h3FFFF, 1'b0);
+  wr(RegCounterClear, 32'(CoordCounterCorrected));
+  wr(RegCounterClear, 32'(CoordCounterUncorrectable));
   wr(RegCoordStatus, CoordStatusLatched);
   sm_seu_clear();
 
