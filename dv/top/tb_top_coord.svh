@@ -574,6 +574,8 @@ task automatic test_coord();
   longint converted_before;
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   rng = seed * 32'h6C8E_9CF5 + 32'h3C6E_F372;
+  // the load alone is 512 I2C writes of about 2,300 crossings each
+  watchdog_limit = 4_000_000;
   bring_up();
   coord_checking = 1'b1;
   tready_low_pct = 10;
@@ -666,6 +668,8 @@ task automatic coord_fill_all(inout int unsigned rng);
   logic [CoordMacroBits-1:0] wanted;
   int flips, found;
   longint w;
+  // 32 I2C writes of about 2,300 crossings each and four read-backs of about 6,600
+  watchdog_limit += 300_000;
 
   for (int n = 0; n < NumLinks; n++) begin
     // entry 0 angles differ from table to table
