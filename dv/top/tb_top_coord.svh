@@ -659,8 +659,8 @@ endtask
 
 // Every table is filled through the macro models, because 4,096 I2C writes would take about nine
 // million crossings. Entry 0 of each table is written over I2C first, so that each macro is told apart
-// by its contents. The fill is made in the first cycle of a crossing and given to the model as writes
-// of that crossing.
+// by its contents. The fill is made within the first cycle of a crossing (4,080 ps) and given to the
+// model as writes of that crossing.
 task automatic coord_fill_all(inout int unsigned rng);
   logic [63:0] image[];
   logic [AngleW-1:0] first_angle[NumLinks];
@@ -706,6 +706,8 @@ task automatic coord_fill_all(inout int unsigned rng);
         sey_sram_model_pkg::flip(coord_macro[n], e, b);
         flips++;
       end
+      // one time step per entry, because Verilator bounds the requests served in one step
+      #1;
       coord_history_push(n, e, w, angle);
       sm_coord_write(n, e, 32'(angle), w);
     end
