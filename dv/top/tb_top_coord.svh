@@ -423,6 +423,34 @@ task automatic coord_upset(input int link, input int entry, input int first, inp
            angle, first, second >= 0 ? $sformatf(" and bit %0d", second) : "", w_now);
 endtask
 
+// the word in the macro: the clean code word of the angle once the scrubber has written the entry
+// back, and still another word where no scrubber has read it
+task automatic coord_expect_stored(input int link, input int entry, input logic [AngleW-1:0] angle,
+                                   input bit repaired, input string when);
+  logic [63:0] image[];
+  logic [CoordMacroBits-1:0] stored;
+  sey_sram_model_pkg::dump(coord_macro[link], image);
+  stored = image[entry][CoordMacroBits-1:0];
+  if (repaired)
+    check(stored == coord_code_word(angle), $sformatf(
+          "table %0d entry %0d holds %08x %s, expected the code word %08x of angle %03x",
+          link,
+          entry,
+          stored,
+          when,
+          coord_code_word(angle),
+          angle
+          ));
+  else
+    check(stored != coord_code_word(angle), $sformatf(
+          "table %0d entry %0d holds the clean code word %08x %s, though no scrubber read it",
+          link,
+          entry,
+          stored,
+          when
+          ));
+endtask
+
 // the scrubber's bound with k tables enabled, with no slow-control access meanwhile
 task automatic coord_wait_scrub_pass(input int tables);
   $display("[tb] waiting one scrub pass of %0d tables from crossing %0d", tables, w_now);
@@ -510,6 +538,12 @@ task automatic coord_upsets(inout int unsigned rng);
   coord_expect_uncorrectable = 1;
   coord_expect_status = CoordStatusLatched | 32'((CoordLinkFirst << CoordAddrW) | double_enabled);
   coord_expect_registers("after a scrub pass of the first table");
+  coord_angle_at(CoordLinkFirst, single_enabled, w_now, known, angle_single);
+  coord_expect_stored(CoordLinkFirst, single_enabled, angle_single, 1'b1, "after a scrub pass");
+  coord_expect_stored(CoordLinkFirst, double_enabled, CoordReserved, 1'b1, "after a scrub pass");
+  coord_angle_at(CoordLinkSecond, single_disabled, w_now, known, angle_single);
+  coord_expect_stored(CoordLinkSecond, single_disabled, angle_single, 1'b0, "while disabled");
+  coord_expect_stored(CoordLinkSecond, double_disabled, angle_double, 1'b0, "while disabled");
 
   // read-back corrects a single error and returns a double error as stored; neither counts
   coord_angle_at(CoordLinkFirst, single_enabled, w_now, known, angle_single);
@@ -534,6 +568,8 @@ task automatic coord_upsets(inout int unsigned rng);
   coord_expect_uncorrectable = 2;
   coord_expect_status = CoordStatusLatched | 32'((CoordLinkSecond << CoordAddrW) | double_disabled);
   coord_expect_registers("after a scrub pass of both tables");
+  coord_expect_stored(CoordLinkSecond, single_disabled, angle_single, 1'b1, "after a scrub pass");
+  coord_expect_stored(CoordLinkSecond, double_disabled, CoordReserved, 1'b1, "after a scrub pass");
   coord_readback(CoordLinkSecond, single_disabled, angle_single, 1'b0, "after its write-back");
   coord_readback(CoordLinkSecond, double_disabled, CoordReserved, 1'b0, "after the scrubber");
   wr(RegCoordStatus, CoordStatusLatched);
