@@ -20,8 +20,9 @@ TESTS += top_model $(TOP_TESTS) $(TOP_SEU_TESTS) $(TOP_SEEDED_IN_TEST)
 REGRESS_TESTS += $(filter-out $(TOP_SEEDED_IN_TEST), \
   $(foreach test,$(TOP_SEEDED_TESTS),$(foreach seed,$(TOP_EXTRA_SEEDS),$(test)_seed$(seed))))
 
-# the longest runs start first, so that both testbench builds begin while the unit tests run
-TESTS_FIRST += top_seu top_spy top_spy_seed2 top_near_edge
+# the longest runs start first, so that both testbench builds begin while the unit tests run; top_coord
+# loads two tables through 512 I2C writes and took about 13 minutes of wall time
+TESTS_FIRST += top_seu top_spy top_spy_seed2 top_near_edge top_coord
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/sim
