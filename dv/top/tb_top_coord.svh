@@ -332,6 +332,9 @@ task automatic coord_expect_registers(input string when, input bit strict_alarm 
           $sformatf("ALARM %05x %s, ECC bits expected at least %0d and %0d", v[AlarmW-1:0], when,
                     set_corrected, set_uncorrectable));
   rd(RegCoordStatus, status);
+  $display("[tb] table counters %0d and %0d, COORD_STATUS %08x %s (expected %0d, %0d, %08x)",
+           corrected, uncorrectable, status, when, coord_expect_corrected,
+           coord_expect_uncorrectable, coord_expect_status);
   check(status == coord_expect_status, $sformatf(
         "COORD_STATUS %08x %s, expected %08x", status, when, coord_expect_status));
   void'(sm_coord_check(w_now, corrected, uncorrectable, status));

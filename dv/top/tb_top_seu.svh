@@ -55,6 +55,7 @@ int seu_spy = -1;
 int seu_coord_macros = 0;
 bit seu_coord_used[CoordEntries];
 bit seu_coord_enabled_double = 1'b0;
+int seu_coord_singles = 0;
 int seu_unknown_macros = 0;
 int seu_done[SeuKinds];
 int seu_skipped[SeuKinds];
@@ -571,14 +572,18 @@ task automatic seu_episode(input int kind);
   accept_ppm = saved_ppm;
 endtask
 
-// coordinate tables: singles anywhere, one double in an enabled table so that COORD_STATUS latches a
-// known entry, the other doubles in disabled tables, which are neither scrubbed nor counted
+// coordinate tables: singles in enabled and disabled tables in turn, one double in an enabled table so
+// that COORD_STATUS latches a known entry, the other doubles in disabled tables, which are neither
+// scrubbed nor counted
 
 task automatic seu_coord_upset(input int errors);
   int link, entry, first, second;
   bit enabled;
   link = int'(xorshift(seu_rng) % NumLinks);
-  if (errors == 2) begin
+  if (errors == 1) begin
+    while (SeuCoordEnabled[link] != (seu_coord_singles % 2 == 0)) link = (link + 1) % NumLinks;
+    seu_coord_singles++;
+  end else begin
     while (SeuCoordEnabled[link] == seu_coord_enabled_double) link = (link + 1) % NumLinks;
     seu_coord_enabled_double = 1'b1;
   end
