@@ -116,6 +116,9 @@ task automatic seu_sort_macros();
     // the coordinate tables are the only 256 x 32 macros, told apart later by their contents
     if (words == CoordMacroWords && sey_sram_model_pkg::bits[i] == CoordMacroBits) begin
       seu_coord_macros++;
+    end else if (seu_path_has(path, "u_spy") && seu_spy < 0) begin
+      // the spy sits inside the pattern unit, so it is placed before the pattern macros
+      seu_spy = i;
     end else if (seu_path_has(path, "u_aligner") && words == SeuDelayWords) begin
       link = seu_path_index(path, "g_link");
       if (link >= 0 && link < NumLinks && tile < SeuDelayTiles) seu_delay[link] = i;
@@ -130,8 +133,6 @@ task automatic seu_sort_macros();
       copy = seu_path_index(path, "gen_copy");
       if (copy >= 0 && copy < SeuDescriptorCopies) seu_descriptor[copy][tile] = i;
       else seu_unknown_macros++;
-    end else if (seu_path_has(path, "spy") && seu_spy < 0) begin
-      seu_spy = i;
     end else begin
       seu_unknown_macros++;
       $display("[tb] macro model %s (%0d words) not placed by the campaign", path, words);
@@ -150,7 +151,7 @@ task automatic seu_sort_macros();
   for (int c = 0; c < SeuDescriptorCopies; c++)
     for (int t = 0; t < SeuDescriptorTiles; t++)
       check(seu_descriptor[c][t] >= 0, $sformatf("descriptor copy %0d macro %0d", c, t));
-  if (seu_spy < 0) $display("[tb] no spy memory in this design, so memory 5 is not upset");
+  check(seu_spy >= 0, "spy macro");
   check(seu_coord_macros == CoordTables, $sformatf(
         "%0d coordinate-table macros, expected %0d", seu_coord_macros, CoordTables));
   check(seu_unknown_macros == 0, "every macro model placed");
