@@ -816,7 +816,11 @@ function automatic bit seu_latency_register(input string path);
   return seu_path_has(path, "u_latency_buffer");
 endfunction
 
-// Receiver, fast-command and latency-buffer checkers assert the undisturbed behaviour of the state that these upsets
+function automatic bit seu_regfile_register(input string path);
+  return seu_path_has(path, "u_regfile");
+endfunction
+
+// Receiver, fast-command, latency-buffer and register-file checkers assert the undisturbed behaviour of the state that these upsets
 // change, so each is held off for a window after such an upset and the outcome is checked instead.
 // The scope list of $assertoff and $asserton is ignored by Verilator 5.052, which switches every
 // assertion, so the closed scopes are switched on first and the open ones off after. Every assertion
@@ -824,10 +828,12 @@ endfunction
 localparam int SeuQuietCrossings = 64;
 localparam int SeuFastCmdLink = -1;
 localparam int SeuLatencyLink = -2;
+localparam int SeuRegfileLink = -3;
 
 int seu_quiet_link[NumLinks];
 int seu_quiet_fast_cmd = 0;
 int seu_quiet_latency = 0;
+int seu_quiet_regfile = 0;
 event seu_quiet_on;
 event seu_quiet_off;
 
@@ -852,6 +858,13 @@ always @(seu_quiet_off)
   if (seu_quiet_latency > 0)
     $assertoff(0, u_dut.u_latency_buffer.u_latency_buffer_chk);
 
+always @(seu_quiet_on)
+  if (seu_quiet_regfile == 0)
+    $asserton(0, u_dut.u_slow_control.u_regfile.u_regfile_chk);
+always @(seu_quiet_off)
+  if (seu_quiet_regfile > 0)
+    $assertoff(0, u_dut.u_slow_control.u_regfile.u_regfile_chk);
+
 task automatic seu_quiet_apply();
   ->seu_quiet_on;
   #1;
@@ -859,11 +872,13 @@ task automatic seu_quiet_apply();
   #1;
 endtask
 
-// opens the window of a link receiver, of the fast-command decoder (SeuFastCmdLink) or of the
-// latency buffer (SeuLatencyLink) before the upset, and closes it the given crossings later
+// opens the window of a link receiver, of the fast-command decoder (SeuFastCmdLink), of the
+// latency buffer (SeuLatencyLink) or of the register file (SeuRegfileLink) before the upset, and
+// closes it the given crossings later
 task automatic seu_quiet_open(input int link, input int crossings);
   if (link == SeuFastCmdLink) seu_quiet_fast_cmd++;
   else if (link == SeuLatencyLink) seu_quiet_latency++;
+  else if (link == SeuRegfileLink) seu_quiet_regfile++;
   else seu_quiet_link[link]++;
   seu_quiet_apply();
   fork
@@ -871,6 +886,7 @@ task automatic seu_quiet_open(input int link, input int crossings);
       wait_x(crossings);
       if (link == SeuFastCmdLink) seu_quiet_fast_cmd--;
       else if (link == SeuLatencyLink) seu_quiet_latency--;
+      else if (link == SeuRegfileLink) seu_quiet_regfile--;
       else seu_quiet_link[link]--;
       seu_quiet_apply();
     end
@@ -928,6 +944,9 @@ task automatic test_seu_double_copy();
     end else if (seu_latency_register(tb_seu_pkg::paths[id])) begin
       // rows of other crossings or a wrong stale marking for up to D crossings, restored after
       seu_quiet_open(SeuLatencyLink, sm_active(ActDepth) + SeuQuietCrossings);
+    end else if (seu_regfile_register(tb_seu_pkg::paths[id])) begin
+      // an active shadow value changed without an apply, which the register-file checker forbids
+      seu_quiet_open(SeuRegfileLink, SeuQuietCrossings);
     end
     tb_seu_pkg::upset(id, copies, int'(xorshift(seu_rng) % tb_seu_pkg::widths[id]), edge_ps);
     $display("[tb] crossing %0d: copies %03b of %s upset", w_now, copies[2:0],
