@@ -403,7 +403,7 @@ task automatic seu_spy_upsets();
   logic [63:0] word;
   bit ok;
   longint cap;
-  int address, first, second, errors;
+  int address, first, second, errors, hits, location;
   if (seu_spy < 0) return;
   wr(RegSpyControl, 32'(SeuSpyLink | (int'(SpyOnCommand) << 4) | (SeuSpyPretrigger << 8)), 1'b0);
   wr(RegCommand, 32'(1 << CmdBitSpyArm), 1'b0);
@@ -415,17 +415,38 @@ task automatic seu_spy_upsets();
   for (int k = 0; k < 2; k++) begin
     errors  = k + 1;
     address = int'(xorshift(seu_rng) % SpyDepth);
+
+    // the specification gives no macro address for a SPY_ADDR value, so the word read back clean is
+    // found in the macro by its contents
+    wr(RegSpyAddr, 32'(address), 1'b0);
+    u_i2c.reg_read(RegSpyAddr, 2, d, ok, cap);
+    check(ok, "I2C read of SPY_ADDR and SPY_DATA acknowledged");
     seu_snapshot(seu_spy, image);
-    word = image[address];
+    hits = 0;
+    location = -1;
+    foreach (image[a]) begin
+      if (!ok || image[a][AlignedW-1:0] != {d[0][17:16], d[1]}) continue;
+      location = a;
+      hits++;
+    end
+    check(hits == 1, $sformatf(
+          "spy word %0d (%08x, status %0d) found at %0d macro addresses",
+          address,
+          ok ? d[1] : 32'h0,
+          ok ? d[0][17:16] : 2'd0,
+          hits
+          ));
+    if (hits != 1) continue;
+    word = image[location];
     check(sm_ecc_syndrome(word[EccWordW-1:0], AlignedW) == 0, $sformatf(
-          "spy word %0d: %011x decodes", address, word[EccWordW-1:0]));
+          "spy word %0d at macro address %0d: %011x decodes", address, location, word[EccWordW-1:0]));
     if (errors == 1) begin
-      sey_sram_model_pkg::flip(seu_spy, address, int'(xorshift(seu_rng) % EccWordW));
+      sey_sram_model_pkg::flip(seu_spy, location, int'(xorshift(seu_rng) % EccWordW));
       sm_seu_expect_ecc(MemSpy, 1, 0);
     end else begin
       seu_two_check_bits(AlignedW, first, second);
-      sey_sram_model_pkg::flip(seu_spy, address, first);
-      sey_sram_model_pkg::flip(seu_spy, address, second);
+      sey_sram_model_pkg::flip(seu_spy, location, first);
+      sey_sram_model_pkg::flip(seu_spy, location, second);
       sm_seu_expect_ecc(MemSpy, 0, 1);
     end
     wr(RegSpyAddr, 32'(address), 1'b0);
