@@ -5,7 +5,7 @@ TOP_TESTS := top_smoke top_throughput top_latency top_word_errors top_consecutiv
   top_frozen top_reset_core top_reset_rx top_rephase top_rephase_write top_pattern top_trunc_change \
   top_lost_window top_ring_error top_near_edge top_relock_latest top_late_slip top_guard top_reg_midrun \
   top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy top_phase_restart \
-  top_soak top_link_disabled top_rx_overflow
+  top_soak top_link_disabled top_rx_overflow top_coord top_latency_coord
 # the SEU tests run on a build of their own with an upset tap bound into every voted register, because
 # the taps slow every other test several times over
 TOP_SEU_TESTS := top_seu top_seu_double_copy
@@ -20,8 +20,9 @@ TESTS += top_model $(TOP_TESTS) $(TOP_SEU_TESTS) $(TOP_SEEDED_IN_TEST)
 REGRESS_TESTS += $(filter-out $(TOP_SEEDED_IN_TEST), \
   $(foreach test,$(TOP_SEEDED_TESTS),$(foreach seed,$(TOP_EXTRA_SEEDS),$(test)_seed$(seed))))
 
-# the longest runs start first, so that both testbench builds begin while the unit tests run
-TESTS_FIRST += top_seu top_spy top_spy_seed2 top_near_edge
+# the longest runs start first, so that both testbench builds begin while the unit tests run; top_coord
+# loads two tables through 512 I2C writes and took about 13 minutes of wall time
+TESTS_FIRST += top_seu top_spy top_spy_seed2 top_near_edge top_coord
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/sim
@@ -38,7 +39,7 @@ TOP_ARGS_soak = $(if $(SOAK_ROUNDS),+soak_rounds=$(SOAK_ROUNDS))
 TOP_TB := dv/seu/tb_seu_pkg.sv dv/seu/tb_seu_tmr_tap.sv dv/seu/tb_seu_bind.sv dv/top/tb_top_pkg.sv \
   dv/top/tb_link_driver.sv dv/top/tb_fcmd_driver.sv dv/top/tb_i2c_master.sv dv/top/tb_axis_sink.sv \
   dv/top/tb_trig_monitor.sv dv/top/tb_top.sv
-TOP_CSOURCES := dv/model/sey_model.c dv/model/sey_model_pattern.c dv/model/sey_model_guard.c \
+TOP_CSOURCES := dv/model/sey_model.c dv/model/sey_model_pattern.c dv/model/sey_model_coord.c dv/model/sey_model_guard.c \
   dv/model/sey_model_rx.c dv/model/sey_model_prbs.c dv/model/sey_model_spy.c dv/model/sey_model_seu.c \
   dv/model/sey_model_dpi.c
 # lint owns the warnings of the design, so they do not stop the test build
@@ -49,7 +50,7 @@ TOP_DEPS := $(wildcard $(shell cat $(FILELIST) $(CHKLIST) 2>/dev/null)) $(MODEL_
   dv/model/sey_model_spy.h dv/model/sey_model_seu.h dv/top/tb_top_pattern.svh dv/top/tb_top_stretch.svh \
   dv/top/tb_top_latency.svh dv/top/tb_top_phase_restart.svh dv/top/tb_top_reg.svh dv/top/tb_top_prbs.svh dv/top/tb_top_spy.svh \
   dv/top/tb_top_seu.svh dv/top/tb_top_soak.svh dv/top/tb_top_link_disabled.svh dv/top/tb_top_rx_overflow.svh \
-  sw/sey_roc_regs.h \
+  dv/top/tb_top_coord.svh sw/sey_roc_regs.h \
   dv/top/tb_top.vlt $(FILELIST) $(CHKLIST)
 
 # one testbench build in <dir>/obj/sim, with extra Verilator flags
@@ -110,6 +111,6 @@ COVERAGE_NONE += top_model
 top_model:
 	@mkdir -p $(TOP_BUILD)
 	@gcc -std=c11 -O2 -Wall -Wextra -Werror -Isw -Idv/model dv/model/sey_model.c dv/model/sey_model_pattern.c \
-	  dv/model/sey_model_guard.c dv/model/sey_model_rx.c dv/model/sey_model_prbs.c dv/model/sey_model_spy.c \
+	  dv/model/sey_model_coord.c dv/model/sey_model_guard.c dv/model/sey_model_rx.c dv/model/sey_model_prbs.c dv/model/sey_model_spy.c \
 	  dv/model/sey_model_seu.c dv/model/sey_model_test.c -lz -lm -o $(TOP_BUILD)/model_test
 	@$(TOP_BUILD)/model_test

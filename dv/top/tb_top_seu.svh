@@ -37,9 +37,12 @@ localparam int SeuDescriptorDouble = 9;
 localparam int SeuDescriptorBoth = 10;
 localparam int SeuSpySingle = 11;
 localparam int SeuSpyDouble = 12;
-localparam int SeuKinds = 13;
+localparam int SeuCoordSingle = 13;
+localparam int SeuCoordDouble = 14;
+localparam int SeuKinds = 15;
 localparam int SeuSpyLink = 6;
 localparam int SeuSpyPretrigger = 8;
+localparam logic [NumLinks-1:0] SeuCoordEnabled = 16'h0011;
 
 // macro model instances by the number they registered with, -1 until found
 int seu_delay[NumLinks] = '{default: -1};
@@ -49,6 +52,10 @@ int seu_ring[SeuRowTiles] = '{default: -1};
 int seu_descriptor[SeuDescriptorCopies][SeuDescriptorTiles] = '{default: -1};
 logic [63:0] seu_rows[SeuRowTiles][];
 int seu_spy = -1;
+int seu_coord_macros = 0;
+bit seu_coord_used[CoordEntries];
+bit seu_coord_enabled_double = 1'b0;
+int seu_coord_singles = 0;
 int seu_unknown_macros = 0;
 int seu_done[SeuKinds];
 int seu_skipped[SeuKinds];
@@ -73,7 +80,9 @@ string seu_kind_names[SeuKinds] = '{
     "descriptor double in one copy",
     "descriptor double in both copies",
     "spy single",
-    "spy double"
+    "spy double",
+    "coordinate-table single",
+    "coordinate-table double"
 };
 
 // the number in brackets after key in an instance path, -1 without one
@@ -104,7 +113,13 @@ task automatic seu_sort_macros();
     words = sey_sram_model_pkg::words[i];
     tile  = seu_path_index(path, "gen_tile");
     if (tile < 0) tile = 0;
-    if (seu_path_has(path, "u_aligner") && words == SeuDelayWords) begin
+    // the coordinate tables are the only 256 x 32 macros, told apart later by their contents
+    if (words == CoordMacroWords && sey_sram_model_pkg::bits[i] == CoordMacroBits) begin
+      seu_coord_macros++;
+    end else if (seu_path_has(path, "u_spy") && seu_spy < 0) begin
+      // the spy sits inside the pattern unit, so it is placed before the pattern macros
+      seu_spy = i;
+    end else if (seu_path_has(path, "u_aligner") && words == SeuDelayWords) begin
       link = seu_path_index(path, "g_link");
       if (link >= 0 && link < NumLinks && tile < SeuDelayTiles) seu_delay[link] = i;
       else seu_unknown_macros++;
@@ -118,8 +133,6 @@ task automatic seu_sort_macros();
       copy = seu_path_index(path, "gen_copy");
       if (copy >= 0 && copy < SeuDescriptorCopies) seu_descriptor[copy][tile] = i;
       else seu_unknown_macros++;
-    end else if (seu_path_has(path, "spy") && seu_spy < 0) begin
-      seu_spy = i;
     end else begin
       seu_unknown_macros++;
       $display("[tb] macro model %s (%0d words) not placed by the campaign", path, words);
@@ -138,7 +151,9 @@ task automatic seu_sort_macros();
   for (int c = 0; c < SeuDescriptorCopies; c++)
     for (int t = 0; t < SeuDescriptorTiles; t++)
       check(seu_descriptor[c][t] >= 0, $sformatf("descriptor copy %0d macro %0d", c, t));
-  if (seu_spy < 0) $display("[tb] no spy memory in this design, so memory 5 is not upset");
+  check(seu_spy >= 0, "spy macro");
+  check(seu_coord_macros == CoordTables, $sformatf(
+        "%0d coordinate-table macros, expected %0d", seu_coord_macros, CoordTables));
   check(seu_unknown_macros == 0, "every macro model placed");
 endtask
 
@@ -388,7 +403,7 @@ task automatic seu_spy_upsets();
   logic [63:0] word;
   bit ok;
   longint cap;
-  int address, first, second, errors;
+  int address, first, second, errors, hits, location;
   if (seu_spy < 0) return;
   wr(RegSpyControl, 32'(SeuSpyLink | (int'(SpyOnCommand) << 4) | (SeuSpyPretrigger << 8)), 1'b0);
   wr(RegCommand, 32'(1 << CmdBitSpyArm), 1'b0);
@@ -400,17 +415,38 @@ task automatic seu_spy_upsets();
   for (int k = 0; k < 2; k++) begin
     errors  = k + 1;
     address = int'(xorshift(seu_rng) % SpyDepth);
+
+    // the specification gives no macro address for a SPY_ADDR value, so the word read back clean is
+    // found in the macro by its contents
+    wr(RegSpyAddr, 32'(address), 1'b0);
+    u_i2c.reg_read(RegSpyAddr, 2, d, ok, cap);
+    check(ok, "I2C read of SPY_ADDR and SPY_DATA acknowledged");
     seu_snapshot(seu_spy, image);
-    word = image[address];
+    hits = 0;
+    location = -1;
+    foreach (image[a]) begin
+      if (!ok || image[a][AlignedW-1:0] != {d[0][17:16], d[1]}) continue;
+      location = a;
+      hits++;
+    end
+    check(hits == 1, $sformatf(
+          "spy word %0d (%08x, status %0d) found at %0d macro addresses",
+          address,
+          ok ? d[1] : 32'h0,
+          ok ? d[0][17:16] : 2'd0,
+          hits
+          ));
+    if (hits != 1) continue;
+    word = image[location];
     check(sm_ecc_syndrome(word[EccWordW-1:0], AlignedW) == 0, $sformatf(
-          "spy word %0d: %011x decodes", address, word[EccWordW-1:0]));
+          "spy word %0d at macro address %0d: %011x decodes", address, location, word[EccWordW-1:0]));
     if (errors == 1) begin
-      sey_sram_model_pkg::flip(seu_spy, address, int'(xorshift(seu_rng) % EccWordW));
+      sey_sram_model_pkg::flip(seu_spy, location, int'(xorshift(seu_rng) % EccWordW));
       sm_seu_expect_ecc(MemSpy, 1, 0);
     end else begin
       seu_two_check_bits(AlignedW, first, second);
-      sey_sram_model_pkg::flip(seu_spy, address, first);
-      sey_sram_model_pkg::flip(seu_spy, address, second);
+      sey_sram_model_pkg::flip(seu_spy, location, first);
+      sey_sram_model_pkg::flip(seu_spy, location, second);
       sm_seu_expect_ecc(MemSpy, 0, 1);
     end
     wr(RegSpyAddr, 32'(address), 1'b0);
@@ -558,6 +594,40 @@ task automatic seu_episode(input int kind);
   accept_ppm = saved_ppm;
 endtask
 
+// coordinate tables: singles in enabled and disabled tables in turn, one double in an enabled table so
+// that COORD_STATUS latches a known entry, the other doubles in disabled tables, which are neither
+// scrubbed nor counted
+
+task automatic seu_coord_upset(input int errors);
+  int link, entry, first, second;
+  bit enabled;
+  link = int'(xorshift(seu_rng) % NumLinks);
+  if (errors == 1) begin
+    while (SeuCoordEnabled[link] != (seu_coord_singles % 2 == 0)) link = (link + 1) % NumLinks;
+    seu_coord_singles++;
+  end else begin
+    while (SeuCoordEnabled[link] == seu_coord_enabled_double) link = (link + 1) % NumLinks;
+    seu_coord_enabled_double = 1'b1;
+  end
+  enabled = SeuCoordEnabled[link];
+  entry = int'(xorshift(seu_rng) % CoordDepth);
+  while (seu_coord_used[coord_index(link, entry)]) entry = (entry + 1) % CoordDepth;
+  seu_coord_used[coord_index(link, entry)] = 1'b1;
+  first = int'(xorshift(seu_rng) % CoordCodeW);
+  if (errors == 1) begin
+    coord_upset(link, entry, first, -1);
+    if (enabled) coord_expect_corrected++;
+  end else begin
+    second = (first + 1 + int'(xorshift(seu_rng) % (CoordCodeW - 1))) % CoordCodeW;
+    coord_upset(link, entry, first, second);
+    if (enabled) begin
+      coord_expect_uncorrectable++;
+      coord_expect_status = CoordStatusLatched | 32'((link << CoordAddrW) | entry);
+    end
+  end
+  seu_done[errors==1?SeuCoordSingle : SeuCoordDouble]++;
+endtask
+
 // triplicated registers
 
 function automatic bit seu_core_edge(input longint edge_ps);
@@ -648,11 +718,19 @@ task automatic test_seu();
   // pattern words to upset and read back; playback stays off
   wr(RegPatternAddr, 32'h8000_0000 | 32'(SeuPatternLink << 8));
   for (int i = 0; i < SeuPatternWords; i++) wr(RegPatternData, xorshift(seu_rng));
+
+  // every coordinate table filled, conversion on for some links
+  coord_checking = 1'b1;
+  coord_fill_all(seu_rng);
+  coord_set_enable(SeuCoordEnabled);
   wait_x(sm_active(ActDepth) + 16);
 
   // counts from here on; the writes above read words never written
   wr(RegCommand, 32'(1 << CmdBitClearCounters), 1'b0);
   wr(RegAlarm, 32'h3FFFF, 1'b0);
+  wr(RegCounterClear, 32'(CoordCounterCorrected));
+  wr(RegCounterClear, 32'(CoordCounterUncorrectable));
+  wr(RegCoordStatus, CoordStatusLatched);
   sm_seu_clear();
 
   tready_low_pct = 10;
@@ -693,7 +771,10 @@ task automatic test_seu();
         SeuDescriptorSingle,
         SeuDescriptorSingle,
         SeuDescriptorDouble,
-        SeuDescriptorBoth
+        SeuDescriptorBoth,
+        SeuCoordSingle,
+        SeuCoordSingle,
+        SeuCoordDouble
     };
     while (kinds.size() > 0 && w_now - start < crossings) begin
       pick = int'(xorshift(seu_rng) % kinds.size());
@@ -702,6 +783,7 @@ task automatic test_seu();
       case (kind)
         SeuDelaySingle, SeuDelayDouble: seu_delay_upset(kind == SeuDelaySingle ? 1 : 2);
         SeuLatencySingle, SeuLatencyDouble: seu_latency_upset(kind == SeuLatencySingle ? 1 : 2);
+        SeuCoordSingle, SeuCoordDouble: seu_coord_upset(kind == SeuCoordSingle ? 1 : 2);
         default: seu_episode(kind);
       endcase
       wait_x(SeuDelayReach + int'(xorshift(seu_rng) % 80));
@@ -715,6 +797,7 @@ task automatic test_seu();
   wait_x(sm_active(ActDepth) + 16);
   check(sm_seu_delay_open(w_now + SeuDelayReach + 1) == 0,
         "every delay-line upset reached its row");
+  coord_wait_scrub_pass($countones(SeuCoordEnabled));
 
   for (int k = 0; k < SeuKinds; k++) begin
     $display("[tb] %s: %0d upsets, %0d skipped", seu_kind_names[k], seu_done[k], seu_skipped[k]);
@@ -726,6 +809,8 @@ task automatic test_seu();
   $display("[tb] %0d triplicated registers, %0d single-copy upsets (%0d core side, %0d rx side)",
            tb_seu_pkg::paths.size(), seu_tmr_core + seu_tmr_rx, seu_tmr_core, seu_tmr_rx);
   seu_check_counters();
+  coord_expect_registers("at the end of the campaign", 1'b0);
+  coord_report();
 endtask
 
 // The specification gives no guarantee of one fragment per accept until a core reset after a
@@ -752,7 +837,11 @@ function automatic bit seu_latency_register(input string path);
   return seu_path_has(path, "u_latency_buffer");
 endfunction
 
-// Receiver, fast-command and latency-buffer checkers assert the undisturbed behaviour of the state that these upsets
+function automatic bit seu_regfile_register(input string path);
+  return seu_path_has(path, "u_regfile");
+endfunction
+
+// Receiver, fast-command, latency-buffer and register-file checkers assert the undisturbed behaviour of the state that these upsets
 // change, so each is held off for a window after such an upset and the outcome is checked instead.
 // The scope list of $assertoff and $asserton is ignored by Verilator 5.052, which switches every
 // assertion, so the closed scopes are switched on first and the open ones off after. Every assertion
@@ -760,10 +849,12 @@ endfunction
 localparam int SeuQuietCrossings = 64;
 localparam int SeuFastCmdLink = -1;
 localparam int SeuLatencyLink = -2;
+localparam int SeuRegfileLink = -3;
 
 int seu_quiet_link[NumLinks];
 int seu_quiet_fast_cmd = 0;
 int seu_quiet_latency = 0;
+int seu_quiet_regfile = 0;
 event seu_quiet_on;
 event seu_quiet_off;
 
@@ -788,6 +879,13 @@ always @(seu_quiet_off)
   if (seu_quiet_latency > 0)
     $assertoff(0, u_dut.u_latency_buffer.u_latency_buffer_chk);
 
+always @(seu_quiet_on)
+  if (seu_quiet_regfile == 0)
+    $asserton(0, u_dut.u_slow_control.u_regfile.u_regfile_chk);
+always @(seu_quiet_off)
+  if (seu_quiet_regfile > 0)
+    $assertoff(0, u_dut.u_slow_control.u_regfile.u_regfile_chk);
+
 task automatic seu_quiet_apply();
   ->seu_quiet_on;
   #1;
@@ -795,11 +893,13 @@ task automatic seu_quiet_apply();
   #1;
 endtask
 
-// opens the window of a link receiver, of the fast-command decoder (SeuFastCmdLink) or of the
-// latency buffer (SeuLatencyLink) before the upset, and closes it the given crossings later
+// opens the window of a link receiver, of the fast-command decoder (SeuFastCmdLink), of the
+// latency buffer (SeuLatencyLink) or of the register file (SeuRegfileLink) before the upset, and
+// closes it the given crossings later
 task automatic seu_quiet_open(input int link, input int crossings);
   if (link == SeuFastCmdLink) seu_quiet_fast_cmd++;
   else if (link == SeuLatencyLink) seu_quiet_latency++;
+  else if (link == SeuRegfileLink) seu_quiet_regfile++;
   else seu_quiet_link[link]++;
   seu_quiet_apply();
   fork
@@ -807,6 +907,7 @@ task automatic seu_quiet_open(input int link, input int crossings);
       wait_x(crossings);
       if (link == SeuFastCmdLink) seu_quiet_fast_cmd--;
       else if (link == SeuLatencyLink) seu_quiet_latency--;
+      else if (link == SeuRegfileLink) seu_quiet_regfile--;
       else seu_quiet_link[link]--;
       seu_quiet_apply();
     end
@@ -864,6 +965,9 @@ task automatic test_seu_double_copy();
     end else if (seu_latency_register(tb_seu_pkg::paths[id])) begin
       // rows of other crossings or a wrong stale marking for up to D crossings, restored after
       seu_quiet_open(SeuLatencyLink, sm_active(ActDepth) + SeuQuietCrossings);
+    end else if (seu_regfile_register(tb_seu_pkg::paths[id])) begin
+      // an active shadow value changed without an apply, which the register-file checker forbids
+      seu_quiet_open(SeuRegfileLink, SeuQuietCrossings);
     end
     tb_seu_pkg::upset(id, copies, int'(xorshift(seu_rng) % tb_seu_pkg::widths[id]), edge_ps);
     $display("[tb] crossing %0d: copies %03b of %s upset", w_now, copies[2:0],
