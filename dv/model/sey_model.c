@@ -1634,6 +1634,7 @@ void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
     r->t = t_ps;
   }
   smp_crossing(w, serve, byte, m.in_reset);
+  smc_crossing(w, sm_phase_cycles(w), m.in_reset);
   sm_prbs_crossing(w, t_ps, m.in_reset);
   sm_spy_crossing(w, serve, byte, m.in_reset);
   do_reads(w);

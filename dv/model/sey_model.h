@@ -161,11 +161,16 @@ enum {
 /* code word of an entry as the testbench flips it: angle in bits 11:0, check bits in 17:12 */
 #define SM_COORD_WORD_MASK 0x3FFFFu
 
+/* The scrubber is followed read by read from a core reset, four crossings behind the last crossing
+   and up to the crossing that a query names. An access, enable change or upset given for a crossing
+   already followed leaves only bounds and candidates from then on. */
+
 /* slow-control accesses, each taking effect in crossing w */
 void sm_coord_write(int link, int entry, uint32_t angle, int64_t w);
 void sm_coord_enable(uint32_t mask, int64_t w);
-/* COORD_DATA and COORD_ADDR bit 30 of a read; returns 1 when exact, 2 when the scrubber may or may
-   not have rewritten a double error by then (both values given), 0 when the entry is not known */
+/* COORD_DATA and COORD_ADDR bit 30 of a read made in crossing w; returns 1 when exact, 2 when the
+   scrubber may or may not have rewritten a double error by then (both values given), 0 when the
+   entry is not known */
 int sm_coord_read(int link, int entry, int64_t w, uint32_t *data, int *double_error, uint32_t *data_alt,
                   int *double_alt);
 /* a read compared with the model; returns the number of failed checks */
@@ -179,7 +184,8 @@ int sm_coord_angle(int64_t w, int link, int entry, uint32_t *angle);
 uint32_t sm_coord_slot_stub(int64_t w, int link, uint32_t stub, uint32_t *known);
 uint32_t sm_coord_enabled(int64_t w);
 
-/* scrubber: counters 194 and 195 since their last clear and COORD_STATUS, as bounds and candidates */
+/* scrubber: counters 194 and 195 since their last clear and COORD_STATUS, exact while the scrubber is
+   followed, else bounds and candidates */
 void sm_coord_counters_clear(int64_t w);
 void sm_coord_status_clear(int64_t w);
 int64_t sm_coord_scrub_bound(int64_t w_from, int64_t w_to);
@@ -200,6 +206,7 @@ int sm_coord_check_regs(uint32_t addr_value, uint32_t data_value);
 /* hooks in the reference model */
 void smc_init(void);
 void smc_core_reset(int64_t w);
+void smc_crossing(int64_t w, int cycles, int in_reset);
 void smc_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi);
 
 /* readmission range of a searching link from its new delay, measured from pin times */

@@ -25,9 +25,14 @@
 #define UPSETS 1024
 #define CANDIDATES 64
 #define COUNTER_MAX 0xFFFF
+#define CYCLES 64
+/* crossings that the scrubber is followed behind the last crossing, for stimulus reported late */
+#define SCRUB_LAG 4
 /* a visit that reads an entry in crossing x writes it back by x + 2 at the latest, so a read from
    then on sees the rewritten word */
 #define WRITE_BACK_REACH 2
+/* crossings from a scrubber read to its count and to COORD_STATUS */
+#define COUNT_REACH 2
 /* crossings allowed on top of the bound of one scrub pass for the pipeline from a visit to its count */
 #define SCRUB_MARGIN 4
 
@@ -47,7 +52,11 @@ typedef struct {
   int64_t cancel;
   /* may never be visited, because a visit before a core reset may have rewritten the word */
   int optional;
+  /* the scrubber read that found it and the write-back, where the scrubber is followed */
+  int64_t read_at;
+  int64_t written_back_at;
 } upset_t;
+
 
 typedef struct {
   int64_t from;
@@ -59,7 +68,9 @@ static struct {
   int nversions[SM_LINKS][SM_COORD_ENTRIES];
   enable_t enable[ENABLES];
   int nenable;
+  /* slow-control accesses: at the first free edge of a crossing, or at the free edge after it */
   int64_t access[ACCESSES];
+  uint8_t access_next[ACCESSES];
   int naccess;
   upset_t upset[UPSETS];
   int nupset;
@@ -78,6 +89,15 @@ static struct {
   uint32_t settled_status;
   uint32_t candidate[CANDIDATES];
   int ncandidate;
+  /* the scrubber, followed read by read from a core reset while every input is known */
+  int exact;
+  int64_t done;
+  int64_t last_crossing;
+  int scrub_table, scrub_entry;
+  int pending;
+  int pending_upset;
+  int64_t cycles_w[CYCLES];
+  int cycles[CYCLES];
 } c;
 
 static void failc(const char *fmt, ...) __attribute__((format(printf, 1, 2)));
@@ -88,6 +108,12 @@ static void failc(const char *fmt, ...) {
   vsnprintf(buf, sizeof buf, fmt, ap);
   va_end(ap);
   sm_fail(buf);
+}
+
+static void lose_track(int64_t w, const char *why) {
+  if (!c.exact) return;
+  c.exact = 0;
+  printf("[model] coordinate scrubber no longer followed from crossing %lld: %s\n", (long long)w, why);
 }
 
 static int popcount(uint32_t v) {
@@ -116,6 +142,9 @@ void smc_init(void) {
   for (int k = 0; k < 2; k++) c.counter_clear[k] = c.counter_clear_lo[k] = INT64_MIN;
   c.status_clear = INT64_MIN;
   c.loaded = -1;
+  c.done = INT64_MIN;
+  c.last_crossing = INT64_MIN;
+  for (int i = 0; i < CYCLES; i++) c.cycles_w[i] = INT64_MIN;
 }
 
 /* enable history */
@@ -136,6 +165,8 @@ uint32_t sm_coord_enabled(int64_t w) { return enable_at(w); }
 
 static void enable_set(uint32_t mask, int64_t w) {
   mask &= 0xFFFFu;
+  if (w <= c.done && mask != enable_at(w))
+    lose_track(w, "a COORD_ENABLE change reported after its crossing was followed");
   if (c.enable[c.nenable - 1].from > w) {
     failc("COORD_ENABLE in crossing %lld given after one in crossing %lld", (long long)w,
           (long long)c.enable[c.nenable - 1].from);
@@ -189,8 +220,25 @@ static int accesses_between(int64_t lo, int64_t hi) {
   return count;
 }
 
-static void access_note(int64_t w) {
-  if (c.naccess < ACCESSES) c.access[c.naccess++] = w;
+static void access_add(int64_t w, int next) {
+  for (int i = c.naccess - 1; i >= 0 && c.access[i] >= w - 2; i--)
+    if (c.access[i] == w && c.access_next[i] == next) return;
+  if (c.naccess == ACCESSES) {
+    lose_track(w, "too many slow-control accesses");
+    return;
+  }
+  if (w <= c.done) lose_track(w, "a slow-control access reported after its crossing was followed");
+  c.access[c.naccess] = w;
+  c.access_next[c.naccess] = (uint8_t)next;
+  c.naccess++;
+}
+
+static void access_note(int64_t w) { access_add(w, 0); }
+
+static int access_at(int64_t w, int next) {
+  for (int i = c.naccess - 1; i >= 0 && c.access[i] >= w - 2; i--)
+    if (c.access[i] == w && c.access_next[i] == next) return 1;
+  return 0;
 }
 
 /* table versions */
@@ -222,11 +270,111 @@ static version_t *version_add(int link, int entry, int64_t w) {
   return &list[count];
 }
 
+/* the scrubber read by read */
+
+static int cycles_of(int64_t w) {
+  int i = (int)(((w % CYCLES) + CYCLES) % CYCLES);
+  return c.cycles_w[i] == w ? c.cycles[i] : -1;
+}
+
+static void write_back(int64_t w) {
+  upset_t *u = &c.upset[c.pending_upset];
+  c.pending = 0;
+  /* a slow-control write of the entry since the read cancels it */
+  if (u->cancel != NEVER && u->cancel <= w) return;
+  u->written_back_at = w;
+}
+
+static void scrub_read(int64_t w, uint32_t mask) {
+  while (!((mask >> c.scrub_table) & 1)) {
+    if (++c.scrub_table == SM_LINKS) {
+      c.scrub_table = 0;
+      c.scrub_entry = (c.scrub_entry + 1) % SM_COORD_ENTRIES;
+    }
+  }
+  int link = c.scrub_table, entry = c.scrub_entry;
+  if (++c.scrub_table == SM_LINKS) {
+    c.scrub_table = 0;
+    c.scrub_entry = (c.scrub_entry + 1) % SM_COORD_ENTRIES;
+  }
+
+  const version_t *v = version_at(link, entry, w);
+  if (!v || !v->written) {
+    lose_track(w, "an enabled table holds an entry never written");
+    return;
+  }
+  if (v->upset < 0) return;
+  upset_t *u = &c.upset[v->upset];
+  if (u->written_back_at != NEVER && u->written_back_at < w) return;
+  if (u->optional) {
+    lose_track(w, "an upset that a visit before the core reset may have rewritten");
+    return;
+  }
+  int errors = popcount(v->flips);
+  if (errors > 2) {
+    lose_track(w, "an entry with more than two flipped bits");
+    return;
+  }
+  if (errors == 0) return;
+  if (u->read_at == NEVER) u->read_at = w;
+  c.pending = 1;
+  c.pending_upset = v->upset;
+}
+
+static void scrub_crossing(int64_t w) {
+  int cycles = cycles_of(w);
+  uint32_t mask = enable_at(w);
+  if (cycles < 0) {
+    if (mask || c.pending) lose_track(w, "the crossing's cycles are not known");
+    return;
+  }
+  if (cycles == 0) return;
+  int stretched = cycles == 3;
+  int prior_stretched = cycles_of(w - 1) == 3;
+  for (int edge = 0; edge <= stretched; edge++) {
+    int taken = edge == 0 ? access_at(w, 0) || (access_at(w - 1, 1) && !prior_stretched) : access_at(w, 1);
+    if (taken) continue;
+    if (c.pending)
+      write_back(w);
+    else if (mask)
+      scrub_read(w, mask);
+  }
+}
+
+/* Crossings are followed up to w once every crossing before it has been reported. */
+static void scrub_run(int64_t w) {
+  if (!c.exact) return;
+  if (w > c.last_crossing) w = c.last_crossing;
+  while (c.exact && c.done < w) scrub_crossing(++c.done);
+}
+
+static int scrub_known(int64_t w) {
+  scrub_run(w);
+  return c.exact && c.done >= w;
+}
+
+void smc_crossing(int64_t w, int cycles, int in_reset) {
+  int i = (int)(((w % CYCLES) + CYCLES) % CYCLES);
+  c.cycles_w[i] = w;
+  c.cycles[i] = in_reset ? 0 : cycles > 0 ? cycles : -1;
+  c.last_crossing = w;
+  scrub_run(w - SCRUB_LAG);
+}
+
 /* scrubber visits of one upset */
 
 /* The visit falls in a span in which the table is enabled, at or after the upset and before a write
    that replaces the word. It is certain once a span has lasted the bound of one pass. */
 static void visit_window(const upset_t *u, int64_t w, int64_t *first, int64_t *certain) {
+  int known = scrub_known(w);
+  if (u->read_at != NEVER && u->read_at <= w) {
+    *first = *certain = u->read_at;
+    return;
+  }
+  if (known) {
+    *first = *certain = NEVER;
+    return;
+  }
   int64_t limit = u->cancel == NEVER ? w : (u->cancel - 1 < w ? u->cancel - 1 : w);
   *first = NEVER;
   *certain = NEVER;
@@ -276,6 +424,18 @@ static int visit_possible(const upset_t *u, int64_t lo, int64_t hi, int64_t firs
   return s != NEVER && s <= hi;
 }
 
+/* 1 when the scrubber has rewritten the word before crossing w, 0 when it has not, -1 when it may have */
+static int rewritten(const upset_t *u, int64_t w) {
+  int known = scrub_known(w - 1);
+  if (u->written_back_at != NEVER) return u->written_back_at < w;
+  if (u->read_at != NEVER && known) return 0;
+  int64_t first, certain;
+  visit_window(u, w - 1, &first, &certain);
+  if (certain != NEVER && certain + WRITE_BACK_REACH < w) return 1;
+  if (first == NEVER && !u->optional) return 0;
+  return -1;
+}
+
 /* stimulus */
 
 void sm_coord_enable(uint32_t mask, int64_t w) { enable_set(mask, w); }
@@ -301,19 +461,21 @@ void sm_coord_write(int link, int entry, uint32_t angle, int64_t w) {
 void sm_coord_upset(int link, int entry, uint32_t flips, int64_t w) {
   flips &= SM_COORD_WORD_MASK;
   if (!valid_entry(link, entry) || !flips) return;
+  if (w <= c.done) lose_track(w, "an upset reported after its crossing was followed");
   version_t *old = version_at(link, entry, w);
   version_t now = *old;
   if (now.upset >= 0) {
     /* a visit may have rewritten the word, so its contents are known only if it certainly did or
        certainly did not */
     upset_t *u = &c.upset[now.upset];
-    int64_t first, certain;
-    visit_window(u, w - 1, &first, &certain);
-    if (certain != NEVER && certain + WRITE_BACK_REACH < w) {
+    int done = rewritten(u, w);
+    /* a write-back still pending would write over the new upset */
+    if (done == 0 && u->read_at != NEVER && u->read_at < w) done = -1;
+    if (done == 1) {
       if (u->errors >= 2) now.angle = (uint16_t)SM_ANGLE_RESERVED;
       now.flips = 0;
       now.upset = -1;
-    } else if (first != NEVER || u->optional) {
+    } else if (done < 0) {
       failc("upset of table %d entry %d in crossing %lld while the scrubber may be rewriting its earlier upset", link,
             entry, (long long)w);
       now.written = 0;
@@ -356,6 +518,8 @@ void sm_coord_upset(int link, int entry, uint32_t flips, int64_t w) {
   u->flips = total;
   u->from = w;
   u->cancel = NEVER;
+  u->read_at = NEVER;
+  u->written_back_at = NEVER;
   v->upset = c.nupset++;
 }
 
@@ -366,9 +530,8 @@ void smc_core_reset(int64_t w) {
   for (int i = 0; i < count; i++) {
     upset_t *u = &c.upset[i];
     if (u->cancel != NEVER && u->cancel <= w) continue;
-    int64_t first, certain;
-    visit_window(u, w - 1, &first, &certain);
-    if (first == NEVER || (certain != NEVER && certain + WRITE_BACK_REACH < w)) continue;
+    int done = rewritten(u, w);
+    if (done == 1 || (done == 0 && u->read_at == NEVER)) continue;
     if (c.nupset == UPSETS) {
       failc("more than %d table upsets", UPSETS);
       break;
@@ -376,7 +539,9 @@ void smc_core_reset(int64_t w) {
     upset_t *after = &c.upset[c.nupset];
     *after = *u;
     after->from = w;
-    after->optional = 1;
+    after->optional = done < 0;
+    after->read_at = NEVER;
+    after->written_back_at = NEVER;
     u->cancel = w;
     version_t *v = &c.table[u->link][u->entry][c.nversions[u->link][u->entry] - 1];
     if (v->upset == i) v->upset = c.nupset;
@@ -387,6 +552,11 @@ void smc_core_reset(int64_t w) {
   c.settled = 0;
   c.addr_reg = 0;
   c.loaded = -1;
+  c.exact = 1;
+  c.done = w;
+  c.scrub_table = 0;
+  c.scrub_entry = 0;
+  c.pending = 0;
 }
 
 static void counter_clear(int kind, int64_t w_lo, int64_t w_hi) {
@@ -446,19 +616,15 @@ int sm_coord_read(int link, int entry, int64_t w, uint32_t *data, int *double_er
   *data_alt = SM_ANGLE_RESERVED;
   *double_alt = 0;
   if (v->upset < 0) return 1;
-  int64_t first, certain;
-  visit_window(&c.upset[v->upset], w - 1, &first, &certain);
-  if (certain != NEVER && certain + WRITE_BACK_REACH < w) {
+  int done = rewritten(&c.upset[v->upset], w);
+  if (done == 1) {
     *data = *data_alt;
     *double_error = 0;
-    return 1;
-  }
-  if (first == NEVER && !c.upset[v->upset].optional) {
+  } else if (done == 0) {
     *data_alt = *data;
     *double_alt = 1;
-    return 1;
   }
-  return 2;
+  return done < 0 ? 2 : 1;
 }
 
 static int check_read(int link, int entry, int64_t w, uint32_t data, int double_error) {
@@ -498,13 +664,14 @@ void sm_coord_counts(int64_t w, int *corrected_min, int *corrected_max, int *unc
     const upset_t *u = &c.upset[i];
     if (u->errors < 1 || u->errors > 2) continue;
     int kind = u->errors - 1;
-    /* a visit in the crossing before the clear may be counted after it */
-    int64_t clear = c.counter_clear[kind];
+    /* A clear in crossing S keeps the events signalled from S + 1 on. A visit in S can be signalled in
+       S or S + 1, and one at the end of w can reach the counter after a read in w. */
     int64_t first, certain;
     visit_window(u, w, &first, &certain);
-    int64_t lo = c.counter_clear_lo[kind] == INT64_MIN ? INT64_MIN : c.counter_clear_lo[kind] - 1;
-    if (visit_possible(u, lo, w, first, certain)) count_max[kind]++;
-    if (certain != NEVER && first >= clear && !u->optional) count_min[kind]++;
+    if (visit_possible(u, c.counter_clear_lo[kind], w, first, certain)) count_max[kind]++;
+    if (certain != NEVER && certain <= w - COUNT_REACH && first > c.counter_clear[kind] &&
+        (!u->optional || u->read_at != NEVER))
+      count_min[kind]++;
   }
   for (int k = 0; k < 2; k++) {
     if (count_min[k] > COUNTER_MAX) count_min[k] = COUNTER_MAX;
@@ -522,10 +689,10 @@ static uint32_t status_value(const upset_t *u) {
   return 0x80000000u | ((uint32_t)u->link << 8) | (uint32_t)u->entry;
 }
 
-/* A double error can be the one latched when it can be visited after the clear with every other
-   double error visited before the clear or no earlier than it. Scrub order inside a crossing and the
-   scrubber's position are not followed, so the set can hold several entries. The value 0 stands for
-   nothing latched. */
+/* A double error can be the one latched when it can be read in the crossing of the clear or later with
+   every other double error read before that crossing or no earlier than it. Scrub order inside a
+   crossing and the scrubber's position are not followed, so the set can hold several entries. The
+   value 0 stands for nothing latched. */
 int sm_coord_status_candidates(int64_t w) {
   c.ncandidate = 0;
   if (c.settled) {
@@ -534,6 +701,7 @@ int sm_coord_status_candidates(int64_t w) {
   }
   int64_t clear = c.status_clear;
   int64_t after = clear == INT64_MIN ? INT64_MIN : clear - 1;
+  if (clear == INT64_MIN) clear = INT64_MIN + 1;
   int64_t first[UPSETS], certain[UPSETS];
   int doubles = 0;
   for (int i = 0; i < c.nupset; i++) {
@@ -552,21 +720,21 @@ int sm_coord_status_candidates(int64_t w) {
     const upset_t *u = &c.upset[i];
     if (u->errors != 2) continue;
     int before = first[i] != NEVER && first[i] <= after;
-    int later = certain[i] == NEVER || u->optional;
+    int later = certain[i] == NEVER || certain[i] > w - COUNT_REACH || u->optional;
     if (!before && !later) none = 0;
   }
   if (none) c.candidate[c.ncandidate++] = 0;
 
   for (int i = 0; i < c.nupset && c.ncandidate < CANDIDATES; i++) {
     const upset_t *u = &c.upset[i];
-    if (u->errors != 2 || !visit_possible(u, after, w, first[i], certain[i])) continue;
-    int64_t at = first[i] > after ? first[i] : span_start(u->link, after);
+    if (u->errors != 2 || !visit_possible(u, clear, w, first[i], certain[i])) continue;
+    int64_t at = first[i] >= clear ? first[i] : span_start(u->link, clear);
     int fits = 1;
     for (int j = 0; j < c.nupset && fits; j++) {
       if (j == i || c.upset[j].errors != 2) continue;
       if (first[j] == NEVER || first[j] > w) continue;
       int before = first[j] <= after;
-      int later = certain[j] == NEVER || certain[j] >= at || c.upset[j].optional;
+      int later = certain[j] == NEVER || certain[j] >= at || certain[j] > w - COUNT_REACH || c.upset[j].optional;
       if (!before && !later) fits = 0;
     }
     if (!fits) continue;
@@ -629,13 +797,10 @@ int sm_coord_check(int64_t w, uint32_t corrected, uint32_t uncorrectable, uint32
     fails++;
   }
 
-  /* fields are compared only while bit 31 is set */
   int count = sm_coord_status_candidates(w);
   int match = -1;
-  for (int k = 0; k < count; k++) {
-    uint32_t want = c.candidate[k];
-    if ((want >> 31) ? (status & 0x80000FFFu) == want : !(status >> 31)) match = k;
-  }
+  for (int k = 0; k < count; k++)
+    if (status == c.candidate[k]) match = k;
   if (match < 0) {
     char buf[400];
     int p = snprintf(buf, sizeof buf, "crossing %lld: COORD_STATUS %08x, model", (long long)w, status);
@@ -661,13 +826,24 @@ static void load_entry(int64_t w) {
   c.load_link = (int)((c.addr_reg >> 8) & 0xF);
   c.load_entry = (int)(c.addr_reg & 0xFF);
   c.load_w = w;
-  access_note(w);
 }
 
-static void auto_increment(int64_t w) {
-  if (!(c.addr_reg & COORD_AUTO_INCREMENT)) return;
+/* The read after a write takes the free edge after the write's, in S or S + 1. The read after a read
+   of COORD_DATA takes the first free edge after the first byte is sent, which the testbench does not
+   place to the edge, so the scrubber is no longer followed when it could have used that edge. */
+static int auto_increment(int64_t w, int after_write) {
+  if (!(c.addr_reg & COORD_AUTO_INCREMENT)) return 0;
   c.addr_reg = COORD_AUTO_INCREMENT | ((c.addr_reg + 1) & COORD_INDEX_MASK);
-  load_entry(w);
+  if (after_write) {
+    access_add(w, 1);
+    load_entry(w + 1);
+    return 1;
+  }
+  scrub_run(w - 1);
+  if (enable_at(w) || enable_at(w + 1) || c.pending) lose_track(w, "a COORD_DATA read with the scrubber running");
+  access_add(w, 0);
+  load_entry(w + 1);
+  return 1;
 }
 
 void smc_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
@@ -699,13 +875,14 @@ void smc_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
       break;
     case SEY_REG_COORD_ADDR:
       c.addr_reg = value & (COORD_AUTO_INCREMENT | COORD_INDEX_MASK);
+      access_note(w);
       load_entry(w);
       break;
     case SEY_REG_COORD_DATA:
       sm_coord_write((int)((c.addr_reg >> 8) & 0xF), (int)(c.addr_reg & 0xFF), value, w);
       c.loaded = 0;
       c.written_data = value & SM_ANGLE_RESERVED;
-      auto_increment(w + 1);
+      auto_increment(w, 1);
       break;
     default:
       if (value & COORD_STATUS_LATCHED) sm_coord_status_clear(w);
@@ -713,7 +890,7 @@ void smc_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
   }
 }
 
-void sm_coord_data_read(int64_t w) { auto_increment(w); }
+void sm_coord_data_read(int64_t w) { auto_increment(w, 0); }
 
 uint32_t sm_coord_addr_reg(void) { return c.addr_reg; }
 

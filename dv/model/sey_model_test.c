@@ -1468,15 +1468,8 @@ static uint32_t placed_stub(int e, uint32_t low) {
   return 0x6F800000u | ((uint32_t)(e >> 1) << 16) | ((uint32_t)(e & 1) << 14) | (low & 0x3FFFu);
 }
 
-static int read_is(int link, int entry, uint32_t data, int flag, uint32_t data_alt, int flag_alt, int outcome) {
-  uint32_t d, da;
-  int f, fa;
-  int o = sm_coord_read(link, entry, w_now, &d, &f, &da, &fa);
-  return o == outcome && d == data && f == flag && da == data_alt && fa == flag_alt;
-}
-
-static int status_is(uint32_t a, uint32_t b) {
-  int n = sm_coord_status_candidates(w_now);
+static int status_at(int64_t w, uint32_t a, uint32_t b) {
+  int n = sm_coord_status_candidates(w);
   if (b == 0xFFFFFFFFu) return n == 1 && sm_coord_status_candidate(0) == a;
   return n == 2 && ((sm_coord_status_candidate(0) == a && sm_coord_status_candidate(1) == b) ||
                     (sm_coord_status_candidate(0) == b && sm_coord_status_candidate(1) == a));
@@ -1597,122 +1590,134 @@ static void test_coord_path(void) {
   expect(fails == 0 && seen == (0x7C002222u | 0xFFFu << 14) && sm_coord_angle(S, 0, e, &angle) &&
              angle == 0xFFF && sm_coord_angle(S - 1, 0, e, &angle) && angle == coord_table[0][e],
          "a double error converts to 0xFFF from the row of the upset on");
-  expect(read_is(0, e, coord_table[0][e] ^ 3u, 1, 0xFFF, 0, 2),
-         "a double error in an enabled table reads as stored or as the scrubber's 0xFFF");
+  uint32_t data, data_alt;
+  int flag, flag_alt;
+  int outcome = sm_coord_read(0, e, w_now - 1, &data, &flag, &data_alt, &flag_alt);
+  expect(outcome == 1 && ((data == (coord_table[0][e] ^ 3u) && flag) || (data == 0xFFF && !flag)),
+         "a double error reads as stored with bit 30, or as 0xFFF once scrubbed");
   int before = sm_failed();
-  sm_coord_check_read(0, e, w_now, 0xFFF, 0);
-  sm_coord_check_read(0, e, w_now, coord_table[0][e] ^ 3u, 1);
-  expect(sm_failed() == before, "both reads of a double error under scrub are taken");
-  sm_coord_check_read(0, e, w_now, coord_table[0][e] ^ 3u, 0);
+  sm_coord_check_read(0, e, w_now - 1, coord_table[0][e] ^ 3u, 0);
   expect(sm_failed() == before + 1, "a double error read without bit 30 is reported");
   fails = coord_steps(4);
   expect(fails == 0, "frames after a double error");
 }
 
-static void test_coord_scrub(void) {
-  sm_coord_enable(0, w_now);
+static int counts_are(int64_t w, int cmin, int cmax, int umin, int umax) {
+  int a, b, x, y;
+  sm_coord_counts(w, &a, &b, &x, &y);
+  return a == cmin && b == cmax && x == umin && y == umax;
+}
+
+static int read_at_is(int link, int entry, int64_t w, uint32_t data, int flag) {
+  uint32_t d, da;
+  int f, fa;
+  return sm_coord_read(link, entry, w, &d, &f, &da, &fa) == 1 && d == data && f == flag;
+}
+
+static void step_through(int64_t w) {
+  while (w_now <= w) coord_step();
+}
+
+/* After a core reset the scrubber starts at entry 0 of table 0. With tables 0 to 2 enabled from crossing
+   E and no slow-control access, position i (entry i / 3 of table i % 3) is read in crossing E + i plus
+   the write-backs made before it, each write-back taking the free edge after its read. */
+static void test_coord_scrub_order(void) {
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  memset(coord_double, 0, sizeof coord_double);
+  global_offset = 0;
+  nplaced = 0;
+  frame_pending_w = -1;
   coord_on = 0;
+  start_system();
+  int fails = coord_steps(2);
   coord_load(0, w_now);
   coord_load(1, w_now);
   coord_load(2, w_now);
-  coord_steps(2);
-  /* the double error left in table 0 may have been found before the load, so both are cleared */
-  sm_coord_counters_clear(w_now);
-  sm_coord_status_clear(w_now);
-  int fails = coord_steps(2);
-
-  /* a double error in table 0 alone is found within one pass and latched */
-  sm_coord_enable(1u, w_now);
-  coord_on = 1u;
-  int64_t on = w_now;
-  coord_steps(5);
-  int64_t u0 = w_now;
-  sm_coord_upset(0, 0x40, 0x01001u, u0);
-  coord_double[0][0x40] = 1;
-  int cmin, cmax, umin, umax;
-  sm_coord_counts(w_now, &cmin, &cmax, &umin, &umax);
-  expect(cmin == 0 && cmax == 0 && umin == 0 && umax == 1, "a double error not yet certainly visited counts 0 or 1");
-  expect(status_is(0, 0x80000040u), "COORD_STATUS is 0 or the entry before the pass");
-  wait_pass(u0);
-  sm_coord_counts(w_now, &cmin, &cmax, &umin, &umax);
-  expect(cmin == 0 && cmax == 0 && umin == 1 && umax == 1, "one uncorrectable after one pass over one table");
-  expect(status_is(0x80000040u, 0xFFFFFFFFu), "COORD_STATUS latches table 0 entry 0x40");
-  expect(read_is(0, 0x40, 0xFFF, 0, 0xFFF, 0, 1), "after the visit the entry reads 0xFFF without bit 30");
-  int before = sm_failed();
-  expect(sm_coord_check(w_now, 0, 1, 0x80000040u) == 0 && sm_failed() == before, "counters and status as predicted");
-  expect(sm_coord_check(w_now, 1, 1, 0x80000040u) == 1 && sm_coord_check(w_now, 0, 1, 0x80000041u) == 1 &&
-             sm_coord_check(w_now, 0, 0, 0x80000040u) == 1,
-         "a wrong counter or status entry is reported");
-  expect(on < u0, "the table was enabled before the upset");
-
-  /* upsets in tables 1 and 2 while they are disabled: seen by reads, counted only once enabled */
-  sm_coord_upset(1, 0x10, 1u << 15, w_now);
-  sm_coord_upset(2, 0x20, 0x00810u, w_now);
-  sm_coord_upset(2, 0x30, 1u << 2, w_now);
-  coord_double[2][0x20] = 1;
   fails += coord_steps(2);
-  expect(read_is(1, 0x10, coord_table[1][0x10], 0, coord_table[1][0x10], 0, 1),
-         "a single error reads back corrected without bit 30");
-  expect(read_is(2, 0x20, coord_table[2][0x20] ^ 0x810u, 1, coord_table[2][0x20] ^ 0x810u, 1, 1),
-         "a double error in a disabled table reads as stored with bit 30");
+
+  /* upsets while every table is disabled */
+  int64_t U = w_now;
+  sm_coord_upset(2, 0x05, 0x30000u, U);
+  sm_coord_upset(1, 0x10, 1u << 15, U);
+  sm_coord_upset(0, 0x40, 0x01001u, U);
+  sm_coord_upset(2, 0x30, 1u << 2, U);
+  coord_double[2][0x05] = 1;
+  coord_double[0][0x40] = 1;
+  fails += coord_steps(2);
+  expect(read_at_is(1, 0x10, w_now, coord_table[1][0x10], 0), "a single error reads back corrected without bit 30");
+  expect(read_at_is(2, 0x05, w_now, coord_table[2][0x05], 1),
+         "a double error of two check bits reads back its angle with bit 30");
+  expect(read_at_is(0, 0x40, w_now, coord_table[0][0x40] ^ 0x001u, 1),
+         "a double error reads back as stored with bit 30");
   sm_coord_write(2, 0x30, 0x456, w_now);
   coord_table[2][0x30] = 0x456;
-  fails += coord_steps(2);
-  int64_t on3 = w_now;
-  sm_coord_enable(7u, on3);
+  fails += coord_steps(20);
+  expect(counts_are(w_now - 1, 0, 0, 0, 0) && status_at(w_now - 1, 0, 0xFFFFFFFFu), "nothing is counted while disabled");
+
+  int64_t E = w_now;
+  sm_coord_enable(7u, E);
   coord_on = 7u;
-  fails += coord_steps(2);
-  sm_coord_counts(w_now, &cmin, &cmax, &umin, &umax);
-  expect(cmin == 0 && cmax == 1 && umin == 1 && umax == 2, "upsets in newly enabled tables may or may not be counted yet");
-  wait_pass(on3);
-  sm_coord_counts(w_now, &cmin, &cmax, &umin, &umax);
-  expect(cmin == 1 && cmax == 1 && umin == 2 && umax == 2,
-         "after one pass over three tables: the single counted once, the rewritten one not at all, two doubles");
-  expect(status_is(0x80000040u, 0xFFFFFFFFu), "COORD_STATUS keeps the first double error");
-  expect(read_is(2, 0x20, 0xFFF, 0, 0xFFF, 0, 1) && read_is(2, 0x30, 0x456, 0, 0x456, 0, 1),
+
+  /* table 2 entry 5 is position 17, read in E + 17 and written back in E + 18 */
+  step_through(E + 16);
+  expect(counts_are(E + 16, 0, 0, 0, 0) && status_at(w_now - 1, 0, 0xFFFFFFFFu), "no count before the first read");
+  step_through(E + 19);
+  expect(counts_are(E + 19, 0, 0, 1, 1), "the double error of table 2 entry 5 counted in crossing E + 17");
+  expect(status_at(w_now - 1, 0x80000205u, 0xFFFFFFFFu), "COORD_STATUS latches table 2 entry 5");
+  expect(read_at_is(2, 0x05, E + 18, coord_table[2][0x05], 1) && read_at_is(2, 0x05, E + 19, 0xFFF, 0),
+         "a read in the crossing of the write-back sees the word as stored, one after it the reserved angle");
+
+  /* table 1 entry 0x10 is position 49, read in E + 50; table 0 entry 0x40 position 192, read in E + 194 */
+  step_through(E + 51);
+  expect(counts_are(E + 51, 0, 1, 1, 1) && counts_are(E + 49, 0, 0, 1, 1), "the single error read in E + 50");
+  step_through(E + 193);
+  expect(counts_are(E + 52, 1, 1, 1, 1) && counts_are(E + 193, 1, 1, 1, 1), "one single error counted once");
+  step_through(E + 196);
+  expect(counts_are(E + 196, 1, 1, 2, 2), "the double error of table 0 entry 0x40 read in E + 194");
+  expect(status_at(w_now - 1, 0x80000205u, 0xFFFFFFFFu), "COORD_STATUS keeps the first double error in scrub order");
+  expect(read_at_is(0, 0x40, E + 195, coord_table[0][0x40] ^ 0x001u, 1) && read_at_is(0, 0x40, E + 196, 0xFFF, 0) &&
+             read_at_is(2, 0x30, E + 196, 0x456, 0),
          "the scrubbed double reads 0xFFF, the rewritten entry its new angle");
-  before = sm_failed();
-  sm_coord_check(w_now, 1, 2, 0x80000040u);
-  expect(sm_failed() == before, "counters and status after three tables");
+  int before = sm_failed();
+  sm_coord_check(E + 196, 1, 2, 0x80000205u);
+  expect(sm_failed() == before, "counters and COORD_STATUS as predicted");
+  expect(sm_coord_check(E + 196, 0, 2, 0x80000205u) == 1 && sm_coord_check(E + 196, 1, 1, 0x80000205u) == 1 &&
+             sm_coord_check(E + 196, 1, 2, 0x80000040u) == 1 && sm_coord_check(E + 196, 1, 2, 0) == 1,
+         "a wrong counter or COORD_STATUS is reported");
 
-  /* two double errors in one pass after a clear: either entry may be latched */
+  /* after a clear, of two double errors the one the scrubber reaches first is latched */
   sm_coord_status_clear(w_now);
-  fails += coord_steps(1);
-  expect(status_is(0, 0xFFFFFFFFu), "nothing latched after the clear");
-  int64_t u1 = w_now;
-  sm_coord_upset(1, 0x91, 0x00006u, u1);
-  sm_coord_upset(2, 0x05, 0x30000u, u1);
-  coord_double[1][0x91] = 1;
-  coord_double[2][0x05] = 1;
-  wait_pass(u1);
-  expect(status_is(0x80000191u, 0x80000205u), "two doubles in one pass leave both entries as candidates");
-  sm_coord_counts(w_now, &cmin, &cmax, &umin, &umax);
-  expect(cmin == 1 && cmax == 1 && umin == 4 && umax == 4, "four uncorrectable in all");
+  coord_steps(2);
+  expect(status_at(w_now - 1, 0, 0xFFFFFFFFu), "nothing latched after the clear");
+  int64_t U2 = w_now;
+  int64_t i_first = U2 + 4 - E - 3, i_second = U2 + 8 - E - 3;
+  int t1 = (int)(i_first % 3), e1 = (int)((i_first / 3) % 256), t2 = (int)(i_second % 3), e2 = (int)((i_second / 3) % 256);
+  sm_coord_upset(t2, e2, 0x00006u, U2);
+  sm_coord_upset(t1, e1, 0x00840u, U2);
+  coord_double[t1][e1] = 1;
+  coord_double[t2][e2] = 1;
+  step_through(U2 + 11);
+  expect(status_at(w_now - 1, 0x80000000u | (uint32_t)(t1 << 8) | (uint32_t)e1, 0xFFFFFFFFu),
+         "the double error read first after the clear is latched");
+  expect(counts_are(U2 + 11, 1, 1, 4, 4), "four uncorrectable in all");
   before = sm_failed();
-  sm_coord_check(w_now, 1, 4, 0x80000040u);
-  expect(sm_failed() == before + 1, "an entry latched before the clear is reported");
-  sm_coord_check(w_now, 1, 4, 0x80000205u);
-  expect(sm_failed() == before + 1 && status_is(0x80000205u, 0xFFFFFFFFu), "the status seen settles the candidates");
+  sm_coord_check(U2 + 11, 1, 4, 0x80000000u | (uint32_t)(t1 << 8) | (uint32_t)e1);
+  expect(sm_failed() == before, "COORD_STATUS after the clear as predicted");
 
-  /* a counter clear */
+  /* a counter clear keeps the reads of the crossings after it */
   sm_coord_counters_clear(w_now);
-  coord_steps(2);
-  sm_coord_counts(w_now, &cmin, &cmax, &umin, &umax);
-  expect(cmin == 0 && cmax == 0 && umin == 0 && umax == 0, "no counts after the clear");
+  coord_steps(3);
+  expect(counts_are(w_now - 1, 0, 0, 0, 0), "no counts after the clear");
   expect(fails == 0, "frames while tables are scrubbed");
-
-  /* a table with entries never written cannot be predicted */
-  sm_coord_enable(0x27u, w_now);
-  coord_steps(2);
-  before = sm_failed();
-  sm_coord_check(w_now, 0, 0, 0x80000205u);
-  expect(sm_failed() == before + 1, "a scrubbed table the model does not know fails the check");
-  sm_coord_enable(7u, w_now);
 }
 
-static void test_coord_regs(void) {
+/* A COORD_DATA read with auto-increment is not placed to a free edge, so the scrubber is no longer
+   followed, and the counts and COORD_STATUS become bounds and candidates. */
+static void test_coord_unfollowed(void) {
   int64_t S = w_now;
   sm_reg_write(0x31, 0x800000FEu, S, S);
+  coord_step();
   int before = sm_failed();
   sm_coord_check_regs(0x800000FEu, coord_table[0][0xFE]);
   sm_coord_data_read(w_now);
@@ -1720,23 +1725,53 @@ static void test_coord_regs(void) {
   sm_coord_data_read(w_now);
   sm_coord_check_regs(0x80000100u, coord_table[1][0x00]);
   expect(sm_failed() == before, "COORD_ADDR auto-increments from entry 255 into the next table");
-  sm_reg_write(0x31, 0x00000220u, w_now, w_now);
-  sm_coord_check_regs(0x40000220u, coord_table[2][0x20]);
-  expect(sm_failed() == before + 1, "a scrubbed double error read back with bit 30 is reported");
-  sm_coord_check_regs(0x00000220u, 0xFFF);
-  expect(sm_failed() == before + 1, "a scrubbed double error reads 0xFFF");
+
+  sm_coord_status_clear(w_now);
   coord_step();
-  sm_reg_write(0x31, 0x80000300u, w_now, w_now);
+  int64_t u1 = w_now;
+  sm_coord_upset(1, 0x91, 0x00006u, u1);
+  sm_coord_upset(2, 0x06, 0x30000u, u1);
+  coord_double[1][0x91] = 1;
+  coord_double[2][0x06] = 1;
+  int cmin, cmax, umin, umax;
+  sm_coord_counts(w_now, &cmin, &cmax, &umin, &umax);
+  expect(cmin == 0 && cmax == 0 && umin == 0 && umax == 2, "two double errors not yet certainly read count 0 to 2");
+  expect(sm_coord_status_candidates(w_now) == 3, "COORD_STATUS may be 0 or either entry");
+  wait_pass(u1);
+  expect(status_at(w_now - 1, 0x80000191u, 0x80000206u), "two double errors in one pass leave both entries as candidates");
+  expect(counts_are(w_now, 0, 0, 2, 2), "both counted after one pass");
+  before = sm_failed();
+  sm_coord_check(w_now, 0, 2, 0x80000040u);
+  expect(sm_failed() == before + 1, "an entry never upset is reported");
+  sm_coord_check(w_now, 0, 2, 0x80000206u);
+  expect(sm_failed() == before + 1 && status_at(w_now - 1, 0x80000206u, 0xFFFFFFFFu), "the status seen settles the candidates");
+
+  /* register read-back */
+  sm_reg_write(0x31, 0x00000205u, w_now, w_now);
+  sm_coord_check_regs(0x40000205u, coord_table[2][0x05]);
+  expect(sm_failed() == before + 2, "a scrubbed double error read back with bit 30 is reported");
+  sm_coord_check_regs(0x00000205u, 0xFFF);
+  expect(sm_failed() == before + 2, "a scrubbed double error reads 0xFFF");
+  coord_step();
+  sm_reg_write(0x31, 0x80000200u, w_now, w_now);
+  coord_steps(2);
   sm_reg_write(0x32, 0xABCu, w_now, w_now);
-  coord_table[3][0] = 0xABC;
-  coord_step();
-  sm_coord_check_regs(0x80000301u, coord_table[3][1]);
+  coord_table[2][0] = 0xABC;
+  coord_steps(3);
+  sm_coord_check_regs(0x80000201u, coord_table[2][1]);
   uint32_t angle;
-  expect(sm_failed() == before + 1 && sm_coord_angle(w_now, 3, 0, &angle) && angle == 0xABC,
+  expect(sm_failed() == before + 2 && sm_coord_angle(w_now, 2, 0, &angle) && angle == 0xABC,
          "a COORD_DATA write lands at COORD_ADDR and steps on");
   sm_reg_write(0x33, 0x80000000u, w_now, w_now);
-  expect(status_is(0, 0xFFFFFFFFu), "a write of bit 31 clears COORD_STATUS");
-  (void)S;
+  expect(status_at(w_now, 0, 0xFFFFFFFFu), "a write of bit 31 clears COORD_STATUS");
+
+  /* a table with entries never written cannot be predicted */
+  sm_coord_enable(0x27u, w_now);
+  coord_steps(2);
+  before = sm_failed();
+  sm_coord_check(w_now, 0, 2, 0);
+  expect(sm_failed() == before + 1, "a scrubbed table the model does not know fails the check");
+  sm_coord_enable(7u, w_now);
 }
 
 static void test_coord(void) {
@@ -1745,12 +1780,12 @@ static void test_coord(void) {
   global_offset = 0;
   start_system();
   test_coord_path();
-  test_coord_scrub();
-  test_coord_regs();
+  test_coord_scrub_order();
+  test_coord_unfollowed();
   int fails = coord_steps(4);
   expect(fails == 0, "frames after the register accesses");
   sm_core_reset(w_now, t_of(w_now));
-  expect(sm_coord_enabled(w_now) == 0 && status_is(0, 0xFFFFFFFFu), "a core reset clears COORD_ENABLE and COORD_STATUS");
+  expect(sm_coord_enabled(w_now) == 0 && status_at(w_now, 0, 0xFFFFFFFFu), "a core reset clears COORD_ENABLE and COORD_STATUS");
   coord_on = 0;
   nplaced = 0;
   frame_pending_w = -1;
