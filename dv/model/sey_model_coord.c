@@ -57,7 +57,6 @@ typedef struct {
   int64_t written_back_at;
 } upset_t;
 
-
 typedef struct {
   int64_t from;
   uint32_t mask;
