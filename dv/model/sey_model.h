@@ -165,7 +165,8 @@ enum {
    and up to the crossing that a query names. An access, enable change or upset given for a crossing
    already followed leaves only bounds and candidates from then on. */
 
-/* slow-control accesses, each taking effect in crossing w */
+/* an entry written and the enable changed, each taking effect in crossing w; a COORD_DATA write given
+   through sm_reg_write also takes the free edge of w from the scrubber */
 void sm_coord_write(int link, int entry, uint32_t angle, int64_t w);
 void sm_coord_enable(uint32_t mask, int64_t w);
 /* COORD_DATA and COORD_ADDR bit 30 of a read made in crossing w; returns 1 when exact, 2 when the

@@ -444,7 +444,8 @@ void sm_coord_write(int link, int entry, uint32_t angle, int64_t w) {
     failc("COORD_DATA write to table %d entry %d", link, entry);
     return;
   }
-  access_note(w);
+  if (w <= c.done && ((enable_at(w) >> link) & 1))
+    lose_track(w, "a table entry written after its crossing was followed");
   version_t *v = version_at(link, entry, w);
   if (v && v->upset >= 0) {
     upset_t *u = &c.upset[v->upset];
@@ -878,6 +879,7 @@ void smc_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
       load_entry(w);
       break;
     case SEY_REG_COORD_DATA:
+      access_note(w);
       sm_coord_write((int)((c.addr_reg >> 8) & 0xF), (int)(c.addr_reg & 0xFF), value, w);
       c.loaded = 0;
       c.written_data = value & SM_ANGLE_RESERVED;

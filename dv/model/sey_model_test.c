@@ -1709,6 +1709,17 @@ static void test_coord_scrub_order(void) {
   sm_coord_counters_clear(w_now);
   coord_steps(3);
   expect(counts_are(w_now - 1, 0, 0, 0, 0), "no counts after the clear");
+
+  /* a slow-control read takes the free edge of its crossing, so every later read comes a crossing later */
+  int64_t A = w_now;
+  sm_reg_write(0x31, 0x00000000u, A, A);
+  int64_t i3 = A + 3 - E - 5 - 1;
+  int t3 = (int)(i3 % 3), e3 = (int)((i3 / 3) % 256);
+  sm_coord_upset(t3, e3, 0x00011u, A);
+  coord_double[t3][e3] = 1;
+  step_through(A + 6);
+  expect(counts_are(A + 4, 0, 0, 0, 1) && counts_are(A + 5, 0, 0, 1, 1),
+         "the read after a slow-control access comes one crossing later");
   expect(fails == 0, "frames while tables are scrubbed");
 }
 
@@ -1735,15 +1746,15 @@ static void test_coord_unfollowed(void) {
   coord_double[2][0x06] = 1;
   int cmin, cmax, umin, umax;
   sm_coord_counts(w_now, &cmin, &cmax, &umin, &umax);
-  expect(cmin == 0 && cmax == 0 && umin == 0 && umax == 2, "two double errors not yet certainly read count 0 to 2");
+  expect(cmin == 0 && cmax == 0 && umin == 1 && umax == 3, "two double errors not yet certainly read count 0 to 2 more");
   expect(sm_coord_status_candidates(w_now) == 3, "COORD_STATUS may be 0 or either entry");
   wait_pass(u1);
   expect(status_at(w_now - 1, 0x80000191u, 0x80000206u), "two double errors in one pass leave both entries as candidates");
-  expect(counts_are(w_now, 0, 0, 2, 2), "both counted after one pass");
+  expect(counts_are(w_now, 0, 0, 3, 3), "both counted after one pass");
   before = sm_failed();
-  sm_coord_check(w_now, 0, 2, 0x80000040u);
+  sm_coord_check(w_now, 0, 3, 0x80000040u);
   expect(sm_failed() == before + 1, "an entry never upset is reported");
-  sm_coord_check(w_now, 0, 2, 0x80000206u);
+  sm_coord_check(w_now, 0, 3, 0x80000206u);
   expect(sm_failed() == before + 1 && status_at(w_now - 1, 0x80000206u, 0xFFFFFFFFu), "the status seen settles the candidates");
 
   /* register read-back */
@@ -1769,7 +1780,7 @@ static void test_coord_unfollowed(void) {
   sm_coord_enable(0x27u, w_now);
   coord_steps(2);
   before = sm_failed();
-  sm_coord_check(w_now, 0, 2, 0);
+  sm_coord_check(w_now, 0, 3, 0);
   expect(sm_failed() == before + 1, "a scrubbed table the model does not know fails the check");
   sm_coord_enable(7u, w_now);
 }
