@@ -5,18 +5,9 @@
 #include "sey_model.h"
 #include "sey_roc_regs.h"
 
-#ifndef SEY_REG_COORD_ENABLE
-#define SEY_REG_COORD_ENABLE 0x30u
-#define SEY_REG_COORD_ADDR 0x31u
-#define SEY_REG_COORD_DATA 0x32u
-#define SEY_REG_COORD_STATUS 0x33u
-#endif
-#define COORD_AUTO_INCREMENT 0x80000000u
-#define COORD_READ_ERROR 0x40000000u
-#define COORD_INDEX_MASK 0xFFFu
-#define COORD_STATUS_LATCHED 0x80000000u
-#define COUNTER_CORRECTED 194
-#define COUNTER_UNCORRECTABLE 195
+#define COORD_INDEX_MASK (SEY_COORD_TABLE_MASK | SEY_COORD_ENTRY_MASK)
+#define COUNTER_CORRECTED (SEY_CNT_MON_BASE + SEY_MON_COORD_CORRECTED)
+#define COUNTER_UNCORRECTABLE (SEY_CNT_MON_BASE + SEY_MON_COORD_UNCORRECTABLE)
 
 #define NEVER INT64_MAX
 #define VERSIONS 8
@@ -832,8 +823,8 @@ static void load_entry(int64_t w) {
    of COORD_DATA takes the first free edge after the first byte is sent, which the testbench does not
    place to the edge, so the scrubber is no longer followed when it could have used that edge. */
 static int auto_increment(int64_t w, int after_write) {
-  if (!(c.addr_reg & COORD_AUTO_INCREMENT)) return 0;
-  c.addr_reg = COORD_AUTO_INCREMENT | ((c.addr_reg + 1) & COORD_INDEX_MASK);
+  if (!(c.addr_reg & SEY_COORD_AUTO_INCREMENT)) return 0;
+  c.addr_reg = SEY_COORD_AUTO_INCREMENT | ((c.addr_reg + 1) & COORD_INDEX_MASK);
   if (after_write) {
     access_add(w, 1);
     load_entry(w + 1);
@@ -874,7 +865,7 @@ void smc_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
       enable_set(value, w);
       break;
     case SEY_REG_COORD_ADDR:
-      c.addr_reg = value & (COORD_AUTO_INCREMENT | COORD_INDEX_MASK);
+      c.addr_reg = value & (SEY_COORD_AUTO_INCREMENT | COORD_INDEX_MASK);
       access_note(w);
       load_entry(w);
       break;
@@ -886,7 +877,7 @@ void smc_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
       auto_increment(w, 1);
       break;
     default:
-      if (value & COORD_STATUS_LATCHED) sm_coord_status_clear(w);
+      if (value & SEY_COORD_STATUS_LATCHED) sm_coord_status_clear(w);
       break;
   }
 }
@@ -897,11 +888,11 @@ uint32_t sm_coord_addr_reg(void) { return c.addr_reg; }
 
 int sm_coord_check_regs(uint32_t addr_value, uint32_t data_value) {
   int fails = 0;
-  if ((addr_value & (COORD_AUTO_INCREMENT | COORD_INDEX_MASK)) != c.addr_reg) {
+  if ((addr_value & (SEY_COORD_AUTO_INCREMENT | COORD_INDEX_MASK)) != c.addr_reg) {
     failc("COORD_ADDR %08x, model %08x", addr_value, c.addr_reg);
     fails++;
   }
-  int flag = (addr_value & COORD_READ_ERROR) != 0;
+  int flag = (addr_value & SEY_COORD_READ_ERROR) != 0;
   if (c.loaded < 0) {
     if ((data_value & SM_ANGLE_RESERVED) || flag) {
       failc("COORD_DATA %08x and COORD_ADDR bit 30 %d with no entry read since the core reset", data_value, flag);

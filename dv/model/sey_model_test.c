@@ -1712,7 +1712,7 @@ static void test_coord_scrub_order(void) {
 
   /* a slow-control read takes the free edge of its crossing, so every later read comes a crossing later */
   int64_t A = w_now;
-  sm_reg_write(0x31, 0x00000000u, A, A);
+  sm_reg_write(SEY_REG_COORD_ADDR, 0x00000000u, A, A);
   int64_t i3 = A + 3 - E - 5 - 1;
   int t3 = (int)(i3 % 3), e3 = (int)((i3 / 3) % 256);
   sm_coord_upset(t3, e3, 0x00011u, A);
@@ -1727,7 +1727,7 @@ static void test_coord_scrub_order(void) {
    followed, and the counts and COORD_STATUS become bounds and candidates. */
 static void test_coord_unfollowed(void) {
   int64_t S = w_now;
-  sm_reg_write(0x31, 0x800000FEu, S, S);
+  sm_reg_write(SEY_REG_COORD_ADDR, 0x800000FEu, S, S);
   coord_step();
   int before = sm_failed();
   sm_coord_check_regs(0x800000FEu, coord_table[0][0xFE]);
@@ -1758,22 +1758,22 @@ static void test_coord_unfollowed(void) {
   expect(sm_failed() == before + 1 && status_at(w_now - 1, 0x80000206u, 0xFFFFFFFFu), "the status seen settles the candidates");
 
   /* register read-back */
-  sm_reg_write(0x31, 0x00000205u, w_now, w_now);
+  sm_reg_write(SEY_REG_COORD_ADDR, 0x00000205u, w_now, w_now);
   sm_coord_check_regs(0x40000205u, coord_table[2][0x05]);
   expect(sm_failed() == before + 2, "a scrubbed double error read back with bit 30 is reported");
   sm_coord_check_regs(0x00000205u, 0xFFF);
   expect(sm_failed() == before + 2, "a scrubbed double error reads 0xFFF");
   coord_step();
-  sm_reg_write(0x31, 0x80000200u, w_now, w_now);
+  sm_reg_write(SEY_REG_COORD_ADDR, 0x80000200u, w_now, w_now);
   coord_steps(2);
-  sm_reg_write(0x32, 0xABCu, w_now, w_now);
+  sm_reg_write(SEY_REG_COORD_DATA, 0xABCu, w_now, w_now);
   coord_table[2][0] = 0xABC;
   coord_steps(3);
   sm_coord_check_regs(0x80000201u, coord_table[2][1]);
   uint32_t angle;
   expect(sm_failed() == before + 2 && sm_coord_angle(w_now, 2, 0, &angle) && angle == 0xABC,
          "a COORD_DATA write lands at COORD_ADDR and steps on");
-  sm_reg_write(0x33, 0x80000000u, w_now, w_now);
+  sm_reg_write(SEY_REG_COORD_STATUS, 0x80000000u, w_now, w_now);
   expect(status_at(w_now, 0, 0xFFFFFFFFu), "a write of bit 31 clears COORD_STATUS");
 
   /* a table with entries never written cannot be predicted */
