@@ -331,10 +331,11 @@ static void scrub_crossing(int64_t w) {
   }
 }
 
-/* Crossings are followed up to w once every crossing before it has been reported. */
+/* Crossings are followed up to w, and never into the last crossing reported, whose stimulus can still
+   come. */
 static void scrub_run(int64_t w) {
   if (!c.exact) return;
-  if (w > c.last_crossing) w = c.last_crossing;
+  if (w > c.last_crossing - 1) w = c.last_crossing - 1;
   while (c.exact && c.done < w) scrub_crossing(++c.done);
 }
 
@@ -363,6 +364,12 @@ static void visit_window(const upset_t *u, int64_t w, int64_t *first, int64_t *c
   }
   if (known) {
     *first = *certain = NEVER;
+    return;
+  }
+  if (c.exact && c.done == w - 1) {
+    int open = ((enable_at(w) >> u->link) & 1) && u->from <= w && (u->cancel == NEVER || u->cancel > w);
+    *first = open ? w : NEVER;
+    *certain = NEVER;
     return;
   }
   int64_t limit = u->cancel == NEVER ? w : (u->cancel - 1 < w ? u->cancel - 1 : w);

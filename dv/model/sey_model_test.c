@@ -1614,8 +1614,9 @@ static int read_at_is(int link, int entry, int64_t w, uint32_t data, int flag) {
   return sm_coord_read(link, entry, w, &d, &f, &da, &fa) == 1 && d == data && f == flag;
 }
 
+/* the model follows the scrubber up to the crossing before the last one stepped */
 static void step_through(int64_t w) {
-  while (w_now <= w) coord_step();
+  while (w_now <= w + 1) coord_step();
 }
 
 /* After a core reset the scrubber starts at entry 0 of table 0. With tables 0 to 2 enabled from crossing
@@ -1661,7 +1662,7 @@ static void test_coord_scrub_order(void) {
 
   /* table 2 entry 5 is position 17, read in E + 17 and written back in E + 18 */
   step_through(E + 16);
-  expect(counts_are(E + 16, 0, 0, 0, 0) && status_at(w_now - 1, 0, 0xFFFFFFFFu), "no count before the first read");
+  expect(counts_are(E + 16, 0, 0, 0, 0) && status_at(E + 16, 0, 0xFFFFFFFFu), "no count before the first read");
   step_through(E + 19);
   expect(counts_are(E + 19, 0, 0, 1, 1), "the double error of table 2 entry 5 counted in crossing E + 17");
   expect(status_at(w_now - 1, 0x80000205u, 0xFFFFFFFFu), "COORD_STATUS latches table 2 entry 5");
