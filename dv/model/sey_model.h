@@ -161,9 +161,10 @@ enum {
 /* code word of an entry as the testbench flips it: angle in bits 11:0, check bits in 17:12 */
 #define SM_COORD_WORD_MASK 0x3FFFFu
 
-/* The scrubber is followed read by read from a core reset, four crossings behind the last crossing
-   and up to the crossing that a query names. An access, enable change or upset given for a crossing
-   already followed leaves only bounds and candidates from then on. */
+/* The scrubber is followed read by read from a core reset, at most up to the crossing before the last
+   one reported, so the stimulus of crossing w must be given before crossing w + 1 is reported. Stimulus
+   given later, or a COORD_DATA read with auto-increment while a table is enabled, leaves only bounds
+   and candidates until the next core reset. */
 
 /* an entry written and the enable changed, each taking effect in crossing w; a COORD_DATA write given
    through sm_reg_write also takes the free edge of w from the scrubber */
