@@ -819,10 +819,13 @@ int sm_coord_check(int64_t w, uint32_t corrected, uint32_t uncorrectable, uint32
 
 /* register path */
 
+static int addr_table(void) { return (int)((c.addr_reg & SEY_COORD_TABLE_MASK) >> SEY_COORD_TABLE_SHIFT); }
+static int addr_entry(void) { return (int)((c.addr_reg & SEY_COORD_ENTRY_MASK) >> SEY_COORD_ENTRY_SHIFT); }
+
 static void load_entry(int64_t w) {
   c.loaded = 1;
-  c.load_link = (int)((c.addr_reg >> 8) & 0xF);
-  c.load_entry = (int)(c.addr_reg & 0xFF);
+  c.load_link = addr_table();
+  c.load_entry = addr_entry();
   c.load_w = w;
 }
 
@@ -847,8 +850,8 @@ static int auto_increment(int64_t w, int after_write) {
 void smc_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
   if (w_hi < w_lo) w_hi = w_lo;
   if (addr == SEY_REG_COUNTER_CLEAR) {
-    if ((value & 0xFF) == COUNTER_CORRECTED) counter_clear(0, w_lo, w_hi);
-    if ((value & 0xFF) == COUNTER_UNCORRECTABLE) counter_clear(1, w_lo, w_hi);
+    if ((value & SEY_COUNTER_INDEX_MASK) == COUNTER_CORRECTED) counter_clear(0, w_lo, w_hi);
+    if ((value & SEY_COUNTER_INDEX_MASK) == COUNTER_UNCORRECTABLE) counter_clear(1, w_lo, w_hi);
     return;
   }
   if (addr == SEY_REG_COMMAND) {
@@ -878,7 +881,7 @@ void smc_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
       break;
     case SEY_REG_COORD_DATA:
       access_note(w);
-      sm_coord_write((int)((c.addr_reg >> 8) & 0xF), (int)(c.addr_reg & 0xFF), value, w);
+      sm_coord_write(addr_table(), addr_entry(), value, w);
       c.loaded = 0;
       c.written_data = value & SM_ANGLE_RESERVED;
       auto_increment(w, 1);
