@@ -521,6 +521,11 @@ void sm_coord_upset(int link, int entry, uint32_t flips, int64_t w) {
   v->upset = c.nupset++;
 }
 
+static void counter_clear(int kind, int64_t w_lo, int64_t w_hi) {
+  c.counter_clear_lo[kind] = w_lo;
+  c.counter_clear[kind] = w_hi;
+}
+
 /* A core reset drops the pending write-back, so an upset whose visit may have come before the reset is
    split in two: the visits before the reset, and an optional one after it, which counts again. */
 void smc_core_reset(int64_t w) {
@@ -548,6 +553,8 @@ void smc_core_reset(int64_t w) {
   enable_set(0, w);
   c.status_clear = w;
   c.settled = 0;
+  counter_clear(0, w, w);
+  counter_clear(1, w, w);
   c.addr_reg = 0;
   c.loaded = -1;
   c.exact = 1;
@@ -555,11 +562,6 @@ void smc_core_reset(int64_t w) {
   c.scrub_table = 0;
   c.scrub_entry = 0;
   c.pending = 0;
-}
-
-static void counter_clear(int kind, int64_t w_lo, int64_t w_hi) {
-  c.counter_clear_lo[kind] = w_lo;
-  c.counter_clear[kind] = w_hi;
 }
 
 void sm_coord_counters_clear(int64_t w) {

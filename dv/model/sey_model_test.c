@@ -1797,7 +1797,8 @@ static void test_coord(void) {
   int fails = coord_steps(4);
   expect(fails == 0, "frames after the register accesses");
   sm_core_reset(w_now, t_of(w_now));
-  expect(sm_coord_enabled(w_now) == 0 && status_at(w_now, 0, 0xFFFFFFFFu), "a core reset clears COORD_ENABLE and COORD_STATUS");
+  expect(sm_coord_enabled(w_now) == 0 && status_at(w_now, 0, 0xFFFFFFFFu) && counts_are(w_now, 0, 0, 0, 0),
+         "a core reset clears COORD_ENABLE, COORD_STATUS and the table counters");
   coord_on = 0;
   nplaced = 0;
   frame_pending_w = -1;
