@@ -9,6 +9,7 @@ export VERILOG_FILES = $(addprefix $(SEY_ROOT)/,$(SEY_SOURCES))
 else
 # a wrapper may hold more than one unit
 SEY_UNITS_control = slow_control monitor
+SEY_UNITS_coord = coord selector
 SEY_UNIT_LIST = $(foreach unit,$(or $(SEY_UNITS_$(UNIT)),$(UNIT)), \
   $(firstword $(wildcard $(SEY_ROOT)/rtl/$(unit)/$(unit).f $(SEY_ROOT)/rtl/readout/$(unit)/$(unit).f)))
 # the configuration reaches every wrapper as one packed port, and the
@@ -45,7 +46,7 @@ export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
 # units whose macros are placed by hand (below)
-SEY_MACRO_UNITS = latency_buffer event_buffer aligner pattern
+SEY_MACRO_UNITS = latency_buffer event_buffer aligner pattern coord
 
 # the control wrapper brings every link, aligner and monitor counter out to a
 # port (about 3,600 pins), so its die is sized by the pins at two tracks
@@ -80,6 +81,12 @@ endif
 ifeq ($(UNIT),aligner)
 export DIE_AREA = 0 0 1336.32 778.68
 export CORE_AREA = 17.76 18.9 1318.56 759.78
+endif
+# the sixteen coordinate tables with the selector, four columns and two
+# channels of about 200 um
+ifeq ($(UNIT),coord)
+export DIE_AREA = 0 0 1852.80 1013.04
+export CORE_AREA = 17.76 18.9 1835.04 994.14
 endif
 # the reduced pattern unit of four links, three pattern tiles and the spy
 # tile in two columns, one channel of about 350 um

@@ -41,10 +41,6 @@ module sey_coord_lut
   logic                                            free;
   logic                                            access_serve;
   logic                                            access_write;
-  logic                                            found;
-  logic                                            writeback_due;
-  logic                                            writeback_reserved;
-  logic          [ CoordWordW-1:0]                 writeback_word;
   logic                                            writeback_serve;
   logic                                            scrub_read;
   logic                                            cancel;
@@ -118,15 +114,14 @@ module sey_coord_lut
   // outputs through the last cycle to its strobe.
   assign free = ~timing.phase & ~coord.load;
 
-  // Free-edge arbitration: slow control, then write-back, then scrubber read. The middle edge of
-  // a stretched crossing can directly follow a scrubber read, so an error found in the check
-  // cycle is written back at that edge without waiting to become pending.
-  assign found = scrub.checking & (check_single | check_double);
-  assign writeback_due = scrub.pending | found;
+  // Free-edge arbitration: slow control, then write-back, then scrubber read. The check cycle
+  // after a scrubber read ends with a row edge in the aligner's timing, so it is never free. Where
+  // a wrong phase makes it free, the scrubber still neither reads nor writes back at its end: the
+  // check's outcome becomes pending at that edge and is written back at the next free one.
   assign access_serve = free & access.req & ~access_state.reading & ~access_state.ack;
   assign access_write = access_serve & access.we;
-  assign writeback_serve = free & ~access_serve & writeback_due;
-  assign scrub_read = free & ~access_serve & ~writeback_due & (|enabled);
+  assign writeback_serve = free & ~access_serve & scrub.pending;
+  assign scrub_read = free & ~access_serve & ~scrub.pending & ~scrub.checking & (|enabled);
 
   // access handshake
   always_comb begin
@@ -213,16 +208,13 @@ module sey_coord_lut
     end else if (writeback_serve) begin
       op_table = scrub.table_index;
       op_entry = scrub.entry;
-      op_code  = writeback_reserved ? reserved_code : writeback_word;
+      op_code  = scrub.reserved ? reserved_code : held_q;
     end else begin
       op_table = read_table;
       op_entry = read_entry;
       op_code  = access_code;
     end
   end
-
-  assign writeback_reserved = scrub.pending ? scrub.reserved : check_double;
-  assign writeback_word = scrub.pending ? held_q : repaired;
 
   assign op_valid = access_serve | writeback_serve | scrub_read;
   assign op_write = access_write | writeback_serve;

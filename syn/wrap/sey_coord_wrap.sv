@@ -1,40 +1,48 @@
+// Layout wrapper of the coordinate tables with the selector that reads them:
+// the aligner's output row, its row-load strobe and stub positions come in on
+// ports, the frame and the tables' slow-control port go out. Every link has its
+// table, so the path from a macro through the decode and the slot multiplexer to
+// the frame register is the chip's.
 module sey_coord_wrap
-  import sey_pkg::*;
-#(
-    parameter int Links = 4
-) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     phase_i,
-    input  logic [     Links-1:0]                    coord_enable_i,
-    input  logic                                     load_i,
-    input  logic [     Links-1:0][StubPositionW-1:0] position_i,
-    output logic [     Links-1:0][       AngleW-1:0] angle_o,
-    output logic [     Links-1:0]                    convert_o,
-    input  logic                                     access_req_i,
-    input  logic                                     access_we_i,
-    input  logic [  LinkIdxW-1:0]                    access_table_i,
-    input  logic [CoordAddrW-1:0]                    access_entry_i,
-    input  logic [    AngleW-1:0]                    access_wdata_i,
-    output logic                                     access_ack_o,
-    output logic [    AngleW-1:0]                    access_rdata_o,
-    output logic                                     access_rdata_error_o,
-    input  logic                                     status_clear_i,
-    output logic                                     status_latched_o,
-    output logic [  LinkIdxW-1:0]                    status_table_o,
-    output logic [CoordAddrW-1:0]                    status_entry_o,
-    output logic                                     ecc_single_o,
-    output logic                                     ecc_double_o,
-    output logic                                     seu_o
+  import sey_pkg::*, sey_wrap_pkg::*;
+(
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             phase_i,
+    input  logic         [  NumLinks-1:0]                    coord_enable_i,
+    input  logic                                             load_i,
+    input  logic         [  NumLinks-1:0][StubPositionW-1:0] position_i,
+    input  aligned_row_t                                     row_i,
+    input  logic                                             strobe_i,
+    output logic         [    FrameW-1:0]                    frame_o,
+    output logic                                             strobe_o,
+    input  logic                                             access_req_i,
+    input  logic                                             access_we_i,
+    input  logic         [  LinkIdxW-1:0]                    access_table_i,
+    input  logic         [CoordAddrW-1:0]                    access_entry_i,
+    input  logic         [    AngleW-1:0]                    access_wdata_i,
+    output logic                                             access_ack_o,
+    output logic         [    AngleW-1:0]                    access_rdata_o,
+    output logic                                             access_rdata_error_o,
+    input  logic                                             status_clear_i,
+    output logic                                             status_latched_o,
+    output logic         [  LinkIdxW-1:0]                    status_table_o,
+    output logic         [CoordAddrW-1:0]                    status_entry_o,
+    output logic                                             ecc_single_o,
+    output logic                                             ecc_double_o,
+    output logic                                             seu_o
 );
 
   sey_timing_if timing ();
   sey_cfg_if cfg ();
   sey_coord_if coord ();
   sey_coord_access_if access ();
+  sey_aligned_if aligned ();
 
-  // The wrapper package's configuration word has no coordinate enable yet, so the interface is
-  // driven here, with every field the tables do not read tied to zero.
+  aligned_t aligned_fields;
+  cfg_t     cfg_fields;
+
+  // the tables read the phase alone, the other timing fields are tied
   always_comb begin
     timing.phase        = phase_i;
     timing.xing         = 1'b0;
@@ -53,47 +61,32 @@ module sey_coord_wrap
     timing.quiet        = 1'b0;
   end
 
+  // the tables read the enable mask alone
   always_comb begin
-    cfg.link_enable             = '0;
-    cfg.pattern_enable          = '0;
-    cfg.depth                   = '0;
-    cfg.window                  = '0;
-    cfg.orbit                   = '0;
-    cfg.global_offset           = '0;
-    cfg.err_consecutive         = '0;
-    cfg.err_in_span             = '0;
-    cfg.order_slip              = '0;
-    cfg.trunc_limit             = '0;
-    cfg.throttle_high           = '0;
-    cfg.throttle_low            = '0;
-    cfg.pattern_last            = '0;
-    cfg.pattern_loop            = 1'b0;
-    cfg.pattern_on_test_pulse   = 1'b0;
-    cfg.align_timeout           = '0;
-    cfg.guard                   = '0;
-    cfg.prbs_enable             = '0;
-    cfg.coord_enable            = '0;
-    cfg.coord_enable[Links-1:0] = coord_enable_i;
-    cfg.spy_link                = '0;
-    cfg.spy_source              = spy_source_e'(0);
-    cfg.spy_pretrigger          = '0;
-    cfg.realign                 = 1'b0;
-    cfg.pattern_start           = 1'b0;
-    cfg.pattern_stop            = 1'b0;
-    cfg.clear_counters          = 1'b0;
-    cfg.spy_arm                 = 1'b0;
-    cfg.spy_trigger             = 1'b0;
+    cfg_fields              = '0;
+    cfg_fields.coord_enable = coord_enable_i;
   end
 
-  // the links past Links are left out
+  sey_cfg_unpack u_cfg_unpack (
+      .cfg_i(cfg_fields),
+      .cfg  (cfg)
+  );
+
+  // row fields the selector reads, others tied
   always_comb begin
-    coord.load                = load_i;
-    coord.position            = '0;
-    coord.position[Links-1:0] = position_i;
+    aligned_fields        = '0;
+    aligned_fields.row    = row_i;
+    aligned_fields.strobe = strobe_i;
   end
 
-  assign angle_o              = coord.angle[Links-1:0];
-  assign convert_o            = coord.convert[Links-1:0];
+  sey_aligned_unpack u_aligned_unpack (
+      .aligned_i(aligned_fields),
+      .aligned  (aligned)
+  );
+
+  // the aligner's side of the coordinate interface
+  assign coord.load           = load_i;
+  assign coord.position       = position_i;
 
   assign access.req           = access_req_i;
   assign access.we            = access_we_i;
@@ -108,9 +101,7 @@ module sey_coord_wrap
   assign status_table_o       = access.status_table;
   assign status_entry_o       = access.status_entry;
 
-  sey_coord_lut #(
-      .Links(Links)
-  ) u_coord_lut (
+  sey_coord_lut u_coord_lut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .timing      (timing),
@@ -120,6 +111,15 @@ module sey_coord_wrap
       .ecc_single_o(ecc_single_o),
       .ecc_double_o(ecc_double_o),
       .seu_o       (seu_o)
+  );
+
+  sey_selector u_selector (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .aligned (aligned),
+      .coord   (coord),
+      .frame_o (frame_o),
+      .strobe_o(strobe_o)
   );
 
 endmodule
