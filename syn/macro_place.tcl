@@ -109,6 +109,7 @@ for { set row 0 } { $row < 2 * $pairs } { incr row } {
 set tracks [[$block findTrackGrid [[ord::get_db_tech] findLayer Metal2]] getGridY]
 set track_origin [lindex $tracks 0]
 set track_step [expr { [lindex $tracks 1] - $track_origin }]
+set grid [[ord::get_db_tech] getManufacturingGrid]
 
 foreach slot $slots {
   lassign $slot inst row column
@@ -140,7 +141,11 @@ foreach slot $slots {
     set pin_middle [expr { $y + ($pin_low + $pin_high) / 2 }]
   }
   set track [expr { $track_origin + round(double($pin_middle - $track_origin) / $track_step) * $track_step }]
+  # the column gap and the pin middle need not fall on the manufacturing grid, and an off-grid
+  # origin puts every pin shape off it
   set y [expr { $y + $track - $pin_middle }]
+  set x [expr { round(double($x) / $grid) * $grid }]
+  set y [expr { round(double($y) / $grid) * $grid }]
   place_macro -macro_name [$inst getName] -location [list [expr { $x / double($dbu) }] [expr { $y / double($dbu) }]] \
     -orientation $orientation -exact
 }
