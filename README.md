@@ -127,8 +127,8 @@ row. The targets are the specification's.
 | the readout proofs deeper | proved | 7 of 7 tasks pass in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
 | line and branch coverage | 90% per unit | every unit at or above 96.3% of lines and branches (the aligner's branches the lowest), 50 of 50 cover points | `make coverage` |
 | mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 29 killed, 1 waived (m27), no survivor | `make mutants` |
-| synthesis of the full design | none set | 351,132 cells (185,019 after buffering), 11.25 mm2 with 53 SRAM macros, all 346 triplicated registers keep three copies | `make synth` |
-| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +4.43 / +6.91 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis | `make synth` |
+| synthesis of the full design | none set | 364,460 cells (192,156 after buffering), 12.18 mm2 with 69 SRAM macros (16 of them the coordinate tables), all 353 triplicated registers keep three copies | `make synth` |
+| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.79 / +6.75 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis | `make synth` |
 | netlist from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass; the 1,497 trigger frames and 280 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus | `make gls_reset` |
 | `top_smoke` on the netlist (cell functions in Verilator) | pass | 55,177 passed, 0 failed | `make gls_smoke` |
 | RTL from random state, reset pins low from power-up, then a reset between two edges | every output 0 from the first core edge with `rst_core_ni` low | 384 passed, 0 failed at seeds 1, 2 and 3 | `make reset_edge` |
@@ -138,8 +138,7 @@ row. The targets are the specification's.
 Each unit is laid out through its wrapper in `syn/wrap/` by the stock OpenROAD flow to a routed layout
 with extracted parasitics, from one config (`syn/config.mk`) and SDC (`syn/constraint.sdc`), at 80 MHz
 with 4 ns maximum and 1 ns minimum delay on every port (`make pnr UNIT=<unit>`). The full top is past
-the 40,000-cell limit for one layout. Its last synthesis, made before the coordinate tables were added,
-gave about 186,000 cells after buffering and 53 SRAM macros, and the tables add 16 macros. The aligner
+the 40,000-cell limit for one layout (192,156 cells after buffering and 69 SRAM macros in `make synth`). The aligner
 and the pattern unit are laid out with their `Links` parameter at 4 of 16 in the wrapper, so every
 per-link path is there and only the trees across links are narrower. The target is no negative slack,
 every net routed and no router DRC or antenna violation.
