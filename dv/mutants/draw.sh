@@ -2,13 +2,16 @@
 # Draws mutant lines once and writes dv/mutants/mutants.tsv.
 #   draw.sh                 first draw: 15 control and 15 data lines
 #   draw.sh add <c> <d>     later draw: adds rows, never touches the existing ones
+#   draw.sh add <c> <d> <file>[:<first>-<last>] ...
+#                           later draw limited to the lines of those files (or line ranges)
 #
 # A candidate is an assignment or an if condition in a unit's RTL (rtl/<unit>/ and
 # rtl/readout/*/, not the package, interfaces, primitives, checkers or top). Reset
 # branches are left out because every test kills them. A line is control when it
 # names something matching state|ptr|count|credit|valid|ready|req|ack|phase|run|window
 # (any case), data otherwise. Each class is shuffled once with shuf on a fixed
-# random source. Row k takes the first operator, starting at k modulo the list
+# random source. A limited draw keeps that design-wide order and takes the first lines that
+# fall in its files. Row k takes the first operator, starting at k modulo the list
 # length, that changes the line; a line that no operator changes is passed over
 # for the next one in the shuffled order.
 set -euo pipefail
@@ -19,11 +22,14 @@ seed=sey-roc-mutants-1
 control_re='state|ptr|count|credit|valid|ready|req|ack|phase|run|window'
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
+limits=
 
 if [[ ${1:-} == add ]]; then
   [[ -f $table ]] || { echo "draw: no table to add to"; exit 1; }
   want_control=$2
   want_data=$3
+  shift 3
+  limits="$*"
 else
   [[ ! -f $table ]] || { echo "draw: $table exists, use 'draw.sh add <c> <d>'"; exit 1; }
   want_control=15
@@ -41,7 +47,7 @@ declare -A unit_test=(
   [aligner]=aligner [fast_cmd]=test_fast_cmd [latency_buffer]=tb_latency_buffer
   [link_rx]=link_rx [monitor]=control [pattern]=tb_pattern [selector]=tb_selector
   [slow_control]=control [event_buffer]="$matcher_runs" [event_builder]=test_event_builder
-  [trigger_matcher]="$matcher_runs"
+  [trigger_matcher]="$matcher_runs" [coord]=coord
 )
 
 # fixed random source, as in the coreutils manual
@@ -61,6 +67,10 @@ find rtl -mindepth 2 -name '*.sv' | grep -Ev '^rtl/(pkg|if|prim|chk|top)/' | LC_
         class = (tolower(text) ~ re) ? "control" : "data"
         print FILENAME "\t" FNR "\t" class "\t" text
       }' > "$work/pool"
+
+for limit in $limits; do
+  cut -f1 "$work/pool" | grep -qxF "${limit%%:*}" || { echo "draw: no candidate lines in ${limit%%:*}"; exit 1; }
+done
 
 # a line is taken by its text, because its stored number moves when the file changes
 awk -F'\t' 'NR > 2 { print $2 "\t" $6 }' "$table" > "$work/taken"
@@ -152,7 +162,19 @@ for class in control data; do
     want=$((want - 1))
     printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$count" "$file" "$line" "$unit" "$class" \
       "$text" "$new" "${unit_test[$unit]}" >> "$table"
-  done < <(awk -F'\t' -v c="$class" '$3 == c' "$work/pool" | shuf --random-source="$work/random")
+  done < <(awk -F'\t' -v c="$class" '$3 == c' "$work/pool" | shuf --random-source="$work/random" \
+    | awk -F'\t' -v limits="$limits" '
+        BEGIN { n = split(limits, limit, " ") }
+        {
+          if (n == 0) { print; next }
+          for (i = 1; i <= n; i++) {
+            split(limit[i], part, ":")
+            if (part[1] != $1) continue
+            if (part[2] == "") { print; next }
+            split(part[2], range, "-")
+            if ($2 + 0 >= range[1] + 0 && $2 + 0 <= range[2] + 0) { print; next }
+          }
+        }')
   [[ $want -eq 0 ]] || { echo "draw: only found part of the $class lines"; exit 1; }
 done
 echo "draw: $(($(wc -l < "$table") - 2)) rows in $table"
