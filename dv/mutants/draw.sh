@@ -69,7 +69,8 @@ find rtl -mindepth 2 -name '*.sv' | grep -Ev '^rtl/(pkg|if|prim|chk|top)/' | LC_
       }' > "$work/pool"
 
 for limit in $limits; do
-  cut -f1 "$work/pool" | grep -qxF "${limit%%:*}" || { echo "draw: no candidate lines in ${limit%%:*}"; exit 1; }
+  awk -F'\t' -v file="${limit%%:*}" '$1 == file { found = 1; exit } END { exit !found }' "$work/pool" \
+    || { echo "draw: no candidate lines in ${limit%%:*}"; exit 1; }
 done
 
 # a line is taken by its text, because its stored number moves when the file changes
