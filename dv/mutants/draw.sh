@@ -6,8 +6,9 @@
 #                           later draw limited to the lines of those files (or line ranges)
 #
 # A candidate is an assignment or an if condition in a unit's RTL (rtl/<unit>/ and
-# rtl/readout/*/, not the package, interfaces, primitives, checkers or top). Reset
-# branches are left out because every test kills them. A line is control when it
+# rtl/readout/*/, not the package, interfaces, primitives, checkers or top). Lines
+# that name rst_ni are left out because every test kills them, but the assignments inside a
+# reset branch stay in. A line is control when it
 # names something matching state|ptr|count|credit|valid|ready|req|ack|phase|run|window
 # (any case), data otherwise. Each class is shuffled once with shuf on a fixed
 # random source. A limited draw keeps that design-wide order and takes the first lines that
