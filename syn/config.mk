@@ -82,11 +82,12 @@ ifeq ($(UNIT),aligner)
 export DIE_AREA = 0 0 1336.32 778.68
 export CORE_AREA = 17.76 18.9 1318.56 759.78
 endif
-# the sixteen coordinate tables with the selector, four columns and two
-# channels of about 200 um
+# eight coordinate tables with the selector, four columns and one channel of
+# about 400 um. All sixteen in two channels left only the column gaps for the
+# nets between the channels, and global routing overflowed there.
 ifeq ($(UNIT),coord)
-export DIE_AREA = 0 0 1852.80 1013.04
-export CORE_AREA = 17.76 18.9 1835.04 994.14
+export DIE_AREA = 0 0 1852.80 756.00
+export CORE_AREA = 17.76 18.9 1835.04 737.10
 endif
 # the reduced pattern unit of four links, three pattern tiles and the spy
 # tile in two columns, one channel of about 350 um

@@ -1,17 +1,19 @@
-// Layout wrapper of the coordinate tables with the selector that reads them:
-// the aligner's output row, its row-load strobe and stub positions come in on
-// ports, the frame and the tables' slow-control port go out. Every link has its
-// table, so the path from a macro through the decode and the slot multiplexer to
-// the frame register is the chip's.
+// Layout wrapper of the coordinate tables with the selector that reads them. The
+// aligner's output row, its row-load strobe and stub positions come in on ports,
+// and the frame and the tables' slow-control port go out. Half the links have
+// their tables, so the path from a macro through the decode and the slot
+// multiplexer to the frame register is the chip's, with a narrower angle tree.
 module sey_coord_wrap
   import sey_pkg::*, sey_wrap_pkg::*;
-(
+#(
+    parameter int Links = NumLinks / 2
+) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
     input  logic                                             phase_i,
-    input  logic         [  NumLinks-1:0]                    coord_enable_i,
+    input  logic         [     Links-1:0]                    coord_enable_i,
     input  logic                                             load_i,
-    input  logic         [  NumLinks-1:0][StubPositionW-1:0] position_i,
+    input  logic         [     Links-1:0][StubPositionW-1:0] position_i,
     input  aligned_row_t                                     row_i,
     input  logic                                             strobe_i,
     output logic         [    FrameW-1:0]                    frame_o,
@@ -63,8 +65,8 @@ module sey_coord_wrap
 
   // the tables read the enable mask alone
   always_comb begin
-    cfg_fields              = '0;
-    cfg_fields.coord_enable = coord_enable_i;
+    cfg_fields                         = '0;
+    cfg_fields.coord_enable[Links-1:0] = coord_enable_i;
   end
 
   sey_cfg_unpack u_cfg_unpack (
@@ -85,8 +87,11 @@ module sey_coord_wrap
   );
 
   // the aligner's side of the coordinate interface
-  assign coord.load           = load_i;
-  assign coord.position       = position_i;
+  always_comb begin
+    coord.load                = load_i;
+    coord.position            = '0;
+    coord.position[Links-1:0] = position_i;
+  end
 
   assign access.req           = access_req_i;
   assign access.we            = access_we_i;
@@ -101,7 +106,9 @@ module sey_coord_wrap
   assign status_table_o       = access.status_table;
   assign status_entry_o       = access.status_entry;
 
-  sey_coord_lut u_coord_lut (
+  sey_coord_lut #(
+      .Links(Links)
+  ) u_coord_lut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .timing      (timing),
