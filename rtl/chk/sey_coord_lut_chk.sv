@@ -48,6 +48,15 @@ module sey_coord_lut_chk
   logic [CoordAddrW-1:0] expected_entry;
   logic                  expected_found;
   logic [CoordWordW-1:0] reserved_code;
+  // only the error flags of the checked word are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [    AngleW-1:0] visit_angle;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  visit_single;
+  logic                  visit_double;
+  logic                  cancel;
+  logic                  owed_q;
+  logic                  owed_reserved_q;
 
   assign free = !phase_i && !load_i;
 
@@ -117,6 +126,36 @@ module sey_coord_lut_chk
       .code_o(reserved_code)
   );
 
+  // write-back owed by the last check, unless slow control wrote the entry first
+  sey_secded_dec #(
+      .DataW (AngleW),
+      .CheckW(CoordCheckW)
+  ) u_visit_dec (
+      .code_i  (ram_rdata_i[visit_table_q][CoordWordW-1:0]),
+      .data_o  (visit_angle),
+      .single_o(visit_single),
+      .double_o(visit_double)
+  );
+
+  assign cancel = access_serve_i && we_i && table_index_i == visit_table_q &&
+      entry_i == visit_entry_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      owed_q <= 1'b0;
+    end else if (writeback_serve_i || cancel) begin
+      owed_q <= 1'b0;
+    end else if (checking_i) begin
+      owed_q <= visit_single || visit_double;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (checking_i) begin
+      owed_reserved_q <= visit_double;
+    end
+  end
+
   // request handshake: held with its fields until the one-cycle acknowledge
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_i && !ack_i |=> req_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_i && !ack_i |=> $stable(
@@ -172,6 +211,17 @@ module sey_coord_lut_chk
                    ram_addr_i[request_table] == expected_entry);
   assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_read_i |=> checking_i);
 
+  // Every free edge not taken by slow control is used, except the one that ends a check cycle,
+  // which is never free in the aligner's timing and is left to slow control.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checking_i |->
+                   !writeback_serve_i && !scrub_read_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free && !checking_i && !access_serve_i &&
+                   owed_q |-> writeback_serve_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free && !checking_i && !access_serve_i &&
+                   !owed_q && coord_enable_i[Links-1:0] != '0 |-> scrub_read_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_serve_i |-> owed_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_read_i |-> !owed_q);
+
   // The word loaded for a write-back is the word read with the located bit inverted. It is
   // checked as it is loaded, because a testbench may upset the held copy afterwards.
   assert property (@(posedge clk_i) disable iff (!rst_ni) checking_i && check_single_i |->
@@ -185,13 +235,11 @@ module sey_coord_lut_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_serve_i |->
                    ram_we_i == (Links'(1) << visit_table_q) &&
                    ram_addr_i[visit_table_q] == visit_entry_q && !stale_q);
-  // a write-back right after its check takes the word from the macro, a later one the held word
-  assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_serve_i && checking_i |->
-                   ram_wdata_i[CoordWordW-1:0] == reserved_code || $countones(
-      ram_wdata_i[CoordWordW-1:0] ^ ram_rdata_i[visit_table_q][CoordWordW-1:0]
-  ) == 1);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_serve_i && !checking_i |->
-                   ram_wdata_i[CoordWordW-1:0] == (reserved_i ? reserved_code : held_i));
+  // a write-back carries the held word, or the reserved angle after a double error
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_serve_i |->
+                   ram_wdata_i[CoordWordW-1:0] == (owed_reserved_q ? reserved_code : held_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_serve_i |->
+                   reserved_i == owed_reserved_q);
 
   // one event per check
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ecc_single_i && ecc_double_i));
