@@ -10,6 +10,7 @@ module tb_coord;
   localparam int RaceOff = 0;
   localparam int RaceSameEntry = 1;
   localparam int RaceOtherEntry = 2;
+  localparam int LateRowOneIn = 6;
 
   typedef enum int {
     KindXing,
@@ -63,8 +64,9 @@ module tb_coord;
     bit                writeback_valid;
     int                writeback_table;
     int                writeback_entry;
-    int                writeback_read_cycle;
+    bit                writeback_deferred;
     logic [MacroW-1:0] writeback_word;
+    int                scrub_read_cycle;
     bit                status_latched;
     int                status_table;
     int                status_entry;
@@ -258,8 +260,9 @@ module tb_coord;
   bit writeback_valid;
   int writeback_table;
   int writeback_entry;
-  int writeback_read_cycle;
+  bit writeback_deferred;
   logic [MacroW-1:0] writeback_word;
+  int scrub_read_cycle;
   bit status_latched;
   int status_table;
   int status_entry;
@@ -332,6 +335,10 @@ module tb_coord;
   int races_placed;
   int path_singles;
   int path_doubles;
+  int check_free_edges;
+  int check_free_accesses;
+  int check_free_pending;
+  int deferred_writebacks;
 
   function automatic int lowest_enabled(logic [NumLinks-1:0] mask, int from);
     for (int link = from; link < NumLinks; link++) begin
@@ -418,8 +425,9 @@ module tb_coord;
     writeback_valid = before_scrub.writeback_valid;
     writeback_table = before_scrub.writeback_table;
     writeback_entry = before_scrub.writeback_entry;
-    writeback_read_cycle = before_scrub.writeback_read_cycle;
+    writeback_deferred = before_scrub.writeback_deferred;
     writeback_word = before_scrub.writeback_word;
+    scrub_read_cycle = before_scrub.scrub_read_cycle;
     status_latched = before_scrub.status_latched;
     status_table = before_scrub.status_table;
     status_entry = before_scrub.status_entry;
@@ -558,14 +566,20 @@ module tb_coord;
     end
   endfunction
 
-  // one free edge: slow control first, then a pending write-back, then a scrubber read
+  // One free edge: slow control first, then a pending write-back, then a scrubber read. An edge
+  // that ends the check cycle of a scrubber read is left to slow control, and the outcome of the
+  // check waits for the next free edge.
   function automatic edge_op_t free_edge();
     edge_op_t op;
+    bit checking;
     op.op = OpNone;
     op.table_index = None;
     op.entry = None;
     op.word = '0;
+    checking = scrub_read_cycle == cycle - 1;
+    if (checking) check_free_edges++;
     if (access.req && !served) begin
+      if (checking) check_free_accesses++;
       op.table_index = int'(access.table_index);
       op.entry = int'(access.entry);
       served = 1'b1;
@@ -580,6 +594,7 @@ module tb_coord;
         if (writeback_valid && writeback_table == op.table_index &&
             writeback_entry == op.entry) begin
           writeback_valid = 1'b0;
+          writeback_deferred = 1'b0;
           writebacks_cancelled++;
         end
       end else begin
@@ -593,7 +608,7 @@ module tb_coord;
       if (op.entry == int'(coord_position_of_crossing[op.table_index])) path_meetings++;
       written_over = image[op.table_index][op.entry];
       if (access.we) image[op.table_index][op.entry] = op.word;
-    end else if (writeback_valid && writeback_read_cycle < cycle) begin
+    end else if (writeback_valid && !checking) begin
       op.op = OpWriteBack;
       op.table_index = writeback_table;
       op.entry = writeback_entry;
@@ -601,9 +616,11 @@ module tb_coord;
       written_over = image[op.table_index][op.entry];
       image[op.table_index][op.entry] = op.word;
       writeback_valid = 1'b0;
+      if (writeback_deferred) deferred_writebacks++;
+      writeback_deferred = 1'b0;
       writebacks++;
       extra_total++;
-    end else if (cfg.coord_enable != '0) begin
+    end else if (cfg.coord_enable != '0 && !checking) begin
       int link;
       decoded_t decoded;
       before_scrub.scrub_table = scrub_table;
@@ -611,8 +628,9 @@ module tb_coord;
       before_scrub.writeback_valid = writeback_valid;
       before_scrub.writeback_table = writeback_table;
       before_scrub.writeback_entry = writeback_entry;
-      before_scrub.writeback_read_cycle = writeback_read_cycle;
+      before_scrub.writeback_deferred = writeback_deferred;
       before_scrub.writeback_word = writeback_word;
+      before_scrub.scrub_read_cycle = scrub_read_cycle;
       before_scrub.status_latched = status_latched;
       before_scrub.status_table = status_table;
       before_scrub.status_entry = status_entry;
@@ -629,6 +647,7 @@ module tb_coord;
       op.op = OpScrub;
       op.table_index = link;
       op.entry = scrub_entry;
+      scrub_read_cycle = cycle;
       scrub_reads++;
       scrub_table = link + 1;
       if (scrub_table == NumLinks) begin
@@ -644,7 +663,7 @@ module tb_coord;
         writeback_valid = 1'b1;
         writeback_table = link;
         writeback_entry = op.entry;
-        writeback_read_cycle = cycle;
+        writeback_deferred = 1'b0;
       end
       if (decoded.errors == 1) begin
         writeback_word = MacroW'(image[link][op.entry][CoordWordW-1:0]) ^ (MacroW'(1) << decoded.located);
@@ -663,6 +682,10 @@ module tb_coord;
           status_settle  = cycle + EventLatency + 1;
         end
       end
+    end
+    if (checking && writeback_valid) begin
+      writeback_deferred = 1'b1;
+      check_free_pending++;
     end
     return op;
   endfunction
@@ -702,7 +725,9 @@ module tb_coord;
   function automatic void reset_reference();
     scrub_table = 0;
     scrub_entry = 0;
+    scrub_read_cycle = None;
     writeback_valid = 1'b0;
+    writeback_deferred = 1'b0;
     status_latched = 1'b0;
     status_table = 0;
     status_entry = 0;
@@ -879,8 +904,9 @@ module tb_coord;
 
   // stimulus: one cycle of timing, row register and access port
   aligned_row_t row_loading;
-  bit load_in_middle;
+  kind_e row_kind;
   int middle_loads;
+  int late_rows;
   aligned_row_t row_shown;
   bit row_loaded;
 
@@ -903,7 +929,7 @@ module tb_coord;
       aligned.bx  <= BxW'(crossing);
     end
     if (kind == KindXing) row_loaded = 1'b0;
-    loading = load_in_middle ? kind == KindMiddle : kind == KindLast;
+    loading = kind == row_kind;
     coord.load <= loading;
     if (loading) begin
       for (int link = 0; link < NumLinks; link++) begin
@@ -970,7 +996,7 @@ module tb_coord;
   endtask
 
   // one crossing of two or three cycles, with an optional access placed against its own row
-  task automatic run_crossing(int cycles = 2, race_e race = RaceNone);
+  task automatic run_crossing(int cycles = 2, race_e race = RaceNone, bit late_row = 1'b0);
     row_loading = random_row();
     for (int link = 0; link < NumLinks; link++) begin
       coord_position_of_crossing[link] = position_of(row_loading[link].stub);
@@ -993,14 +1019,18 @@ module tb_coord;
       if (race == RaceWriteInMiddle) cycles = 3;
       requests.push_back(request);
     end
-    // the aligner loads its row in the cycle after the first, so in the middle cycle of a
-    // stretched crossing, and the row still waits for the next first cycle
-    load_in_middle = cycles == 3 && race != RaceWriteInMiddle && $urandom_range(1) == 1;
-    if (load_in_middle) middle_loads++;
+    // The aligner loads its row in the cycle after the first, the middle cycle of a stretched
+    // crossing, and the row then waits through the third cycle. A few stretched crossings load it
+    // in their third cycle instead, as after a wrong phase, so the middle edge is free and ends
+    // the check cycle of a read made at the first edge.
+    if (race == RaceWriteInMiddle || $urandom_range(LateRowOneIn - 1) == 0) late_row = 1'b1;
+    row_kind = cycles == 3 && !late_row ? KindMiddle : KindLast;
+    if (cycles == 3 && row_kind == KindMiddle) middle_loads++;
+    if (cycles == 3 && row_kind == KindLast) late_rows++;
     drive_cycle(KindXing);
     if (cycles == 3) drive_cycle(KindMiddle);
     drive_cycle(KindLast);
-    load_in_middle = 1'b0;
+    row_kind = KindLast;
   endtask
 
   task automatic run(int count, int stretch_one_in = 30);

@@ -94,8 +94,10 @@
   int race_singles;
   int race_doubles;
 
-  // the scrubber finds an upset just ahead of it, and a write is placed at its write-back edge
-  task automatic scrub_race(int mode, int flips);
+  // The scrubber finds an upset just ahead of it, and a write is placed at its write-back edge.
+  // With a late row the write is made at the free edge that ends the check cycle, and the
+  // write-back of another entry waits for the next crossing.
+  task automatic scrub_race(int mode, int flips, bit late_row = 1'b0);
     int link;
     int entry;
     int enabled;
@@ -117,7 +119,7 @@
     race_on_find = mode;
     wait_crossings = 0;
     while (race_on_find != RaceOff && wait_crossings < 2 * enabled + 4) begin
-      run_crossing();
+      run_crossing(late_row ? 3 : 2, RaceNone, late_row);
       wait_crossings++;
     end
     check(race_on_find == RaceOff, $sformatf(
@@ -253,8 +255,14 @@
     reset_q = 1'b1;
     held_word_trials = 0;
     idle_edges = 0;
-    load_in_middle = 1'b0;
+    row_kind = KindLast;
     middle_loads = 0;
+    late_rows = 0;
+    check_free_edges = 0;
+    check_free_accesses = 0;
+    check_free_pending = 0;
+    deferred_writebacks = 0;
+    scrub_read_cycle = None;
     clear_races = 0;
     path_singles = 0;
     path_doubles = 0;
@@ -398,15 +406,21 @@
     begin
       int cancelled;
       int placed;
+      int deferred;
       cancelled = writebacks_cancelled;
       placed = races_placed;
-      for (int trial = 0; trial < 24; trial++) begin
-        scrub_race(trial % 2 == 0 ? RaceSameEntry : RaceOtherEntry, trial % 4 < 2 ? 1 : 2);
+      deferred = deferred_writebacks;
+      for (int trial = 0; trial < 40; trial++) begin
+        scrub_race(trial % 2 == 0 ? RaceSameEntry : RaceOtherEntry, trial % 4 < 2 ? 1 : 2,
+                   trial >= 24);
       end
-      check(races_placed - placed == 24, $sformatf("%0d of 24 races placed", races_placed - placed));
-      check(writebacks_cancelled - cancelled >= 10, $sformatf(
+      check(races_placed - placed == 40, $sformatf("%0d of 40 races placed", races_placed - placed));
+      check(writebacks_cancelled - cancelled >= 18, $sformatf(
             "only %0d write-backs cancelled by a write of the same entry",
             writebacks_cancelled - cancelled));
+      check(deferred_writebacks - deferred >= 8, $sformatf(
+            "only %0d write-backs made after a write at the end of their check cycle",
+            deferred_writebacks - deferred));
     end
     expect_new("write-back races", race_singles, race_doubles);
     clear_status();
@@ -416,10 +430,11 @@
     check(clear_races >= 6, $sformatf("only %0d status clear races placed", clear_races));
     clear_status();
 
-    // stretched crossings, with the row loaded in the middle or the last cycle
+    // stretched crossings, with the row loaded in the middle cycle, or in the last one so that
+    // the check cycle of a first-edge read ends free
     set_enable(16'h3003);
     for (int trial = 0; trial < 300; trial++) begin
-      run_crossing(3, trial % 5 == 0 ? RaceWriteInMiddle : RaceNone);
+      run_crossing(3, trial % 5 == 0 ? RaceWriteInMiddle : RaceNone, trial % 7 == 3);
       run_mixed(1, 3);
     end
     drain();
@@ -507,6 +522,13 @@
           path_singles, path_doubles));
     check(writebacks > 50 && writebacks_cancelled > 10 && reads_checked > 500,
           "too few write-backs, cancelled write-backs or read-backs");
+    check(middle_loads > 1000 && late_rows > 100, $sformatf(
+          "stretched crossings with the row loaded in the middle cycle %0d, in the last %0d",
+          middle_loads, late_rows));
+    check(check_free_edges > 100 && check_free_accesses > 20 && check_free_pending > 10 &&
+          deferred_writebacks > 5, $sformatf(
+          "check cycles ending free %0d, with an access %0d, with an error %0d, written back %0d",
+          check_free_edges, check_free_accesses, check_free_pending, deferred_writebacks));
     $display("rows %0d, converted slots %0d, reserved angles %0d, reads %0d, writes %0d",
              rows_checked, converted_slots, reserved_slots, reads_checked, writes_served);
     $display("scrubber reads %0d, write-backs %0d, cancelled %0d, events %0d/%0d",
@@ -517,8 +539,11 @@
              seu_seen);
     $display("converted row reads of entries with a single error %0d, a double error %0d",
              path_singles, path_doubles);
-    $display("free edges left idle against the reference %0d, rows loaded in a middle cycle %0d",
-             idle_edges, middle_loads);
+    $display("free edges left idle against the reference %0d", idle_edges);
+    $display("stretched crossings with the row loaded in the middle cycle %0d, in the last %0d",
+             middle_loads, late_rows);
+    $display("check cycles ending free %0d, with an access %0d, with an error %0d, written back %0d",
+             check_free_edges, check_free_accesses, check_free_pending, deferred_writebacks);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_coord failed");
     $finish;

@@ -53,7 +53,7 @@ module tb_coord_smoke;
   int macro_id[NumLinks];
   int forced_position[NumLinks];
 
-  // crossings: phase 0, an occasional middle cycle, then the last cycle with the row load
+  // crossings: phase 0, an occasional middle cycle, then the last cycle
   logic [NumLinks-1:0] enable_at_load;
   logic [NumLinks-1:0][StubPositionW-1:0] position_at_load;
   bit strobe;
@@ -63,7 +63,8 @@ module tb_coord_smoke;
   int path_mismatches;
 
   // The aligner loads its row in the cycle after phase 0, which is the middle cycle of a
-  // stretched crossing. Half of the stretched crossings load in their last cycle instead.
+  // stretched crossing. A quarter of the stretched crossings load in their last cycle instead, as
+  // after a wrong phase, which leaves the middle edge free.
   bit middle_load;
   bit row_loaded;
 
@@ -95,7 +96,7 @@ module tb_coord_smoke;
       timing.phase = 1'b0;
       coord.load = 1'b0;
       stretch_next = $urandom_range(99) < StretchPercent;
-      middle_load = stretch_next && $urandom_range(1) == 1;
+      middle_load = stretch_next && $urandom_range(3) != 0;
       if (stretch_next) begin
         @(posedge clk);
         #1;
