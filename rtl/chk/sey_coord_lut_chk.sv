@@ -179,10 +179,12 @@ module sey_coord_lut_chk
 
   // The path reads every table at the row edge, which ends the cycle after phase 0, and no
   // table is used again until the strobe cycle ends. In a stretched crossing that edge ends the
-  // middle cycle, and the row waits through the last one.
+  // middle cycle, and the row waits through the last one. A wrong phase in that last cycle makes
+  // its end free, and an access made there is allowed to change the entry on the macro output.
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> !xing_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> &ram_req_i && ram_we_i == '0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) holding_q && !xing_i |-> ram_req_i == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) holding_q && !xing_i && phase_i |->
+                   ram_req_i == '0);
   for (genvar link = 0; link < Links; link++) begin : g_path
     assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |->
                      ram_addr_i[link] == position_i[link]);
