@@ -11,11 +11,13 @@ module tb_coord;
   localparam int RaceSameEntry = 1;
   localparam int RaceOtherEntry = 2;
   localparam int LateRowOneIn = 6;
+  localparam int WrongPhaseOneIn = 8;
 
   typedef enum int {
     KindXing,
     KindMiddle,
     KindLast,
+    KindWrongLast,
     KindIdle
   } kind_e;
 
@@ -339,6 +341,9 @@ module tb_coord;
   int check_free_accesses;
   int check_free_pending;
   int deferred_writebacks;
+  int wrong_phases;
+  int wrong_phase_ops;
+  int displaced_angles;
 
   function automatic int lowest_enabled(logic [NumLinks-1:0] mask, int from);
     for (int link = from; link < NumLinks; link++) begin
@@ -389,7 +394,7 @@ module tb_coord;
     extra_at_interval = extra_total;
   endfunction
 
-  function automatic void note_visit(int link, int entry);
+  function automatic void note_visit(int link, int entry, int at);
     int base;
     int base_extra;
     int allowed;
@@ -403,15 +408,15 @@ module tb_coord;
       base_extra = extra_at_interval;
     end
     allowed = CoordDepth * enabled + extra_total - base_extra;
-    check(crossing - base <= allowed, $sformatf(
+    check(at - base <= allowed, $sformatf(
           "table %0d entry %0d visited after %0d crossings, bound %0d",
           link,
           entry,
-          crossing - base,
+          at - base,
           allowed
           ));
-    if (allowed - (crossing - base) < worst_margin) worst_margin = allowed - (crossing - base);
-    last_visit[link][entry] = crossing;
+    if (allowed - (at - base) < worst_margin) worst_margin = allowed - (at - base);
+    last_visit[link][entry] = at;
     extra_at_visit[link][entry] = extra_total;
   endfunction
 
@@ -654,7 +659,9 @@ module tb_coord;
         scrub_table = 0;
         scrub_entry = (scrub_entry + 1) % CoordDepth;
       end
-      if (mapped) note_visit(link, op.entry);
+      // A read at a wrong-phase edge takes the place of the read at the next first edge, which
+      // ends its check cycle, so it is counted in the next crossing.
+      if (mapped) note_visit(link, op.entry, path_queue.size() > 0 ? crossing + 1 : crossing);
       decoded = decode(image[link][op.entry]);
       if (decoded.errors != 0) begin
         found_valid = 1'b1;
@@ -842,7 +849,20 @@ module tb_coord;
       previous_free = (timing.xing || !timing.phase) && !coord.load;
       previous_load = coord.load;
       previous_position = coord.position;
-      if ((timing.xing || !timing.phase) && !coord.load) op = free_edge();
+      if ((timing.xing || !timing.phase) && !coord.load) begin
+        op = free_edge();
+        // A free edge before the strobe of a loaded row comes only from a wrong phase in the third
+        // cycle of a stretched crossing. A read there replaces the entry on that macro's output,
+        // which the path decodes in the strobe cycle, and a write leaves the output as it was.
+        if (path_queue.size() > 0 && op.op != OpNone) begin
+          wrong_phase_ops++;
+          if (op.op inside {OpRead, OpScrub}) begin
+            path_queue[path_queue.size()-1].angle[op.table_index] =
+                path_angle(image[op.table_index][op.entry]);
+            displaced_angles++;
+          end
+        end
+      end
       if (coord.load) begin
         path_t path;
         for (int link = 0; link < NumLinks; link++) begin
@@ -914,7 +934,7 @@ module tb_coord;
     case (raise)
       RaiseXing: return kind == KindXing;
       RaiseMiddle: return kind == KindMiddle;
-      RaiseLast: return kind == KindLast;
+      RaiseLast: return kind inside {KindLast, KindWrongLast};
       default: return 1'b1;
     endcase
   endfunction
@@ -996,7 +1016,8 @@ module tb_coord;
   endtask
 
   // one crossing of two or three cycles, with an optional access placed against its own row
-  task automatic run_crossing(int cycles = 2, race_e race = RaceNone, bit late_row = 1'b0);
+  task automatic run_crossing(int cycles = 2, race_e race = RaceNone, bit late_row = 1'b0,
+                              bit wrong_phase = 1'b0);
     row_loading = random_row();
     for (int link = 0; link < NumLinks; link++) begin
       coord_position_of_crossing[link] = position_of(row_loading[link].stub);
@@ -1027,9 +1048,13 @@ module tb_coord;
     row_kind = cycles == 3 && !late_row ? KindMiddle : KindLast;
     if (cycles == 3 && row_kind == KindMiddle) middle_loads++;
     if (cycles == 3 && row_kind == KindLast) late_rows++;
+    // a wrong phase in the third cycle makes its end a free edge while the row waits
+    if ($urandom_range(WrongPhaseOneIn - 1) == 0) wrong_phase = 1'b1;
+    wrong_phase = wrong_phase && row_kind == KindMiddle;
+    if (wrong_phase) wrong_phases++;
     drive_cycle(KindXing);
     if (cycles == 3) drive_cycle(KindMiddle);
-    drive_cycle(KindLast);
+    drive_cycle(wrong_phase ? KindWrongLast : KindLast);
     row_kind = KindLast;
   endtask
 

@@ -262,6 +262,9 @@
     check_free_accesses = 0;
     check_free_pending = 0;
     deferred_writebacks = 0;
+    wrong_phases = 0;
+    wrong_phase_ops = 0;
+    displaced_angles = 0;
     scrub_read_cycle = None;
     clear_races = 0;
     path_singles = 0;
@@ -430,11 +433,12 @@
     check(clear_races >= 6, $sformatf("only %0d status clear races placed", clear_races));
     clear_status();
 
-    // stretched crossings, with the row loaded in the middle cycle, or in the last one so that
-    // the check cycle of a first-edge read ends free
+    // Stretched crossings, with the row loaded in the middle cycle, or in the last one so that
+    // the check cycle of a first-edge read ends free. Some see a wrong phase in the third cycle.
     set_enable(16'h3003);
     for (int trial = 0; trial < 300; trial++) begin
-      run_crossing(3, trial % 5 == 0 ? RaceWriteInMiddle : RaceNone, trial % 7 == 3);
+      run_crossing(3, trial % 5 == 0 ? RaceWriteInMiddle : RaceNone, trial % 7 == 3,
+                   trial % 7 == 5);
       run_mixed(1, 3);
     end
     drain();
@@ -529,6 +533,9 @@
           deferred_writebacks > 5, $sformatf(
           "check cycles ending free %0d, with an access %0d, with an error %0d, written back %0d",
           check_free_edges, check_free_accesses, check_free_pending, deferred_writebacks));
+    check(wrong_phases > 200 && wrong_phase_ops > 100 && displaced_angles > 50, $sformatf(
+          "wrong phases in a third cycle %0d, accesses at their edge %0d, path angles replaced %0d",
+          wrong_phases, wrong_phase_ops, displaced_angles));
     $display("rows %0d, converted slots %0d, reserved angles %0d, reads %0d, writes %0d",
              rows_checked, converted_slots, reserved_slots, reads_checked, writes_served);
     $display("scrubber reads %0d, write-backs %0d, cancelled %0d, events %0d/%0d",
@@ -544,6 +551,8 @@
              middle_loads, late_rows);
     $display("check cycles ending free %0d, with an access %0d, with an error %0d, written back %0d",
              check_free_edges, check_free_accesses, check_free_pending, deferred_writebacks);
+    $display("wrong phases in a third cycle %0d, accesses at their edge %0d, path angles replaced %0d",
+             wrong_phases, wrong_phase_ops, displaced_angles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_coord failed");
     $finish;
