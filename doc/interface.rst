@@ -1247,8 +1247,9 @@ edge, and nothing but the one SEU count reveals it. The outcome depends on the s
    * - per-unit copy of the crossing strobe
      - that unit alone sees a wrong crossing strobe and phase for one cycle, so its state can take one
        step too many or too few, with the outcome given here for that state. In the coordinate tables a
-       wrong phase in the third cycle of a stretched crossing adds a free edge, and an access made at it
-       can give one slot of the frame of that crossing's row a wrong angle.
+       wrong phase in the third cycle of a stretched crossing adds a free edge. An access made at it
+       can give one slot of the frame of that crossing's row a wrong angle, and a scrubber read made at
+       it can move the next visit of an entry one crossing past the bound.
      - as for that state, or a core reset where that state does not correct itself
    * - fast-command decoder (the byte sampled with the strobe and the decoded command)
      - the command of the crossing in progress can be lost or read as another command, so one accept,
