@@ -21,7 +21,8 @@ REGRESS_TESTS += $(filter-out $(TOP_SEEDED_IN_TEST), \
   $(foreach test,$(TOP_SEEDED_TESTS),$(foreach seed,$(TOP_EXTRA_SEEDS),$(test)_seed$(seed))))
 
 # the longest runs start first, so that both testbench builds begin while the unit tests run; top_coord
-# loads two tables through 512 I2C writes and took about 13 minutes of wall time
+# writes one table and four entries of the next over I2C, 260 writes, and took about four minutes of
+# wall time at seed 1 with coverage
 TESTS_FIRST += top_seu top_spy top_spy_seed2 top_near_edge top_coord
 
 TOP_BUILD := $(BUILD)/top
@@ -36,6 +37,8 @@ TOP_JOBS ?= 8
 TOP_TIMEOUT ?= 3000
 # extra plusargs of one test; SOAK_ROUNDS sets the length of top_soak for a long run outside CI
 TOP_ARGS_soak = $(if $(SOAK_ROUNDS),+soak_rounds=$(SOAK_ROUNDS))
+# COORD_I2C_ENTRIES sets the table entries that top_coord writes over I2C
+TOP_ARGS_coord = $(if $(COORD_I2C_ENTRIES),+coord_i2c_entries=$(COORD_I2C_ENTRIES))
 TOP_TB := dv/seu/tb_seu_pkg.sv dv/seu/tb_seu_tmr_tap.sv dv/seu/tb_seu_bind.sv dv/top/tb_top_pkg.sv \
   dv/top/tb_link_driver.sv dv/top/tb_fcmd_driver.sv dv/top/tb_i2c_master.sv dv/top/tb_axis_sink.sv \
   dv/top/tb_trig_monitor.sv dv/top/tb_top.sv
@@ -104,6 +107,13 @@ REGRESS_TESTS += $(TOP_SOAK_LONG)
 .PHONY: $(TOP_SOAK_LONG)
 $(TOP_SOAK_LONG): top_soak_long_seed%:
 	@$(MAKE) --no-print-directory top_soak TOP_SEED=$* SOAK_ROUNDS=8 TOP_TIMEOUT=4000
+
+# top_coord with both tables loaded whole over I2C, 512 writes, at seed 4
+TOP_COORD_LONG := top_coord_long_seed4
+REGRESS_TESTS += $(TOP_COORD_LONG)
+.PHONY: $(TOP_COORD_LONG)
+$(TOP_COORD_LONG): top_coord_long_seed%:
+	@$(MAKE) --no-print-directory top_coord TOP_SEED=$* COORD_I2C_ENTRIES=512
 
 # the reference model's own unit test, against a bitwise CRC and hand-built fragments
 COVERAGE_NONE += top_model

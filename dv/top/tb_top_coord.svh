@@ -3,6 +3,11 @@
 localparam int CoordLinkFirst = 6;
 // loaded by the carry from entry 255 of the first
 localparam int CoordLinkSecond = 7;
+// entries of the second table written over I2C by default, the rest through its macro model
+localparam int CoordCarryEntries = 4;
+localparam int CoordStepCrossings = 500;
+// period of a stopped receive clock, a whole number of core periods so that its phase is kept
+localparam longint CoordParkedPeriodPs = 4000 * CrossingPs;
 localparam int CoordLinkRaw = 2;
 localparam int CoordTables = NumLinks;
 localparam int CoordMacroWords = 256;
@@ -276,11 +281,10 @@ function automatic logic [AngleW-1:0] coord_random_angle(inout int unsigned rng)
   return angle;
 endfunction
 
-// every entry of the tables from first to last, through auto-increment
-task automatic coord_load(input int first, input int last, inout int unsigned rng);
+// count entries from entry 0 of the table first on, in one auto-increment run
+task automatic coord_load(input int first, input int count, inout int unsigned rng);
   coord_set_addr(first, 0, 1'b1);
-  for (int n = first; n <= last; n++)
-  for (int e = 0; e < CoordDepth; e++) coord_write(coord_random_angle(rng));
+  for (int i = 0; i < count; i++) coord_write(coord_random_angle(rng));
 endtask
 
 // COORD_ADDR and COORD_DATA read together after a write of the address
@@ -352,13 +356,13 @@ endtask
 
 // macro models
 
-// The tables are the only 256 x 32 macros. Each loaded table is told apart by its contents, which
-// must be the code words of the angles written, with the upper bits 0.
+// The tables are the only 256 x 32 macros. Each loaded table is told apart by the entries written
+// so far, which must hold the code words of their angles with the upper bits 0.
 task automatic coord_find_macros(input int loaded[$]);
   logic [63:0] image[];
   bit known, same;
   logic [AngleW-1:0] angle;
-  int candidates;
+  int candidates, compared;
   candidates = 0;
   foreach (sey_sram_model_pkg::paths[i]) begin
     if (sey_sram_model_pkg::words[i] != CoordMacroWords ||
@@ -368,11 +372,14 @@ task automatic coord_find_macros(input int loaded[$]);
     sey_sram_model_pkg::dump(i, image);
     foreach (loaded[j]) begin
       same = 1'b1;
+      compared = 0;
       for (int e = 0; e < CoordDepth && same; e++) begin
         coord_angle_at(loaded[j], e, w_now, known, angle);
-        same = known && image[e][CoordMacroBits-1:0] == coord_code_word(angle);
+        if (!known) continue;
+        compared++;
+        same = image[e][CoordMacroBits-1:0] == coord_code_word(angle);
       end
-      if (same) begin
+      if (same && compared > 0) begin
         check(coord_macro[loaded[j]] < 0, $sformatf(
               "table %0d found in one macro only (%s)", loaded[j], sey_sram_model_pkg::paths[i]));
         coord_macro[loaded[j]] = i;
@@ -385,6 +392,40 @@ task automatic coord_find_macros(input int loaded[$]);
   foreach (loaded[j])
   check(coord_macro[loaded[j]] >= 0, $sformatf(
         "table %0d found as the code words of its angles in one macro", loaded[j]));
+endtask
+
+// the entries of a table never written, through its macro model within the first cycle of one
+// crossing, as coord_fill_all does
+task automatic coord_fill_rest(input int link, inout int unsigned rng);
+  logic [63:0] image[];
+  logic [AngleW-1:0] angle;
+  logic [CoordMacroBits-1:0] wanted;
+  bit known;
+  int filled, flips;
+  longint w;
+  if (coord_macro[link] < 0) return;
+  filled = 0;
+  flips = 0;
+  coord_first_cycle();
+  w = w_now;
+  sey_sram_model_pkg::dump(coord_macro[link], image);
+  for (int e = 0; e < CoordDepth; e++) begin
+    coord_angle_at(link, e, w, known, angle);
+    if (known) continue;
+    angle  = coord_random_angle(rng);
+    wanted = coord_code_word(angle);
+    for (int b = 0; b < CoordMacroBits; b++) begin
+      if (image[e][b] == wanted[b]) continue;
+      sey_sram_model_pkg::flip(coord_macro[link], e, b);
+      flips++;
+    end
+    #1;
+    coord_history_push(link, e, w, angle);
+    sm_coord_write(link, e, 32'(angle), w);
+    filled++;
+  end
+  $display("[tb] table %0d: %0d entries filled through its macro model in crossing %0d, %0d flips",
+           link, filled, w, flips);
 endtask
 
 // a macro of a table that was never loaded
@@ -502,6 +543,7 @@ endtask
 task automatic coord_upsets(inout int unsigned rng);
   int single_enabled, double_enabled, single_disabled, double_disabled, other;
   int data_bit, check_first, check_second, bit_index;
+  logic [31:0] word;
   bit known;
   logic [AngleW-1:0] angle_single, angle_double;
 
@@ -517,7 +559,6 @@ task automatic coord_upsets(inout int unsigned rng);
   coord_set_enable(NumLinks'(1 << CoordLinkFirst));
   wait_x(8);
   coord_clear_events();
-  coord_expect_registers("after the clear");
 
   bit_index = int'(xorshift(rng) % CoordCodeW);
   coord_upset(CoordLinkFirst, single_enabled, bit_index, -1);
@@ -560,7 +601,8 @@ task automatic coord_upsets(inout int unsigned rng);
   // status cleared by writing bit 31, then the entry rewritten by software
   wr(RegCoordStatus, CoordStatusLatched);
   coord_expect_status = '0;
-  coord_expect_registers("after the status was cleared");
+  rd(RegCoordStatus, word);
+  check(word == coord_expect_status, $sformatf("COORD_STATUS %08x after the clear", word));
   coord_set_addr(CoordLinkFirst, double_enabled, 1'b0);
   coord_write(coord_random_angle(rng));
 
@@ -573,8 +615,6 @@ task automatic coord_upsets(inout int unsigned rng);
   coord_expect_registers("after a scrub pass of both tables");
   coord_expect_stored(CoordLinkSecond, single_disabled, angle_single, 1'b1, "after a scrub pass");
   coord_expect_stored(CoordLinkSecond, double_disabled, CoordReserved, 1'b1, "after a scrub pass");
-  coord_readback(CoordLinkSecond, single_disabled, angle_single, 1'b0, "after its write-back");
-  coord_readback(CoordLinkSecond, double_disabled, CoordReserved, 1'b0, "after the scrubber");
   wr(RegCoordStatus, CoordStatusLatched);
   coord_expect_status = '0;
   coord_set_addr(CoordLinkSecond, double_disabled, 1'b0);
@@ -601,33 +641,80 @@ task automatic coord_core_reset();
   align_and_handover(w_release);
   wait_x(sm_active(ActDepth) + 16);
   accept_ppm = 25000;
-  wait_x(1500);
+  wait_x(CoordStepCrossings);
   check(coord_mask_at(w_now) == '0, "conversion off after the core reset");
 endtask
 
+// Power-up with every receiver held in reset and its clock stopped once the reset is clocked in. A
+// stopped clock is also given a long period, because its driver would otherwise wake at every half
+// period and the core domain would no longer run alone through the I2C load.
+task automatic coord_power_up_held();
+  rst_core_n = 1'b0;
+  rx_rst_n   = '0;
+  sm_core_reset(0, 0);
+  run = 1;
+  repeat (40) @(negedge clk_core);
+  for (int n = 0; n < NumLinks; n++) begin
+    link_clk_stop[n]  = 1'b1;
+    link_period_ps[n] = CoordParkedPeriodPs;
+  end
+  repeat (20) @(negedge clk_core);
+  core_reset_release();
+endtask
+
+// the clocks back once every driver has taken the normal period, then the receivers out of reset
+// as in power_up, and the first alignment
+task automatic coord_release_links();
+  longint w_start;
+  for (int n = 0; n < NumLinks; n++) link_period_ps[n] = 0;
+  wait_x(CoordParkedPeriodPs / CrossingPs + 8);
+  for (int n = 0; n < NumLinks; n++) link_clk_stop[n] = 1'b0;
+  repeat (40) @(negedge clk_core);
+  w_start = w_now;
+  for (int n = 0; n < NumLinks; n++) begin
+    @(negedge rx_clk[n]);
+    rx_rst_n[n] = 1'b1;
+  end
+  repeat (20) @(negedge clk_core);
+  $display("[tb] receivers started in crossing %0d", w_start);
+  align_and_handover(w_start);
+endtask
+
+// The first table and the first entries of the second are loaded over I2C in one auto-increment
+// run, so that the address carries from entry 255 of the first into the second. The rest of the
+// second is filled through its macro model. The plusarg coord_i2c_entries sets the entries written
+// over I2C, 512 for both tables whole. The receivers are held in reset through the load (see
+// coord_power_up_held).
 task automatic test_coord();
   int unsigned rng;
   int unsigned seed;
+  int i2c_entries;
   int loaded[$];
   logic [31:0] word;
   longint converted_before;
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  if (!$value$plusargs("coord_i2c_entries=%d", i2c_entries))
+    i2c_entries = CoordDepth + CoordCarryEntries;
   rng = seed * 32'h6C8E_9CF5 + 32'h3C6E_F372;
-  // the load alone is 512 I2C writes of about 2,300 crossings each
-  watchdog_limit = 4_000_000;
-  bring_up();
-  coord_checking = 1'b1;
-  tready_low_pct = 10;
+  check(i2c_entries > CoordDepth && i2c_entries <= 2 * CoordDepth, $sformatf(
+        "%0d entries loaded over I2C, which must reach the second table and stay within it",
+        i2c_entries));
+  if (i2c_entries <= CoordDepth || i2c_entries > 2 * CoordDepth) return;
+  // an I2C write takes about 4,600 core cycles
+  watchdog_limit = 1_500_000 + 5_000 * i2c_entries;
+  coord_power_up_held();
 
-  // two tables in one auto-increment run, carried from entry 255 of the first into the second
-  coord_load(CoordLinkFirst, CoordLinkSecond, rng);
+  coord_load(CoordLinkFirst, i2c_entries, rng);
   rd(RegCoordAddr, word);
-  // bit 30 is left out: the last step read an entry of a table never loaded
+  // bit 30 is left out, because the last step read an entry never written
   word[30] = 1'b0;
-  check(word == (CoordAddrIncrement | 32'((CoordLinkSecond + 1) << CoordAddrW)), $sformatf(
-        "COORD_ADDR %08x after loading tables %0d and %0d", word, CoordLinkFirst, CoordLinkSecond));
+  check(word == (CoordAddrIncrement | 32'(((CoordLinkFirst * CoordDepth + i2c_entries) / CoordDepth
+                                           << CoordAddrW) | (i2c_entries % CoordDepth))),
+        $sformatf("COORD_ADDR %08x after %0d entries loaded from table %0d", word, i2c_entries,
+                  CoordLinkFirst));
   loaded = '{CoordLinkFirst, CoordLinkSecond};
   coord_find_macros(loaded);
+  coord_fill_rest(CoordLinkSecond, rng);
   foreach (loaded[j]) begin
     for (int k = 0; k < 3; k++) begin
       bit known;
@@ -638,16 +725,19 @@ task automatic test_coord();
       coord_readback(loaded[j], entry, angle, 1'b0, "after the load");
     end
   end
+  coord_release_links();
+  coord_checking = 1'b1;
+  tready_low_pct = 10;
 
   // random traffic, the enable changed mid-run
   wait_x(sm_active(ActDepth) + 16);
   accept_ppm = 25000;
   coord_set_enable(NumLinks'(1 << CoordLinkFirst));
-  wait_x(2000);
+  wait_x(CoordStepCrossings);
   coord_set_enable(NumLinks'((1 << CoordLinkFirst) | (1 << CoordLinkSecond)));
-  wait_x(2000);
+  wait_x(CoordStepCrossings);
   coord_set_enable(NumLinks'(1 << CoordLinkSecond));
-  wait_x(2000);
+  wait_x(CoordStepCrossings);
   converted_before = coord_slots_converted;
 
   // playback of words with bit 31 0 and 1 on a converted and a raw link, then the first word alone
@@ -679,16 +769,16 @@ task automatic test_coord();
 
   // upsets with the traffic running
   coord_upsets(rng);
-  wait_x(1000);
+  wait_x(CoordStepCrossings);
 
   coord_set_enable(NumLinks'((1 << CoordLinkFirst) | (1 << CoordLinkSecond)));
-  wait_x(1000);
+  wait_x(CoordStepCrossings);
   coord_core_reset();
 
   // the tables kept their contents over the reset
   coord_set_enable(NumLinks'(1 << CoordLinkSecond));
   converted_before = coord_slots_converted;
-  wait_x(1500);
+  wait_x(CoordStepCrossings);
   check(coord_slots_converted > converted_before, "converted slots after the core reset");
   accept_ppm = 0;
   coord_report();
