@@ -108,7 +108,8 @@ REGRESS_TESTS += $(TOP_SOAK_LONG)
 $(TOP_SOAK_LONG): top_soak_long_seed%:
 	@$(MAKE) --no-print-directory top_soak TOP_SEED=$* SOAK_ROUNDS=8 TOP_TIMEOUT=4000
 
-# top_coord with both tables loaded whole over I2C, 512 writes, at seed 4
+# top_coord with both tables loaded whole over I2C, 512 writes, at seed 4; it took about five minutes
+# of wall time
 TOP_COORD_LONG := top_coord_long_seed4
 REGRESS_TESTS += $(TOP_COORD_LONG)
 .PHONY: $(TOP_COORD_LONG)
