@@ -58,7 +58,7 @@ static struct {
   int nversions[SM_LINKS][SM_COORD_ENTRIES];
   enable_t enable[ENABLES];
   int nenable;
-  /* slow-control accesses: at the first free edge of a crossing, or at the free edge after it */
+  /* slow-control accesses: at the free edge of a crossing, or at the free edge of the next one */
   int64_t access[ACCESSES];
   uint8_t access_next[ACCESSES];
   int naccess;
@@ -319,16 +319,13 @@ static void scrub_crossing(int64_t w) {
     return;
   }
   if (cycles == 0) return;
-  int stretched = cycles == 3;
-  int prior_stretched = cycles_of(w - 1) == 3;
-  for (int edge = 0; edge <= stretched; edge++) {
-    int taken = edge == 0 ? access_at(w, 0) || (access_at(w - 1, 1) && !prior_stretched) : access_at(w, 1);
-    if (taken) continue;
-    if (c.pending)
-      write_back(w);
-    else if (mask)
-      scrub_read(w, mask);
-  }
+
+  /* one free edge, a stretched crossing too, because its middle cycle ends with the row edge */
+  if (access_at(w, 0) || access_at(w - 1, 1)) return;
+  if (c.pending)
+    write_back(w);
+  else if (mask)
+    scrub_read(w, mask);
 }
 
 /* Crossings are followed up to w, and never into the last crossing reported, whose stimulus can still
@@ -831,7 +828,7 @@ static void load_entry(int64_t w) {
   c.load_w = w;
 }
 
-/* The read after a write takes the free edge after the write's, in S or S + 1. The read after a read
+/* The read after a write in S takes the free edge of S + 1, also when S is stretched. The read after a read
    of COORD_DATA takes the first free edge after the first byte is sent, which the testbench does not
    place to the edge, so the scrubber is no longer followed when it could have used that edge. */
 static int auto_increment(int64_t w, int after_write) {

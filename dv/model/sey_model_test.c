@@ -1786,6 +1786,68 @@ static void test_coord_unfollowed(void) {
   sm_coord_enable(7u, w_now);
 }
 
+/* crossings with the strobe alone, no link words; a slip moves the strobe one cycle late, so the fourth
+   crossing from it is stretched */
+static int64_t fly_w, fly_t;
+
+static void fly_steps(int count) {
+  const uint8_t idle = sm_fcmd_encode(0, 0);
+  for (int i = 0; i < count; i++, fly_t += CROSSING_PS) sm_crossing(fly_w++, fly_t, 1, idle);
+}
+
+static int counts_before(int64_t read, int uncorrectable) {
+  return counts_are(read - 1, 0, 0, uncorrectable - 1, uncorrectable - 1) &&
+         counts_are(read + 2, 0, 0, uncorrectable, uncorrectable);
+}
+
+/* A stretched crossing has one free edge like any other, so with one table enabled from crossing E and
+   no access, entry i is read in E + i whether crossings in between are stretched or not. */
+static void test_coord_stretch(void) {
+  sm_init();
+  sm_set_verbose(-1);
+  fly_w = 0;
+  fly_t = CROSSING_PS / 4;
+  sm_core_reset(0, 0);
+  fly_steps(4);
+  sm_core_release(fly_w);
+  fly_steps(10);
+  for (int e = 0; e < SM_COORD_ENTRIES; e++) sm_coord_write(0, e, (uint32_t)(e * 7 + 1), fly_w);
+  int64_t E = fly_w + 2;
+  sm_coord_enable(1u, E);
+  sm_coord_upset(0, 20, 0x00005u, E);
+  sm_coord_upset(0, 60, 0x00300u, E);
+  fly_steps(12);
+  fly_t += CROSSING_PS / 2;
+  fly_steps(3);
+  int64_t stretched = fly_w;
+  fly_steps(20);
+  expect(sm_phase_cycles(stretched) == 3 && sm_phase_cycles(stretched - 1) == 2 &&
+             sm_phase_cycles(stretched + 1) == 2 && stretched < E + 20,
+         "a strobe one cycle late stretches the fourth crossing");
+  expect(counts_before(E + 20, 1), "a stretched crossing before the read makes one scrubber read");
+
+  /* a write in a stretched crossing takes its free edge, and the auto-increment read the free edge of
+     the next crossing */
+  int64_t A = E + 40;
+  fly_steps((int)(A - fly_w));
+  sm_reg_write(SEY_REG_COORD_ADDR, 0x80000080u, A, A);
+  fly_steps(4);
+  fly_t += CROSSING_PS / 2;
+  fly_steps(3);
+  int64_t S = fly_w;
+  sm_reg_write(SEY_REG_COORD_DATA, 0x555u, S, S);
+  fly_steps(40);
+  expect(sm_phase_cycles(S) == 3, "the write lands in a stretched crossing");
+  expect(counts_before(E + 64, 2), "the address write, the data write and the read after it each take a free edge");
+  uint32_t angle;
+  expect(sm_coord_angle(S, 0, 0x80, &angle) && angle == 0x555 && sm_coord_addr_reg() == 0x80000081u,
+         "the write in the stretched crossing lands at COORD_ADDR and steps on");
+  int before = sm_failed();
+  sm_coord_check(fly_w - 1, 0, 2, 0x80000014u);
+  expect(sm_failed() == before, "COORD_STATUS latches the first double error over the stretched crossings");
+  sm_set_verbose(0);
+}
+
 static void test_coord(void) {
   memset(stubs, 0, sizeof stubs);
   memset(st_override, 0, sizeof st_override);
@@ -1821,6 +1883,7 @@ int main(void) {
   test_seu();
   test_runs();
   test_coord();
+  test_coord_stretch();
   sm_report();
   printf("%d passed, %d failed\n", passed, failed + 0);
   return failed ? 1 : 0;
