@@ -191,6 +191,9 @@ uint32_t sm_coord_enabled(int64_t w);
 void sm_coord_counters_clear(int64_t w);
 void sm_coord_status_clear(int64_t w);
 int64_t sm_coord_scrub_bound(int64_t w_from, int64_t w_to);
+/* the entry the scrubber reads at the free edge of crossing w, predicted from the stimulus known now;
+   returns 0 when that edge makes no scrubber read or the scrubber is not followed */
+int sm_coord_scrub_predict(int64_t w, int *link, int *entry);
 void sm_coord_counts(int64_t w, int *corrected_min, int *corrected_max, int *uncorrectable_min,
                      int *uncorrectable_max);
 int sm_coord_status_candidates(int64_t w);

@@ -328,6 +328,47 @@ static void scrub_crossing(int64_t w) {
     scrub_read(w, mask);
 }
 
+static void scrub_advance(int *table, int *entry) {
+  if (++*table == SM_LINKS) {
+    *table = 0;
+    *entry = (*entry + 1) % SM_COORD_ENTRIES;
+  }
+}
+
+/* The read at the free edge of crossing w as the stimulus known now gives it, with every crossing not
+   yet reported taken as two cycles long; 0 when that edge makes no scrubber read or the scrubber is not
+   followed. The state is copied, so nothing is followed further. */
+int sm_coord_scrub_predict(int64_t w, int *link, int *entry) {
+  *link = *entry = -1;
+  if (!c.exact || w <= c.done) return 0;
+  int table = c.scrub_table, position = c.scrub_entry, pending = c.pending;
+  for (int64_t x = c.done + 1; x <= w; x++) {
+    int cycles = x <= c.last_crossing ? cycles_of(x) : 2;
+    if (cycles < 0) return 0;
+    if (cycles == 0 || access_at(x, 0) || access_at(x - 1, 1)) continue;
+    if (pending) {
+      pending = 0;
+      continue;
+    }
+    uint32_t mask = enable_at(x);
+    if (!mask) continue;
+    while (!((mask >> table) & 1)) scrub_advance(&table, &position);
+    int read_table = table, read_entry = position;
+    scrub_advance(&table, &position);
+    if (x == w) {
+      *link = read_table;
+      *entry = read_entry;
+      return 1;
+    }
+    const version_t *v = version_at(read_table, read_entry, x);
+    if (!v || !v->written || v->upset < 0) continue;
+    const upset_t *u = &c.upset[v->upset];
+    int errors = popcount(v->flips);
+    if ((u->written_back_at == NEVER || u->written_back_at >= x) && errors >= 1 && errors <= 2) pending = 1;
+  }
+  return 0;
+}
+
 /* Crossings are followed up to w, and never into the last crossing reported, whose stimulus can still
    come. */
 static void scrub_run(int64_t w) {

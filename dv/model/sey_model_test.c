@@ -1817,6 +1817,11 @@ static void test_coord_stretch(void) {
   sm_coord_upset(0, 20, 0x00005u, E);
   sm_coord_upset(0, 60, 0x00300u, E);
   fly_steps(12);
+  int link, entry, link_after, entry_after;
+  expect(sm_coord_scrub_predict(E + 20, &link, &entry) && link == 0 && entry == 20 &&
+             !sm_coord_scrub_predict(E + 21, &link_after, &entry_after) &&
+             sm_coord_scrub_predict(E + 22, &link_after, &entry_after) && link_after == 0 && entry_after == 21,
+         "the predicted reads leave the free edge after a double error to its write-back");
   fly_t += CROSSING_PS / 2;
   fly_steps(3);
   int64_t stretched = fly_w;
