@@ -5,14 +5,14 @@ TOP_TESTS := top_smoke top_throughput top_latency top_word_errors top_consecutiv
   top_frozen top_reset_core top_reset_rx top_rephase top_rephase_write top_pattern top_trunc_change \
   top_lost_window top_ring_error top_near_edge top_relock_latest top_late_slip top_guard top_reg_midrun \
   top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy top_phase_restart \
-  top_soak top_link_disabled top_rx_overflow top_coord top_latency_coord
+  top_soak top_link_disabled top_rx_overflow top_coord top_latency_coord top_coord_stretch
 # the SEU tests run on a build of their own with an upset tap bound into every voted register, because
 # the taps slow every other test several times over
 TOP_SEU_TESTS := top_seu top_seu_double_copy
 # run again at seeds 2 and 3 by make regress, each as top_<test>_seed2 and top_<test>_seed3
 # top_ring_error upsets a valid ring word at odd seeds and an empty one at even seeds
 TOP_SEEDED_TESTS := top_reg_midrun top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy \
-  top_seu top_phase_restart top_ring_error top_soak top_rx_overflow
+  top_seu top_phase_restart top_ring_error top_soak top_rx_overflow top_coord_stretch
 TOP_EXTRA_SEEDS := 2 3
 # the spy test shares its five trigger sources out over seeds 1 to 3, so make test runs all three
 TOP_SEEDED_IN_TEST := top_spy_seed2 top_spy_seed3
@@ -50,7 +50,7 @@ TOP_DEPS := $(wildcard $(shell cat $(FILELIST) $(CHKLIST) 2>/dev/null)) $(MODEL_
   dv/model/sey_model_spy.h dv/model/sey_model_seu.h dv/top/tb_top_pattern.svh dv/top/tb_top_stretch.svh \
   dv/top/tb_top_latency.svh dv/top/tb_top_phase_restart.svh dv/top/tb_top_reg.svh dv/top/tb_top_prbs.svh dv/top/tb_top_spy.svh \
   dv/top/tb_top_seu.svh dv/top/tb_top_soak.svh dv/top/tb_top_link_disabled.svh dv/top/tb_top_rx_overflow.svh \
-  dv/top/tb_top_coord.svh sw/sey_roc_regs.h \
+  dv/top/tb_top_coord.svh dv/top/tb_top_coord_stretch.svh sw/sey_roc_regs.h \
   dv/top/tb_top.vlt $(FILELIST) $(CHKLIST)
 
 # one testbench build in <dir>/obj/sim, with extra Verilator flags

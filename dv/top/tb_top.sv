@@ -1233,6 +1233,7 @@ module tb_top;
   `include "tb_top_soak.svh"
   `include "tb_top_rx_overflow.svh"
   `include "tb_top_coord.svh"
+  `include "tb_top_coord_stretch.svh"
 
   // the design is reset from the first core edge with the reset pin low, and undefined before it
   initial begin
@@ -1312,6 +1313,7 @@ module tb_top;
       "soak": test_soak();
       "rx_overflow": test_rx_overflow();
       "coord": test_coord();
+      "coord_stretch": test_coord_stretch();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     finish_test();
