@@ -58,7 +58,7 @@ static struct {
   int nversions[SM_LINKS][SM_COORD_ENTRIES];
   enable_t enable[ENABLES];
   int nenable;
-  /* slow-control accesses: at the first free edge of a crossing, or at the free edge after it */
+  /* slow-control accesses: at the free edge of a crossing, or at the free edge of the next one */
   int64_t access[ACCESSES];
   uint8_t access_next[ACCESSES];
   int naccess;
@@ -319,16 +319,54 @@ static void scrub_crossing(int64_t w) {
     return;
   }
   if (cycles == 0) return;
-  int stretched = cycles == 3;
-  int prior_stretched = cycles_of(w - 1) == 3;
-  for (int edge = 0; edge <= stretched; edge++) {
-    int taken = edge == 0 ? access_at(w, 0) || (access_at(w - 1, 1) && !prior_stretched) : access_at(w, 1);
-    if (taken) continue;
-    if (c.pending)
-      write_back(w);
-    else if (mask)
-      scrub_read(w, mask);
+
+  /* one free edge, a stretched crossing too, because its middle cycle ends with the row edge */
+  if (access_at(w, 0) || access_at(w - 1, 1)) return;
+  if (c.pending)
+    write_back(w);
+  else if (mask)
+    scrub_read(w, mask);
+}
+
+static void scrub_advance(int *table, int *entry) {
+  if (++*table == SM_LINKS) {
+    *table = 0;
+    *entry = (*entry + 1) % SM_COORD_ENTRIES;
   }
+}
+
+/* The read at the free edge of crossing w as the stimulus known now gives it, with every crossing not
+   yet reported taken as two cycles long; 0 when that edge makes no scrubber read or the scrubber is not
+   followed. The state is copied, so nothing is followed further. */
+int sm_coord_scrub_predict(int64_t w, int *link, int *entry) {
+  *link = *entry = -1;
+  if (!c.exact || w <= c.done) return 0;
+  int table = c.scrub_table, position = c.scrub_entry, pending = c.pending;
+  for (int64_t x = c.done + 1; x <= w; x++) {
+    int cycles = x <= c.last_crossing ? cycles_of(x) : 2;
+    if (cycles < 0) return 0;
+    if (cycles == 0 || access_at(x, 0) || access_at(x - 1, 1)) continue;
+    if (pending) {
+      pending = 0;
+      continue;
+    }
+    uint32_t mask = enable_at(x);
+    if (!mask) continue;
+    while (!((mask >> table) & 1)) scrub_advance(&table, &position);
+    int read_table = table, read_entry = position;
+    scrub_advance(&table, &position);
+    if (x == w) {
+      *link = read_table;
+      *entry = read_entry;
+      return 1;
+    }
+    const version_t *v = version_at(read_table, read_entry, x);
+    if (!v || !v->written || v->upset < 0) continue;
+    const upset_t *u = &c.upset[v->upset];
+    int errors = popcount(v->flips);
+    if ((u->written_back_at == NEVER || u->written_back_at >= x) && errors >= 1 && errors <= 2) pending = 1;
+  }
+  return 0;
 }
 
 /* Crossings are followed up to w, and never into the last crossing reported, whose stimulus can still
@@ -831,7 +869,7 @@ static void load_entry(int64_t w) {
   c.load_w = w;
 }
 
-/* The read after a write takes the free edge after the write's, in S or S + 1. The read after a read
+/* The read after a write in S takes the free edge of S + 1, also when S is stretched. The read after a read
    of COORD_DATA takes the first free edge after the first byte is sent, which the testbench does not
    place to the edge, so the scrubber is no longer followed when it could have used that edge. */
 static int auto_increment(int64_t w, int after_write) {
