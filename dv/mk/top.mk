@@ -12,7 +12,7 @@ TOP_SEU_TESTS := top_seu top_seu_double_copy
 # run again at seeds 2 and 3 by make regress, each as top_<test>_seed2 and top_<test>_seed3
 # top_ring_error upsets a valid ring word at odd seeds and an empty one at even seeds
 TOP_SEEDED_TESTS := top_reg_midrun top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy \
-  top_seu top_phase_restart top_ring_error top_soak top_rx_overflow top_coord_access top_coord_stretch
+  top_seu top_phase_restart top_ring_error top_soak top_rx_overflow top_coord top_coord_access top_coord_stretch
 TOP_EXTRA_SEEDS := 2 3
 # the spy test shares its five trigger sources out over seeds 1 to 3, so make test runs all three
 TOP_SEEDED_IN_TEST := top_spy_seed2 top_spy_seed3

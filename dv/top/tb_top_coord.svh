@@ -28,6 +28,12 @@ import "DPI-C" function void sm_coord_write(
   input int unsigned angle,
   input longint w
 );
+import "DPI-C" function int sm_coord_scrub_predict(
+  input longint w,
+  output int link,
+  output int entry
+);
+
 import "DPI-C" function void sm_coord_upset(
   input int link,
   input int entry,
@@ -455,7 +461,15 @@ task automatic coord_upset(input int link, input int entry, input int first, inp
   bit known;
   logic [AngleW-1:0] angle;
   logic [CoordCodeW-1:0] flips;
-  coord_first_cycle();
+  // The bits flip after the free edge of the crossing, so an upset of the entry that the scrubber
+  // reads at that edge would be found a pass later than the model expects. It waits a crossing.
+  forever begin
+    int scrub_link, scrub_entry;
+    coord_first_cycle();
+    if (sm_coord_scrub_predict(w_now, scrub_link, scrub_entry) == 0 || scrub_link != link ||
+        scrub_entry != entry)
+      break;
+  end
   coord_angle_at(link, entry, w_now, known, angle);
   flips = CoordCodeW'(1) << first;
   if (second >= 0) flips |= CoordCodeW'(1) << second;

@@ -10,11 +10,6 @@ localparam int StretchKindWriteBack = 0;
 localparam int StretchKindRead = 1;
 localparam int StretchKindWrite = 2;
 
-import "DPI-C" function int sm_coord_scrub_predict(
-  input longint w,
-  output int link,
-  output int entry
-);
 import "DPI-C" function int sm_coord_status_candidates(input longint w);
 import "DPI-C" function int unsigned sm_coord_status_candidate(input int index);
 
