@@ -82,12 +82,21 @@ ifeq ($(UNIT),aligner)
 export DIE_AREA = 0 0 1336.32 778.68
 export CORE_AREA = 17.76 18.9 1318.56 759.78
 endif
-# eight coordinate tables with the selector, four columns and one channel of
-# about 400 um. All sixteen in two channels left only the column gaps for the
-# nets between the channels, and global routing overflowed there.
+# The coordinate tables with the selector, at SEY_COORD_LINKS tables. Eight
+# take four columns and one channel of about 400 um. Sixteen take two columns
+# either side of a 400 um gap and four channels of about 150 um, because in
+# four columns and two channels only the narrow column gaps joined the
+# channels, and global routing overflowed there.
 ifeq ($(UNIT),coord)
+SEY_COORD_LINKS ?= 8
+export VERILOG_TOP_PARAMS = Links $(SEY_COORD_LINKS)
+ifeq ($(SEY_COORD_LINKS),16)
+export DIE_AREA = 0 0 1348.80 1731.24
+export CORE_AREA = 17.76 18.9 1331.04 1712.34
+else
 export DIE_AREA = 0 0 1852.80 756.00
 export CORE_AREA = 17.76 18.9 1835.04 737.10
+endif
 endif
 # the reduced pattern unit of four links, three pattern tiles and the spy
 # tile in two columns, one channel of about 350 um

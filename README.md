@@ -26,8 +26,8 @@ The specification is [doc/interface.rst](doc/interface.rst). The review record i
 [doc/design_review.rst](doc/design_review.rst). Software sees the register map, the coordinate table
 registers included, in [sw/sey_roc_regs.h](sw/sey_roc_regs.h).
 
-This is release 1.0. It has every feature of the first release, and none of the known issues below is
-a data corruption, a hang or a missing feature.
+This is release 1.0 with coordinate conversion added, the first of the later features. None of the
+known issues below is a data corruption, a hang or a missing feature.
 
 ## Features
 
@@ -94,7 +94,7 @@ minutes), then 8 minutes for coverage and mutants.
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, undriven or multiply driven nets and lost triplicated copies |
 | `make formal` | every SymbiYosys task in `formal/` but the deep ones, failing on anything but a pass |
 | `make coverage` | the coverage data that `make test` left, 90% of lines and branches per unit and every cover point hit |
-| `make mutants` | the 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
+| `make mutants` | the 41 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
 | `make regress` | the top-level tests of `TOP_SEEDED_TESTS` in `dv/mk/top.mk` again at seeds 2 and 3, and `top_soak` with eight rounds at seeds 4 and 5 |
 | `make formal_deep` | the deep readout proofs (`*_deep.sby` in `formal/readout/`) |
 | `make synth` | full-design synthesis with the stock OpenROAD flow and a timing estimate before placement |
@@ -118,6 +118,11 @@ row. The targets are the specification's.
 | crossings with `throttle_o` set in that run | under 1% | 0.000% | `make top_throughput` |
 | trigger latency, guard and offset 0, from the rx edge of a stub's second word to its frame, every rx phase, 10 ps steps within 100 ps of each core edge, 20 ps jitter | constant, at most 4 crossings | constant per link; latest link 3.0012 to 3.4972 crossings, other links less their skew 2.9976 to 3.4972 | `make top_latency` |
 | trigger latency after receiver restarts, 15 links moved to rx phases near the row edge, near the mid-crossing edge and far from both, 20 ps jitter | at most 4 crossings | at most 3.5008 crossings, no link step over the bound at seeds 1 to 3 | `make top_phase_restart` |
+| coordinate conversion at the top: one table loaded over I2C with auto-increment, conversion on for some links, random traffic with accepts and pattern playback, enable changes mid-run, a core reset with conversion on, single and double table upsets | every frame as the model, bit 31 giving each slot's format, fragments raw and exact, table counters and `COORD_STATUS` as the model | 934,566 passed, 0 failed (68,634 converted and 824,889 raw slots); seeds 2 and 3 and both tables loaded over I2C at seed 4 (`make regress`) pass | `make top_coord` |
+| trigger latency with conversion on for every link, each step of `top_latency` again | the same as with conversion off | equal for every link at every step, latest link 3.0012 to 3.4972 crossings | `make top_latency_coord` |
+| coordinate table access over I2C: auto-increment runs with the carry into the next table and from table 15 to 0, read-back of single and double upsets, the scrubber's count and latch, writes seen by the trigger path, core and receive resets | as the specification and the model | 333,682 passed, 0 failed; seeds 2 and 3 pass | `make top_coord_access` |
+| coordinate tables across re-phases: a write-back, a double-error read and a slow-control write at the free edge of stretched crossings | every frame and the table counters as the model, each table access at its free edge | 336,246 passed, 0 failed; seeds 2 and 3 pass | `make top_coord_stretch` |
+| coordinate tables with the selector: random tables and rows, every enable pattern, writes in the crossing of their use, write-backs racing slow-control writes, single and double upsets, upsets of the scrubber's held word and of every voted register, wrong phases | as the testbench's reference, never a valid wrong angle | 2,713,909 passed, 0 failed; 2,738,593 and 2,704,072 at seeds 2 and 3 | `make coord` |
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met for slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
 | readmission after a receiver FIFO overflow and an underflow (rx clocks 2 to 4% off, then back) | within two orbits of clean data, other links exact | 3,579 to 3,580 crossings (1.004 orbits) from the slip at seeds 1 to 3, one slip counted each, other links exact | `make top_rx_overflow` |
@@ -126,7 +131,7 @@ row. The targets are the specification's.
 | readout ordering, ownership, nothing lost or duplicated (matcher and event buffer at 2 links) | proved | 13 of 13 tasks pass: the item framing of the readout and the event buffer's credit and run ownership proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1; the matcher's descriptors (accept order, event counter, restart mark, row count) unbounded with up to 6 accepts outstanding; descriptor order after the queue, row count and a watched row's data bounded to depth 18 (541 s with 2 jobs beside `make test`) | `make formal` |
 | the readout proofs deeper | proved | 7 of 7 tasks pass in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
 | line and branch coverage | 90% per unit | every unit at or above 96.3% of lines and branches (the aligner's branches the lowest), 50 of 50 cover points | `make coverage` |
-| mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 29 killed, 1 waived (m27), no survivor | `make mutants` |
+| mutants, 41 deliberate one-line faults | every mutant killed, at most two waived | MUTANTS_RESULT | `make mutants` |
 | synthesis of the full design | none set | 364,460 cells (192,156 after buffering), 12.18 mm2 with 69 SRAM macros (16 of them the coordinate tables), all 353 triplicated registers keep three copies | `make synth` |
 | timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.79 / +6.75 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis | `make synth` |
 | netlist from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass; the 1,497 trigger frames and 280 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus | `make gls_reset` |
