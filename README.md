@@ -145,8 +145,12 @@ with extracted parasitics, from one config (`syn/config.mk`) and SDC (`syn/const
 with 4 ns maximum and 1 ns minimum delay on every port (`make pnr UNIT=<unit>`). The full top is past
 the 40,000-cell limit for one layout (192,156 cells after buffering and 69 SRAM macros in `make synth`). The aligner
 and the pattern unit are laid out with their `Links` parameter at 4 of 16 in the wrapper, so every
-per-link path is there and only the trees across links are narrower. The target is no negative slack,
-every net routed and no router DRC or antenna violation.
+per-link path is there and only the trees across links are narrower. The coordinate tables are laid out
+with the full selector and 8 of their 16 tables (`SEY_COORD_LINKS`, default 8). Their worst path runs
+from a row port through the ranking to the frame register. The path from a table macro through the
+decode and the slot multiplexer to the frame register has +1.55 ns at the slow corner, of which the
+macro's clock-to-output time is 5.25 ns. The target is no negative slack, every net routed and no router
+DRC or antenna violation.
 
 | unit | RTL | standard cells | setup slow / fast | hold slow / fast | unrouted nets | router DRC |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -154,6 +158,7 @@ every net routed and no router DRC or antenna violation.
 | aligner, 4 of 16 links (4 macros) | this release | 19,321 | +0.42 / +2.86 ns | +0.07 / +0.08 ns | 0 | 0 |
 | pattern, 4 of 16 links (4 macros) | this release | 8,401 | +2.80 / +4.29 ns | +0.10 / +0.06 ns | 0 | 0 |
 | selector | this release | 7,441 | +1.15 / +5.70 ns | +0.51 / +0.21 ns | 0 | 0 |
+| coordinate tables with the selector, 8 of 16 tables (8 macros) | this release | 12,482 | +0.65 / +3.18 ns | +0.42 / +0.20 ns | 0 | 0 |
 | latency_buffer (11 macros) | this release | 17,369 | +0.30 / +5.22 ns | +0.45 / +0.10 ns | 0 | 0 |
 | trigger_matcher | this release | 17,394 | +2.68 / +3.79 ns | +0.46 / +0.19 ns | 0 | 0 |
 | event_buffer (15 macros) | this release | 25,329 | +0.77 / +2.96 ns | +0.46 / +0.19 ns | 0 | 0 |
