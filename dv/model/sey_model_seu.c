@@ -4,6 +4,7 @@
 #include <string.h>
 
 #include "sey_model.h"
+#include "sey_roc_regs.h"
 
 #define DELAY_PENDING 32
 /* a delay-line word upset at crossing w is read by a row no later than this */
@@ -181,4 +182,48 @@ void sm_seu_relaxed_fragment(uint32_t evt, const uint32_t *f, int n) {
 int64_t sm_seu_relaxed_stat(int which) {
   if (which < 0 || which >= SM_RELAXED_COUNT) return -1;
   return s.relaxed_stat[which];
+}
+
+uint32_t sm_seu_register_reset(int addr) {
+  switch (addr) {
+    case SEY_REG_LINK_ENABLE:
+      return SEY_LINK_ENABLE_RESET;
+    case SEY_REG_PATTERN_ENABLE:
+      return SEY_PATTERN_ENABLE_RESET;
+    case SEY_REG_LATENCY_DEPTH:
+      return SEY_LATENCY_DEPTH_RESET;
+    case SEY_REG_WINDOW_SIZE:
+      return SEY_WINDOW_SIZE_RESET;
+    case SEY_REG_ORBIT_LENGTH:
+      return SEY_ORBIT_LENGTH_RESET;
+    case SEY_REG_GLOBAL_OFFSET:
+      return SEY_GLOBAL_OFFSET_RESET;
+    case SEY_REG_SYNC_CONTROL:
+      return SEY_SYNC_CONTROL_RESET;
+    case SEY_REG_RX_CONTROL:
+      return SEY_RX_CONTROL_RESET;
+    case SEY_REG_TRUNC_LIMIT:
+      return SEY_TRUNC_LIMIT_RESET;
+    case SEY_REG_THROTTLE:
+      return SEY_THROTTLE_RESET;
+    case SEY_REG_PATTERN_CONTROL:
+      return SEY_PATTERN_CONTROL_RESET;
+    case SEY_REG_ALIGN_TIMEOUT:
+      return SEY_ALIGN_TIMEOUT_RESET;
+    case SEY_REG_ALIGN_CONTROL:
+      return SEY_ALIGN_CONTROL_RESET;
+    case SEY_REG_IRQ_MASK:
+      return SEY_IRQ_MASK_RESET;
+    case SEY_REG_COUNTER_SELECT:
+      return SEY_COUNTER_SELECT_RESET;
+    case SEY_REG_PRBS_ENABLE:
+      return SEY_PRBS_ENABLE_RESET;
+    case SEY_REG_SPY_CONTROL:
+      return SEY_SPY_CONTROL_RESET;
+    case SEY_REG_COORD_ENABLE:
+      return SEY_COORD_ENABLE_RESET;
+    default:
+      sm_fail("model: no reset value kept for this register");
+      return 0;
+  }
 }

@@ -46,6 +46,9 @@ int sm_seu_ring_word(int64_t w, int link, int errors);
 /* a descriptor upset in one or both copies, with the errors in each copy */
 int sm_seu_descriptor(int64_t T, int errors_first, int errors_second);
 
+/* reset value of a configuration register, from the software header */
+uint32_t sm_seu_register_reset(int addr);
+
 /* two-copy upsets: fragments are checked for form and count only */
 void sm_seu_set_relaxed(int on);
 int sm_seu_relaxed(void);

@@ -81,6 +81,7 @@ package tb_seu_pkg;
     input int errors_first,
     input int errors_second
   );
+  import "DPI-C" function int unsigned sm_seu_register_reset(input int addr);
   import "DPI-C" function void sm_seu_set_relaxed(input int on);
   import "DPI-C" function longint sm_seu_relaxed_stat(input int which);
 

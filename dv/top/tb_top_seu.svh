@@ -808,6 +808,10 @@ task automatic test_seu();
     check(tb_seu_pkg::upsets[i] > 0, $sformatf("register %s upset", tb_seu_pkg::paths[i]));
   $display("[tb] %0d triplicated registers, %0d single-copy upsets (%0d core side, %0d rx side)",
            tb_seu_pkg::paths.size(), seu_tmr_core + seu_tmr_rx, seu_tmr_core, seu_tmr_rx);
+  foreach (tb_seu_pkg::paths[i])
+  if (seu_coord_register(tb_seu_pkg::paths[i]) ||
+      seu_path_has(tb_seu_pkg::paths[i], "u_coord_timing."))
+    $display("[tb] %s: %0d single-copy upsets", tb_seu_pkg::paths[i], tb_seu_pkg::upsets[i]);
   seu_check_counters();
   coord_expect_registers("at the end of the campaign", 1'b0);
   coord_report();
@@ -841,8 +845,93 @@ function automatic bit seu_regfile_register(input string path);
   return seu_path_has(path, "u_regfile");
 endfunction
 
-// Receiver, fast-command, latency-buffer and register-file checkers assert the undisturbed behaviour of the state that these upsets
-// change, so each is held off for a window after such an upset and the outcome is checked instead.
+// the voted state of the coordinate tables, of their access port and COORD_ENABLE
+function automatic bit seu_coord_register(input string path);
+  return seu_path_has(path, "u_coord_lut.") || seu_path_has(path, "u_coord_port.") ||
+      seu_path_has(path, "u_regfile.u_coord_enable.");
+endfunction
+
+// configuration registers of the register file by voter name, with their addresses
+string seu_config_voters[] = '{
+    "u_regfile.u_link_enable.",
+    "u_regfile.u_pattern_enable.",
+    "u_regfile.u_sync_control.",
+    "u_regfile.u_order_slip.",
+    "u_regfile.u_trunc_limit.",
+    "u_regfile.u_throttle_high.",
+    "u_regfile.u_throttle_low.",
+    "u_regfile.u_pattern_control.",
+    "u_regfile.u_align_timeout.",
+    "u_regfile.u_guard.",
+    "u_regfile.u_prbs_enable.",
+    "u_regfile.u_coord_enable.",
+    "u_regfile.u_spy_control.",
+    "u_regfile.u_irq_mask.",
+    "u_regfile.u_counter_select.",
+    "u_regfile.u_shadow.u_depth_",
+    "u_regfile.u_shadow.u_window_",
+    "u_regfile.u_shadow.u_orbit_",
+    "u_regfile.u_shadow.u_offset_"
+};
+logic [RegAddrW-1:0] seu_config_addresses[] = '{
+    RegLinkEnable,
+    RegPatternEnable,
+    RegSyncControl,
+    RegRxControl,
+    RegTruncLimit,
+    RegThrottle,
+    RegThrottle,
+    RegPatternControl,
+    RegAlignTimeout,
+    RegAlignControl,
+    RegPrbsEnable,
+    RegCoordEnable,
+    RegSpyControl,
+    RegIrqMask,
+    RegCounterSelect,
+    RegLatencyDepth,
+    RegWindowSize,
+    RegOrbitLength,
+    RegGlobalOffset
+};
+
+// the configuration register that a voter holds, -1 for any other voter; active is set for the
+// applied copy of a shadowed register
+function automatic int seu_config_address(input string path, output bit active);
+  active = seu_path_has(path, "_active.");
+  foreach (seu_config_voters[i])
+  if (seu_path_has(path, seu_config_voters[i])) return int'(seu_config_addresses[i]);
+  return -1;
+endfunction
+
+// The test writes no configuration register after the bring-up, so the value in force is the reset
+// value. An active shadow value is restored only by an apply, so a Resync follows the write, with the
+// accepts held off until it has applied because an open window defers the apply.
+task automatic seu_restore_config(input int address, input bit active);
+  logic [31:0] v;
+  longint resync;
+  int saved_ppm;
+  saved_ppm = accept_ppm;
+  if (active) accept_ppm = 0;
+  wr(RegAddrW'(address), sm_seu_register_reset(address));
+  if (active) begin
+    wait_x(MatchOffsetK + sm_active(ActWindow) + 4);
+    resync = w_now + 4;
+    at(resync, 0, CmdResyncCode);
+    wait_until(resync + 20);
+    rd(RegShadowStatus, v);
+    check(v[1:0] == 2'b01, $sformatf(
+          "SHADOW_STATUS %0b after the Resync that restores register %02x, expected applied",
+          v[1:0],
+          address
+          ));
+  end
+  accept_ppm = saved_ppm;
+endtask
+
+// Receiver, fast-command, latency-buffer, register-file and coordinate checkers assert the
+// undisturbed behaviour of the state that these upsets change, so each is held off for a window
+// after such an upset and the outcome is checked instead.
 // The scope list of $assertoff and $asserton is ignored by Verilator 5.052, which switches every
 // assertion, so the closed scopes are switched on first and the open ones off after. Every assertion
 // is then off while any window is open.
@@ -850,11 +939,15 @@ localparam int SeuQuietCrossings = 64;
 localparam int SeuFastCmdLink = -1;
 localparam int SeuLatencyLink = -2;
 localparam int SeuRegfileLink = -3;
+localparam int SeuCoordLink = -4;
+// the table and port voters and COORD_ENABLE
+localparam int SeuCoordVoters = 6;
 
 int seu_quiet_link[NumLinks];
 int seu_quiet_fast_cmd = 0;
 int seu_quiet_latency = 0;
 int seu_quiet_regfile = 0;
+int seu_quiet_coord = 0;
 event seu_quiet_on;
 event seu_quiet_off;
 
@@ -886,6 +979,17 @@ always @(seu_quiet_off)
   if (seu_quiet_regfile > 0)
     $assertoff(0, u_dut.u_slow_control.u_regfile.u_regfile_chk);
 
+always @(seu_quiet_on)
+  if (seu_quiet_coord == 0) begin
+    $asserton(0, u_dut.u_coord_lut.u_coord_lut_chk);
+    $asserton(0, u_dut.u_slow_control.u_coord_port.u_coord_port_chk);
+  end
+always @(seu_quiet_off)
+  if (seu_quiet_coord > 0) begin
+    $assertoff(0, u_dut.u_coord_lut.u_coord_lut_chk);
+    $assertoff(0, u_dut.u_slow_control.u_coord_port.u_coord_port_chk);
+  end
+
 task automatic seu_quiet_apply();
   ->seu_quiet_on;
   #1;
@@ -894,12 +998,13 @@ task automatic seu_quiet_apply();
 endtask
 
 // opens the window of a link receiver, of the fast-command decoder (SeuFastCmdLink), of the
-// latency buffer (SeuLatencyLink) or of the register file (SeuRegfileLink) before the upset, and
-// closes it the given crossings later
+// latency buffer (SeuLatencyLink), of the register file (SeuRegfileLink) or of the coordinate
+// tables and their port (SeuCoordLink) before the upset, and closes it the given crossings later
 task automatic seu_quiet_open(input int link, input int crossings);
   if (link == SeuFastCmdLink) seu_quiet_fast_cmd++;
   else if (link == SeuLatencyLink) seu_quiet_latency++;
   else if (link == SeuRegfileLink) seu_quiet_regfile++;
+  else if (link == SeuCoordLink) seu_quiet_coord++;
   else seu_quiet_link[link]++;
   seu_quiet_apply();
   fork
@@ -908,6 +1013,7 @@ task automatic seu_quiet_open(input int link, input int crossings);
       if (link == SeuFastCmdLink) seu_quiet_fast_cmd--;
       else if (link == SeuLatencyLink) seu_quiet_latency--;
       else if (link == SeuRegfileLink) seu_quiet_regfile--;
+      else if (link == SeuCoordLink) seu_quiet_coord--;
       else seu_quiet_link[link]--;
       seu_quiet_apply();
     end
@@ -919,8 +1025,12 @@ endtask
 task automatic test_seu_double_copy();
   int eligible[$];
   int fast_cmd_eligible[$];
-  int picks, copies, spacing, id, link, fast_cmd_upsets;
-  longint edge_ps, last_receiver;
+  int coord_eligible[$];
+  int coord_upsets, coord_link, coord_entry;
+  logic [AngleW-1:0] coord_angle;
+  int picks, copies, spacing, id, link, fast_cmd_upsets, index, address, resyncs;
+  bit active;
+  longint edge_ps, last_receiver, last_restore;
   longint receiver_upset[NumLinks];
   logic [31:0] d[];
   bit ok;
@@ -942,14 +1052,29 @@ task automatic test_seu_double_copy();
   picks = 40;
   spacing = 400;
   fast_cmd_upsets = 0;
+  coord_upsets = 0;
+  resyncs = 0;
   last_receiver = -1;
+  last_restore = -1;
   for (int n = 0; n < NumLinks; n++) receiver_upset[n] = -1;
   foreach (eligible[i])
     if (seu_fast_cmd_register(tb_seu_pkg::paths[eligible[i]]))
       fast_cmd_eligible.push_back(eligible[i]);
-  for (int i = 0; i < picks && eligible.size() > 0; i++) begin
-    id = eligible[xorshift(seu_rng)%eligible.size()];
-    // the last pick is a fast-command register, so that the outcome of such an upset is always seen
+  foreach (eligible[i])
+    if (seu_coord_register(tb_seu_pkg::paths[eligible[i]])) coord_eligible.push_back(eligible[i]);
+  check(coord_eligible.size() == SeuCoordVoters, $sformatf(
+        "%0d voters of the coordinate tables, their port and COORD_ENABLE, expected %0d",
+        coord_eligible.size(),
+        SeuCoordVoters
+        ));
+
+  // The coordinate voters follow the random picks, each once, so that the draw of the random
+  // picks stays the same.
+  for (int i = 0; i < picks + coord_eligible.size() && eligible.size() > 0; i++) begin
+    if (i < picks) id = eligible[xorshift(seu_rng)%eligible.size()];
+    else id = coord_eligible[i-picks];
+    // the last random pick is a fast-command register, so that the outcome of such an upset is
+    // always seen
     if (i == picks - 1 && fast_cmd_eligible.size() > 0)
       id = fast_cmd_eligible[xorshift(seu_rng)%fast_cmd_eligible.size()];
     copies = 3 << (xorshift(seu_rng) % 2);
@@ -969,11 +1094,38 @@ task automatic test_seu_double_copy();
       // an active shadow value changed without an apply, which the register-file checker forbids
       seu_quiet_open(SeuRegfileLink, SeuQuietCrossings);
     end
-    tb_seu_pkg::upset(id, copies, int'(xorshift(seu_rng) % tb_seu_pkg::widths[id]), edge_ps);
-    $display("[tb] crossing %0d: copies %03b of %s upset", w_now, copies[2:0],
+    if (seu_coord_register(tb_seu_pkg::paths[id])) begin
+      seu_quiet_open(SeuCoordLink, SeuQuietCrossings);
+      coord_upsets++;
+    end
+    index = int'(xorshift(seu_rng) % tb_seu_pkg::widths[id]);
+    tb_seu_pkg::upset(id, copies, index, edge_ps);
+    $display("[tb] crossing %0d: copies %03b of bit %0d of %s upset", w_now, copies[2:0], index,
              tb_seu_pkg::paths[id]);
-    wait_x(spacing + int'(xorshift(seu_rng) % spacing));
+
+    // The upset value stays in force until software writes the register again, which is done
+    // here after the spacing. A wrong orbit length would otherwise keep every link out of range.
+    address = seu_config_address(tb_seu_pkg::paths[id], active);
+    wait_x(spacing);
+    if (address >= 0) begin
+      seu_restore_config(address, active);
+      if (active) resyncs++;
+      last_restore = w_now;
+      $display("[tb] crossing %0d: register %02x written back%s", w_now, address,
+               active ? " and applied by a Resync" : "");
+    end
+    wait_x(int'(xorshift(seu_rng) % spacing));
   end
+  $display("[tb] %0d two-copy upsets of coordinate voters", coord_upsets);
+
+  // COORD_ADDR written again, then one entry written and read back through the port
+  coord_link = int'(xorshift(seu_rng) % NumLinks);
+  coord_entry = int'(xorshift(seu_rng) % CoordDepth);
+  coord_angle = coord_random_angle(seu_rng);
+  coord_set_addr(coord_link, coord_entry, 1'b0);
+  coord_write(coord_angle);
+  coord_readback(coord_link, coord_entry, coord_angle, 1'b0,
+                 "after the two-copy upsets of the coordinate voters");
   accept_ppm = 0;
 
   // a decoder upset can lose or add the accept of its crossing, and an event-counter upset moves the
@@ -991,17 +1143,20 @@ task automatic test_seu_double_copy();
       sm_seu_relaxed_stat(RelaxedFragments), sm_seu_relaxed_stat(RelaxedEvtJumps),
       sm_seu_relaxed_stat(RelaxedDescriptor), sm_seu_relaxed_stat(RelaxedLost));
   check(sm_seu_relaxed_stat(RelaxedFragments) > 0, "fragments after the first upset");
-  check(sm_seu_relaxed_stat(RelaxedEvtJumps) <= fast_cmd_upsets, $sformatf(
-        "%0d event-number jumps after %0d fast-command upsets",
+  check(sm_seu_relaxed_stat(RelaxedEvtJumps) <= fast_cmd_upsets + resyncs, $sformatf(
+        "%0d event-number jumps after %0d fast-command upsets and %0d Resyncs",
         sm_seu_relaxed_stat(
             RelaxedEvtJumps
         ),
-        fast_cmd_upsets
+        fast_cmd_upsets,
+        resyncs
         ));
 
-  // a receiver upset restarts at most its link, which the normal search readmits
+  // a receiver upset restarts at most its link, which the normal search readmits, and a restored
+  // orbit length or offset is followed by a realign-all that admits every link
   if (last_receiver >= 0) begin
-    wait_until(last_receiver + 2 * sm_active(ActOrbit) + 1000);
+    wait_until((last_receiver > last_restore ? last_receiver : last_restore) +
+               2 * sm_active(ActOrbit) + 1000);
     u_i2c.reg_read(RegLinkStatusBase, NumLinks, d, ok, cap);
     check(ok, "I2C burst read of LINK_STATUS");
     for (int n = 0; n < NumLinks; n++)
