@@ -845,6 +845,11 @@ function automatic bit seu_regfile_register(input string path);
   return seu_path_has(path, "u_regfile");
 endfunction
 
+// the link whose PRBS checker holds the register, -1 for any other register
+function automatic int seu_prbs_link(input string path);
+  return seu_path_has(path, "u_pattern.gen_prbs[") ? seu_path_index(path, "gen_prbs") : -1;
+endfunction
+
 // the voted state of the coordinate tables, of their access port and COORD_ENABLE
 function automatic bit seu_coord_register(input string path);
   return seu_path_has(path, "u_coord_lut.") || seu_path_has(path, "u_coord_port.") ||
@@ -929,7 +934,7 @@ task automatic seu_restore_config(input int address, input bit active);
   accept_ppm = saved_ppm;
 endtask
 
-// Receiver, fast-command, latency-buffer, register-file and coordinate checkers assert the
+// Receiver, fast-command, latency-buffer, register-file, coordinate and PRBS checkers assert the
 // undisturbed behaviour of the state that these upsets change, so each is held off for a window
 // after such an upset and the outcome is checked instead.
 // The scope list of $assertoff and $asserton is ignored by Verilator 5.052, which switches every
@@ -940,10 +945,13 @@ localparam int SeuFastCmdLink = -1;
 localparam int SeuLatencyLink = -2;
 localparam int SeuRegfileLink = -3;
 localparam int SeuCoordLink = -4;
+// the PRBS checker of link n is SeuPrbsLink - n
+localparam int SeuPrbsLink = -16;
 // the table and port voters and COORD_ENABLE
 localparam int SeuCoordVoters = 6;
 
 int seu_quiet_link[NumLinks];
+int seu_quiet_prbs[NumLinks];
 int seu_quiet_fast_cmd = 0;
 int seu_quiet_latency = 0;
 int seu_quiet_regfile = 0;
@@ -958,6 +966,12 @@ for (genvar n = 0; n < NumLinks; n++) begin : g_seu_quiet
   always @(seu_quiet_off)
     if (seu_quiet_link[n] > 0)
       $assertoff(0, u_dut.g_link[n].u_link_rx.u_link_rx_chk);
+  always @(seu_quiet_on)
+    if (seu_quiet_prbs[n] == 0)
+      $asserton(0, u_dut.u_pattern.gen_prbs[n].u_check.u_prbs_check_chk);
+  always @(seu_quiet_off)
+    if (seu_quiet_prbs[n] > 0)
+      $assertoff(0, u_dut.u_pattern.gen_prbs[n].u_check.u_prbs_check_chk);
 end
 
 always @(seu_quiet_on) if (seu_quiet_fast_cmd == 0) $asserton(0, u_dut.u_fast_cmd.u_fast_cmd_chk);
@@ -998,13 +1012,15 @@ task automatic seu_quiet_apply();
 endtask
 
 // opens the window of a link receiver, of the fast-command decoder (SeuFastCmdLink), of the
-// latency buffer (SeuLatencyLink), of the register file (SeuRegfileLink) or of the coordinate
-// tables and their port (SeuCoordLink) before the upset, and closes it the given crossings later
+// latency buffer (SeuLatencyLink), of the register file (SeuRegfileLink), of the coordinate
+// tables and their port (SeuCoordLink) or of the PRBS checker of a link (SeuPrbsLink - link) before
+// the upset, and closes it the given crossings later
 task automatic seu_quiet_open(input int link, input int crossings);
   if (link == SeuFastCmdLink) seu_quiet_fast_cmd++;
   else if (link == SeuLatencyLink) seu_quiet_latency++;
   else if (link == SeuRegfileLink) seu_quiet_regfile++;
   else if (link == SeuCoordLink) seu_quiet_coord++;
+  else if (link <= SeuPrbsLink) seu_quiet_prbs[SeuPrbsLink-link]++;
   else seu_quiet_link[link]++;
   seu_quiet_apply();
   fork
@@ -1014,6 +1030,7 @@ task automatic seu_quiet_open(input int link, input int crossings);
       else if (link == SeuLatencyLink) seu_quiet_latency--;
       else if (link == SeuRegfileLink) seu_quiet_regfile--;
       else if (link == SeuCoordLink) seu_quiet_coord--;
+      else if (link <= SeuPrbsLink) seu_quiet_prbs[SeuPrbsLink-link]--;
       else seu_quiet_link[link]--;
       seu_quiet_apply();
     end
@@ -1098,6 +1115,9 @@ task automatic test_seu_double_copy();
       seu_quiet_open(SeuCoordLink, SeuQuietCrossings);
       coord_upsets++;
     end
+    // lock set or dropped with no capture, which the PRBS checker's own checker forbids
+    if (seu_prbs_link(tb_seu_pkg::paths[id]) >= 0)
+      seu_quiet_open(SeuPrbsLink - seu_prbs_link(tb_seu_pkg::paths[id]), SeuQuietCrossings);
     index = int'(xorshift(seu_rng) % tb_seu_pkg::widths[id]);
     tb_seu_pkg::upset(id, copies, index, edge_ps);
     $display("[tb] crossing %0d: copies %03b of bit %0d of %s upset", w_now, copies[2:0], index,
@@ -1111,8 +1131,10 @@ task automatic test_seu_double_copy();
       seu_restore_config(address, active);
       if (active) resyncs++;
       last_restore = w_now;
-      $display("[tb] crossing %0d: register %02x written back%s", w_now, address,
-               active ? " and applied by a Resync" : "");
+      if (active)
+        $display("[tb] crossing %0d: register %02x written back and applied by a Resync", w_now,
+                 address);
+      else $display("[tb] crossing %0d: register %02x written back", w_now, address);
     end
     wait_x(int'(xorshift(seu_rng) % spacing));
   end
