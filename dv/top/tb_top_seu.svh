@@ -1047,6 +1047,7 @@ task automatic test_seu_double_copy();
   logic [AngleW-1:0] coord_angle;
   int picks, copies, spacing, id, link, fast_cmd_upsets, index, address, resyncs;
   bit active;
+  bit counter_reset;
   longint edge_ps, last_receiver, last_restore;
   longint receiver_upset[NumLinks];
   logic [31:0] d[];
@@ -1070,6 +1071,7 @@ task automatic test_seu_double_copy();
   spacing = 400;
   fast_cmd_upsets = 0;
   coord_upsets = 0;
+  counter_reset = 1'b0;
   resyncs = 0;
   last_receiver = -1;
   last_restore = -1;
@@ -1102,7 +1104,10 @@ task automatic test_seu_double_copy();
       receiver_upset[link] = w_now;
       last_receiver = w_now;
     end else if (seu_fast_cmd_register(tb_seu_pkg::paths[id])) begin
-      seu_quiet_open(SeuFastCmdLink, SeuQuietCrossings);
+      // the crossing counter goes on from the upset value until a counter reset, which is sent
+      // inside a longer window because the decoder checker keeps its own count
+      counter_reset = seu_path_has(tb_seu_pkg::paths[id], "u_fast_cmd.u_bx.");
+      seu_quiet_open(SeuFastCmdLink, (counter_reset ? 2 : 1) * SeuQuietCrossings);
       fast_cmd_upsets++;
     end else if (seu_latency_register(tb_seu_pkg::paths[id])) begin
       // rows of other crossings or a wrong stale marking for up to D crossings, restored after
@@ -1122,6 +1127,11 @@ task automatic test_seu_double_copy();
     tb_seu_pkg::upset(id, copies, index, edge_ps);
     $display("[tb] crossing %0d: copies %03b of bit %0d of %s upset", w_now, copies[2:0], index,
              tb_seu_pkg::paths[id]);
+    if (counter_reset) begin
+      at(w_now + SeuQuietCrossings, 0, CmdBcrCode);
+      $display("[tb] crossing-counter reset in crossing %0d", w_now + SeuQuietCrossings);
+      counter_reset = 1'b0;
+    end
 
     // The upset value stays in force until software writes the register again, which is done
     // here after the spacing. A wrong orbit length would otherwise keep every link out of range.
