@@ -945,6 +945,7 @@ localparam int SeuFastCmdLink = -1;
 localparam int SeuLatencyLink = -2;
 localparam int SeuRegfileLink = -3;
 localparam int SeuCoordLink = -4;
+localparam int SeuOtherLink = -5;
 // the PRBS checker of link n is SeuPrbsLink - n
 localparam int SeuPrbsLink = -16;
 // the table and port voters and COORD_ENABLE
@@ -956,6 +957,7 @@ int seu_quiet_fast_cmd = 0;
 int seu_quiet_latency = 0;
 int seu_quiet_regfile = 0;
 int seu_quiet_coord = 0;
+int seu_quiet_other = 0;
 event seu_quiet_on;
 event seu_quiet_off;
 
@@ -1004,6 +1006,9 @@ always @(seu_quiet_off)
     $assertoff(0, u_dut.u_slow_control.u_coord_port.u_coord_port_chk);
   end
 
+always @(seu_quiet_on) if (seu_quiet_other == 0) $asserton(0, u_dut);
+always @(seu_quiet_off) if (seu_quiet_other > 0) $assertoff(0, u_dut);
+
 task automatic seu_quiet_apply();
   ->seu_quiet_on;
   #1;
@@ -1013,13 +1018,14 @@ endtask
 
 // opens the window of a link receiver, of the fast-command decoder (SeuFastCmdLink), of the
 // latency buffer (SeuLatencyLink), of the register file (SeuRegfileLink), of the coordinate
-// tables and their port (SeuCoordLink) or of the PRBS checker of a link (SeuPrbsLink - link) before
-// the upset, and closes it the given crossings later
+// tables and their port (SeuCoordLink), of the PRBS checker of a link (SeuPrbsLink - link) or of
+// the whole design (SeuOtherLink) before the upset, and closes it the given crossings later
 task automatic seu_quiet_open(input int link, input int crossings);
   if (link == SeuFastCmdLink) seu_quiet_fast_cmd++;
   else if (link == SeuLatencyLink) seu_quiet_latency++;
   else if (link == SeuRegfileLink) seu_quiet_regfile++;
   else if (link == SeuCoordLink) seu_quiet_coord++;
+  else if (link == SeuOtherLink) seu_quiet_other++;
   else if (link <= SeuPrbsLink) seu_quiet_prbs[SeuPrbsLink-link]++;
   else seu_quiet_link[link]++;
   seu_quiet_apply();
@@ -1030,6 +1036,7 @@ task automatic seu_quiet_open(input int link, input int crossings);
       else if (link == SeuLatencyLink) seu_quiet_latency--;
       else if (link == SeuRegfileLink) seu_quiet_regfile--;
       else if (link == SeuCoordLink) seu_quiet_coord--;
+      else if (link == SeuOtherLink) seu_quiet_other--;
       else if (link <= SeuPrbsLink) seu_quiet_prbs[SeuPrbsLink-link]--;
       else seu_quiet_link[link]--;
       seu_quiet_apply();
@@ -1123,6 +1130,16 @@ task automatic test_seu_double_copy();
     // lock set or dropped with no capture, which the PRBS checker's own checker forbids
     if (seu_prbs_link(tb_seu_pkg::paths[id]) >= 0)
       seu_quiet_open(SeuPrbsLink - seu_prbs_link(tb_seu_pkg::paths[id]), SeuQuietCrossings);
+
+    // The checker of any other unit also asserts transitions of its own logic that the upset value
+    // bypasses (a spy read acknowledged with no request, for example), so every checker of the
+    // design is held off for the window.
+    if (seu_receiver_link(tb_seu_pkg::paths[id]) < 0 &&
+        !seu_fast_cmd_register(tb_seu_pkg::paths[id]) &&
+        !seu_latency_register(tb_seu_pkg::paths[id]) &&
+        !seu_regfile_register(tb_seu_pkg::paths[id]) &&
+        !seu_coord_register(tb_seu_pkg::paths[id]) && seu_prbs_link(tb_seu_pkg::paths[id]) < 0)
+      seu_quiet_open(SeuOtherLink, SeuQuietCrossings);
     index = int'(xorshift(seu_rng) % tb_seu_pkg::widths[id]);
     tb_seu_pkg::upset(id, copies, index, edge_ps);
     $display("[tb] crossing %0d: copies %03b of bit %0d of %s upset", w_now, copies[2:0], index,
