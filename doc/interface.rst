@@ -1231,7 +1231,7 @@ edge, and nothing but the one SEU count reveals it. The outcome depends on the s
      - as a write of the upset value, seen by the units from the next cycle instead of at a crossing
        boundary. An active shadow value acts as an applied shadow change, so a new offset or orbit marks
        a discontinuity and a new orbit starts a realign-all.
-     - a write, a core reset
+     - a write, a core reset. An active shadow value needs the write and the apply of a Resync.
    * - register-file staging and command pulses
      - one register write lost, added or changed, or one command bit acting once
      - nothing needed
@@ -1256,6 +1256,10 @@ edge, and nothing but the one SEU count reveals it. The outcome depends on the s
        one crossing-counter or event-counter reset, or one Resync can be lost or added. Later crossings
        decode normally, and every accept decoded yields exactly one fragment, in order.
      - nothing needed
+   * - fast-command shadow apply state (a Resync waiting for a quiet crossing, an apply held over a
+       stretched crossing)
+     - the staged shadow values applied once without a Resync, as an added Resync, or one apply lost
+     - a Resync
    * - crossing counter, event counter
      - the counter goes on from the upset value. The first fragment after an event counter change has
        the event-mismatch flag.
@@ -1274,6 +1278,13 @@ edge, and nothing but the one SEU count reveals it. The outcome depends on the s
    * - pattern playback
      - playback starts, stops or jumps to another address
      - the next command
+   * - PRBS checker lock state
+     - the checker of that link locks or unlocks once, with its lock-loss or errored-pair count off by
+       one
+     - automatic, the checker relocks on the next PRBS words
+   * - spy capture and read state
+     - one capture started, stopped or read at another address, or one ``SPY_DATA`` read wrong
+     - the next arm or spy address write
    * - coordinate scrubber position, state and pending write-back
      - entries read out of order or skipped for one pass, one table error counted wrongly, or one
        write-back lost or made into another entry, which then holds the angle of the entry read, or the
