@@ -182,7 +182,7 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The gate-level runs use the stock cell models in Icarus and the cells' Liberty functions in Verilator, with no timing annotation.
 - An unchanged link whose receive clock edge lies within a few ps of the jitter limit at the row edge can still move by one row at a restart, because the pointer samples cannot tell it from a moved link (specification, Link receiver); with the guard at 0 the latest link then stays masked until a realign-all.
 - Two-copy upsets of readout control state and of the strobe copies can lose, duplicate or merge fragments or stop the readout until a core reset, as the specification states, and are not tested.
-- `top_seu_double_copy` holds every assertion of the design off for its upset windows, because Verilator 5.052 ignores the scope given to `$assertoff`, and the model then checks fragment form, CRC, count and order only.
+- `top_seu_double_copy` holds every assertion of the design off for its upset windows, because Verilator 5.052 ignores the scope given to `$assertoff`, and the model then checks fragment form, CRC, count and order only. After a two-copy upset of a configuration register it writes the register back (with a Resync for an active shadow value), and after one of the crossing counter it sends a crossing-counter reset, as the specification's restore column says, so it checks recovery and not the wrong behaviour in between. Its two-copy upsets of the coordinate voters run with the tables neither filled nor enabled, so they check only that readout and the access port go on working.
 - End-to-end order at the builder port is proved unbounded only in two parts (the matcher writes in accept order, the queue delivers what was written); as a whole it is bounded to depth 18, and the data of a watched row is bounded.
 - The matcher's descriptor proof allows at most 6 accepts outstanding (14 in `make formal_deep`), and the general bounded proofs with 4 credits stop at depth 21 (23 without upsets), short of the drain of four windows at step 32 that only the steered proof reaches.
 - The unbounded event buffer proof leaves every macro read free, and its drain and offer bounds stay bounded, because they are not inductive without a measure of the ring's remaining work.
