@@ -86,7 +86,7 @@ endif
 # take four columns and one channel of about 400 um. Sixteen take two columns
 # either side of a 400 um gap and four channels of about 150 um, because in
 # four columns and two channels only the narrow column gaps joined the
-# channels, and global routing overflowed there.
+# channels. Global routing still overflows with sixteen (see the README).
 ifeq ($(UNIT),coord)
 SEY_COORD_LINKS ?= 8
 export VERILOG_TOP_PARAMS = Links $(SEY_COORD_LINKS)
