@@ -1352,6 +1352,8 @@ stops the block.
    * - code word held by the coordinate scrubber for a write-back
      - the entry written back with a single or double error, which a later scrubber read corrects, or
        counts and replaces with the reserved angle
+   * - angle of a ``COORD_DATA`` write, held by the access port until the free edge that writes it
+     - that entry written with a valid wrong angle, until software writes it again
    * - uncorrectable event register of the coordinate scrubber
      - monitor event 35 and alarm bit 2 raised or missed once, and the last entry read latched in
        ``COORD_STATUS`` or not latched
