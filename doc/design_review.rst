@@ -279,7 +279,8 @@ of each selected stub into a global angle.
        is counted once. It latches the table and entry of the first uncorrectable entry in
        ``COORD_STATUS`` and overwrites that entry with the reserved angle.
      - ``top_coord`` (single and double upsets in enabled and disabled tables, the counters and the
-       latched entry against the model); ``coord``
+       latched entry against the model); ``top_coord_access`` (read-backs of upset entries count
+       nothing, one count and one latch for each upset found by the scrubber); ``coord``
    * - DR-20
      - After a core reset or a change of ``COORD_ENABLE`` the trigger received raw slots where it
        expected converted ones, or the reverse, and nothing in a slot told them apart.
