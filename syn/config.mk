@@ -9,6 +9,7 @@ export VERILOG_FILES = $(addprefix $(SEY_ROOT)/,$(SEY_SOURCES))
 else
 # a wrapper may hold more than one unit
 SEY_UNITS_control = slow_control monitor
+SEY_UNITS_coord = coord selector
 SEY_UNIT_LIST = $(foreach unit,$(or $(SEY_UNITS_$(UNIT)),$(UNIT)), \
   $(firstword $(wildcard $(SEY_ROOT)/rtl/$(unit)/$(unit).f $(SEY_ROOT)/rtl/readout/$(unit)/$(unit).f)))
 # the configuration reaches every wrapper as one packed port, and the
@@ -30,7 +31,7 @@ export ABC_CLOCK_PERIOD_IN_PS = 12500
 
 # SRAM macros, blackboxed in synthesis from their Liberty views
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SRAM_MACROS = RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_256x48_c2_bm_bist \
+SRAM_MACROS = RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_256x32_c2_bm_bist RM_IHPSG13_1P_256x48_c2_bm_bist \
   RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist
 export ADDITIONAL_LEFS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
 export ADDITIONAL_GDS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
@@ -45,7 +46,7 @@ export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
 # units whose macros are placed by hand (below)
-SEY_MACRO_UNITS = latency_buffer event_buffer aligner pattern
+SEY_MACRO_UNITS = latency_buffer event_buffer aligner pattern coord
 
 # the control wrapper brings every link, aligner and monitor counter out to a
 # port (about 3,600 pins), so its die is sized by the pins at two tracks
@@ -80,6 +81,22 @@ endif
 ifeq ($(UNIT),aligner)
 export DIE_AREA = 0 0 1336.32 778.68
 export CORE_AREA = 17.76 18.9 1318.56 759.78
+endif
+# The coordinate tables with the selector, at SEY_COORD_LINKS tables. Eight
+# take four columns and one channel of about 400 um. Sixteen take two columns
+# either side of a 400 um gap and four channels of about 150 um, because in
+# four columns and two channels only the narrow column gaps joined the
+# channels. Global routing still overflows with sixteen (see the README).
+ifeq ($(UNIT),coord)
+SEY_COORD_LINKS ?= 8
+export VERILOG_TOP_PARAMS = Links $(SEY_COORD_LINKS)
+ifeq ($(SEY_COORD_LINKS),16)
+export DIE_AREA = 0 0 1348.80 1731.24
+export CORE_AREA = 17.76 18.9 1331.04 1712.34
+else
+export DIE_AREA = 0 0 1852.80 756.00
+export CORE_AREA = 17.76 18.9 1835.04 737.10
+endif
 endif
 # the reduced pattern unit of four links, three pattern tiles and the spy
 # tile in two columns, one channel of about 350 um

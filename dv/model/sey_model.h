@@ -154,6 +154,66 @@ enum {
   SM_ACT_REF_GUARD
 };
 
+/* coordinate conversion tables */
+#define SM_COORD_ENTRIES 256
+#define SM_ANGLE_BITS 12
+#define SM_ANGLE_RESERVED 0xFFFu
+/* code word of an entry as the testbench flips it: angle in bits 11:0, check bits in 17:12 */
+#define SM_COORD_WORD_MASK 0x3FFFFu
+
+/* The scrubber is followed read by read from a core reset, at most up to the crossing before the last
+   one reported, so the stimulus of crossing w must be given before crossing w + 1 is reported. Stimulus
+   given later, or a COORD_DATA read with auto-increment while a table is enabled, leaves only bounds
+   and candidates until the next core reset. */
+
+/* an entry written and the enable changed, each taking effect in crossing w; a COORD_DATA write given
+   through sm_reg_write also takes the free edge of w from the scrubber */
+void sm_coord_write(int link, int entry, uint32_t angle, int64_t w);
+void sm_coord_enable(uint32_t mask, int64_t w);
+/* COORD_DATA and COORD_ADDR bit 30 of a read made in crossing w; returns 1 when exact, 2 when the
+   scrubber may or may not have rewritten a double error by then (both values given), 0 when the
+   entry is not known */
+int sm_coord_read(int link, int entry, int64_t w, uint32_t *data, int *double_error, uint32_t *data_alt,
+                  int *double_alt);
+/* a read compared with the model; returns the number of failed checks */
+int sm_coord_check_read(int link, int entry, int64_t w, uint32_t data, int double_error);
+
+/* bits flipped in the stored code word, seen by every read from crossing w on */
+void sm_coord_upset(int link, int entry, uint32_t flips, int64_t w);
+
+/* the path: angle of row w, and the slot stub of a link word of row w with the bits the model knows */
+int sm_coord_angle(int64_t w, int link, int entry, uint32_t *angle);
+uint32_t sm_coord_slot_stub(int64_t w, int link, uint32_t stub, uint32_t *known);
+uint32_t sm_coord_enabled(int64_t w);
+
+/* scrubber: counters 194 and 195 since their last clear and COORD_STATUS, exact while the scrubber is
+   followed, else bounds and candidates */
+void sm_coord_counters_clear(int64_t w);
+void sm_coord_status_clear(int64_t w);
+int64_t sm_coord_scrub_bound(int64_t w_from, int64_t w_to);
+/* the entry the scrubber reads at the free edge of crossing w, predicted from the stimulus known now;
+   returns 0 when that edge makes no scrubber read or the scrubber is not followed */
+int sm_coord_scrub_predict(int64_t w, int *link, int *entry);
+void sm_coord_counts(int64_t w, int *corrected_min, int *corrected_max, int *uncorrectable_min,
+                     int *uncorrectable_max);
+int sm_coord_status_candidates(int64_t w);
+uint32_t sm_coord_status_candidate(int index);
+/* counters and COORD_STATUS read in crossing w; returns the number of failed checks */
+int sm_coord_check(int64_t w, uint32_t corrected, uint32_t uncorrectable, uint32_t status);
+
+/* register path: sm_reg_write passes COORD_ENABLE, COORD_ADDR, COORD_DATA, the COORD_STATUS clear
+   and the counter clears to the calls above, so a testbench that reports every register write adds
+   only the COORD_DATA reads */
+void sm_coord_data_read(int64_t w);
+uint32_t sm_coord_addr_reg(void);
+int sm_coord_check_regs(uint32_t addr_value, uint32_t data_value);
+
+/* hooks in the reference model */
+void smc_init(void);
+void smc_core_reset(int64_t w);
+void smc_crossing(int64_t w, int cycles, int in_reset);
+void smc_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi);
+
 /* readmission range of a searching link from its new delay, measured from pin times */
 void sm_guard_range(double autod, int timing_known, int max_delay, int *in_range, int *out_range);
 int sm_guard_exact(double autod, int timing_known);

@@ -151,6 +151,37 @@ static void handover(void) {
   expect(f == 0, "hand-over of a consistent alignment passes its checks");
 }
 
+/* coordinate tables as the test loads them, and link words it places into single rows */
+#define PLACED 16
+static uint16_t coord_table[SM_LINKS][SM_COORD_ENTRIES];
+static uint8_t coord_double[SM_LINKS][SM_COORD_ENTRIES];
+static uint32_t coord_on;
+static struct {
+  int64_t w;
+  int link;
+  uint32_t stub;
+} placed[PLACED];
+static int nplaced;
+
+static int stub_position(uint32_t stub) { return (int)((((stub >> 16) & 0x7F) << 1) | ((stub >> 14) & 1)); }
+
+/* the slot stub of a link word: {0, BC0, quality, angle, stub 13:0} when converted, else bit 31 set */
+static uint32_t coord_slot(int n, uint32_t stub) {
+  if (!((coord_on >> n) & 1)) return stub | 0x80000000u;
+  int e = stub_position(stub);
+  uint32_t angle = coord_double[n][e] ? 0xFFFu : coord_table[n][e];
+  return (stub & 0x40000000u) | ((stub & 0x07800000u) << 3) | (angle << 14) | (stub & 0x3FFFu);
+}
+
+static int row_status(int n, int64_t w, uint32_t *stub) {
+  for (int i = 0; i < nplaced; i++)
+    if (placed[i].w == w && placed[i].link == n) {
+      *stub = placed[i].stub;
+      return SM_ST_VALID;
+    }
+  return truth_status(n, w, stub);
+}
+
 /* the frame of row w, with one link left out of the row (-1 none) */
 static int frame_for_row_except(int64_t w, uint32_t *fr, int except) {
   memset(fr, 0, 5 * sizeof(uint32_t));
@@ -160,7 +191,7 @@ static int frame_for_row_except(int64_t w, uint32_t *fr, int except) {
     int best = -1, bq = -1;
     for (int n = 0; n < SM_LINKS; n++) {
       uint32_t st;
-      if (n == except || used[n] || truth_status(n, w, &st) != SM_ST_VALID) continue;
+      if (n == except || used[n] || row_status(n, w, &st) != SM_ST_VALID) continue;
       int q = (int)((st >> 23) & 15);
       if (q > bq) {
         bq = q;
@@ -170,8 +201,8 @@ static int frame_for_row_except(int64_t w, uint32_t *fr, int except) {
     if (best < 0) break;
     used[best] = 1;
     uint32_t st;
-    truth_status(best, w, &st);
-    uint64_t slot = (1ull << 36) | ((uint64_t)best << 32) | st;
+    row_status(best, w, &st);
+    uint64_t slot = (1ull << 36) | ((uint64_t)best << 32) | coord_slot(best, st);
     for (int b = 0; b < 37; b++)
       if ((slot >> b) & 1) fr[(37 * s + b) / 32] |= 1u << ((37 * s + b) % 32);
     nslots++;
@@ -1359,6 +1390,487 @@ static void test_runs(void) {
   sm_set_verbose(0);
 }
 
+/* coordinate conversion */
+
+static uint32_t frame_pending[SM_FRAME_WORDS];
+static int64_t frame_pending_w = -1;
+static int flip_slot = -1;
+static uint32_t flip_stub;
+
+static void place(int64_t w, int link, uint32_t stub) {
+  int k = 0;
+  for (int i = 0; i < nplaced; i++)
+    if (placed[i].w >= w_now - 4) placed[k++] = placed[i];
+  nplaced = k;
+  if (nplaced < PLACED) {
+    placed[nplaced].w = w;
+    placed[nplaced].link = link;
+    placed[nplaced].stub = stub;
+    nplaced++;
+  }
+}
+
+static void set_slot_stub(uint32_t *fr, int slot, uint32_t stub) {
+  for (int b = 0; b < 32; b++) {
+    int bit = 37 * slot + b;
+    uint32_t mask = 1u << (bit % 32);
+    fr[bit / 32] = ((stub >> b) & 1) ? fr[bit / 32] | mask : fr[bit / 32] & ~mask;
+  }
+}
+
+static uint32_t slot_stub(const uint32_t *fr, int slot) {
+  uint32_t v = 0;
+  for (int b = 0; b < 32; b++) {
+    int bit = 37 * slot + b;
+    v |= ((fr[bit / 32] >> (bit % 32)) & 1) << b;
+  }
+  return v;
+}
+
+/* one crossing: placed words go into the new row, and the frame of the row before is checked; returns
+   the failures of that frame */
+static int coord_step(void) {
+  step(0, 0);
+  int64_t w = w_now - 1;
+  for (int i = 0; i < nplaced; i++)
+    if (placed[i].w == w) sm_row_set(w, placed[i].link, SM_ST_VALID, placed[i].stub, SM_OK_EXACT);
+  int fails = 0;
+  if (frame_pending_w == w - 1) {
+    if (flip_slot >= 0) set_slot_stub(frame_pending, flip_slot, flip_stub);
+    flip_slot = -1;
+    int before = sm_failed();
+    sm_frame(t_of(w), frame_pending);
+    fails = sm_failed() - before;
+  }
+  frame_for_row(w, frame_pending);
+  frame_pending_w = w;
+  return fails;
+}
+
+static int coord_steps(int count) {
+  int fails = 0;
+  for (int i = 0; i < count; i++) fails += coord_step();
+  return fails;
+}
+
+static void coord_load(int link, int64_t w) {
+  for (int e = 0; e < SM_COORD_ENTRIES; e++) {
+    uint16_t angle = (uint16_t)((link * 0x1F3 + e * 0x2B + 0x11) & 0xFFF);
+    if (angle == 0xFFF) angle = 0x123;
+    sm_coord_write(link, e, angle, w);
+    coord_table[link][e] = angle;
+    coord_double[link][e] = 0;
+  }
+}
+
+/* a valid word of quality 15 at position e, so that link 0 takes slot 0 */
+static uint32_t placed_stub(int e, uint32_t low) {
+  return 0x6F800000u | ((uint32_t)(e >> 1) << 16) | ((uint32_t)(e & 1) << 14) | (low & 0x3FFFu);
+}
+
+static int status_at(int64_t w, uint32_t a, uint32_t b) {
+  int n = sm_coord_status_candidates(w);
+  if (b == 0xFFFFFFFFu) return n == 1 && sm_coord_status_candidate(0) == a;
+  return n == 2 && ((sm_coord_status_candidate(0) == a && sm_coord_status_candidate(1) == b) ||
+                    (sm_coord_status_candidate(0) == b && sm_coord_status_candidate(1) == a));
+}
+
+static void wait_pass(int64_t from) {
+  while (w_now <= from + sm_coord_scrub_bound(from, w_now) + 2) coord_step();
+}
+
+static void test_coord_path(void) {
+  uint32_t known;
+  int fails = coord_steps(20);
+  expect(fails == 0, "frames with conversion off carry the link words");
+
+  /* slot formats */
+  coord_load(3, w_now);
+  sm_coord_enable(1u << 3, w_now);
+  coord_on = 1u << 3;
+  fails = coord_steps(2);
+  int64_t w = w_now - 1;
+  expect(coord_slot(3, 0xED5BD234u) == 0x6AAF1234u + ((uint32_t)(coord_table[3][0xB7] - 0xABC) << 14),
+         "the test's own conversion of a hand-built word");
+  coord_table[3][0xB7] = 0xABC;
+  sm_coord_write(3, 0xB7, 0xABC, w_now);
+  fails += coord_steps(1);
+  w = w_now - 1;
+  expect(sm_coord_slot_stub(w, 3, 0xED5BD234u, &known) == 0x6AAF1234u && known == 0xFFFFFFFFu,
+         "a converted slot is {0, BC0, quality, angle, stub 13:0}");
+  expect(sm_coord_slot_stub(w, 4, 0x6D5BD234u, &known) == 0xED5BD234u && known == 0xFFFFFFFFu,
+         "a raw slot has bit 31 forced to 1");
+  expect(sm_coord_slot_stub(w, 5, 0xED5BD234u, &known) == 0xED5BD234u, "a raw link word is unchanged");
+  sm_coord_enable(1u << 5, w_now);
+  expect(sm_coord_slot_stub(w_now, 5, 0xED5BD234u, &known) == (0x6800D234u & ~(0xFFFu << 14)) &&
+             known == ~(0xFFFu << 14),
+         "the angle of an entry never written is not known");
+  sm_coord_enable(1u << 3, w_now);
+  fails += coord_steps(20);
+  expect(fails == 0, "frames with link 3 converted");
+
+  /* raw forcing of a word with bit 31 clear, as pattern playback gives it */
+  sm_coord_enable(0, w_now);
+  coord_on = 0;
+  place(w_now + 1, 0, 0x6FDBD234u);
+  place(w_now + 2, 0, 0x6FDBD234u);
+  fails = coord_steps(3);
+  expect(fails == 0 && slot_stub(frame_pending, 0) == 0xEFDBD234u, "a raw slot of a word with bit 31 clear");
+  flip_slot = 0;
+  flip_stub = 0x6FDBD234u;
+  expect(coord_step() > 0, "a raw slot with bit 31 clear is reported");
+
+  /* enable change at a crossing */
+  coord_load(0, w_now);
+  fails = coord_steps(2);
+  int e = 0x5A;
+  int64_t S = w_now + 1;
+  place(S - 1, 0, placed_stub(e, 0x0F0F));
+  place(S, 0, placed_stub(e, 0x0F0F));
+  fails += coord_steps(1);
+  sm_coord_enable(1u, S);
+  coord_on = 1u;
+  fails += coord_steps(1);
+  expect(slot_stub(frame_pending, 0) == (0x7C000F0Fu | (uint32_t)coord_table[0][e] << 14),
+         "the row of the enable's crossing is converted");
+  uint32_t raw_before = sm_coord_slot_stub(S - 1, 0, placed_stub(e, 0x0F0F), &known);
+  expect(raw_before == (placed_stub(e, 0x0F0F) | 0x80000000u), "the row before the enable's crossing is raw");
+  fails += coord_steps(1);
+  expect(fails == 0, "frames around an enable change");
+  place(w_now + 1, 0, placed_stub(e, 0x0F0F));
+  place(w_now + 2, 0, placed_stub(e, 0x0F0F));
+  coord_steps(1);
+  S = w_now + 1;
+  coord_steps(1);
+  sm_coord_enable(0, S);
+  flip_slot = 0;
+  flip_stub = 0x7C000F0Fu | (uint32_t)coord_table[0][e] << 14;
+  coord_on = 0;
+  fails = coord_step();
+  expect(fails == 0, "the row before the enable's crossing is still converted");
+  flip_slot = 0;
+  flip_stub = 0x7C000F0Fu | (uint32_t)coord_table[0][e] << 14;
+  expect(coord_step() > 0, "a converted slot in the row of the crossing that turned conversion off is reported");
+  sm_coord_enable(1u, w_now);
+  coord_on = 1u;
+  coord_steps(2);
+
+  /* a write in the crossing of use: the row of that crossing takes the new angle */
+  e = 0x3C;
+  S = w_now + 1;
+  place(S - 1, 0, placed_stub(e, 0x1111));
+  place(S, 0, placed_stub(e, 0x1111));
+  uint16_t old_angle = coord_table[0][e];
+  coord_steps(1);
+  sm_coord_write(0, e, 0x777, S);
+  coord_table[0][e] = 0x777;
+  flip_slot = 0;
+  flip_stub = 0x7C001111u | 0x777u << 14;
+  expect(coord_step() > 0, "the row before a write's crossing with the new angle is reported");
+  uint32_t angle = 0;
+  uint32_t seen = slot_stub(frame_pending, 0);
+  fails = coord_steps(1);
+  expect(fails == 0 && seen == (0x7C001111u | 0x777u << 14) &&
+             sm_coord_angle(S - 1, 0, e, &angle) && angle == old_angle && sm_coord_angle(S, 0, e, &angle) &&
+             angle == 0x777,
+         "a write is used from the row of its crossing on");
+  fails = coord_steps(2);
+
+  /* a double error gives the reserved angle from the row that reads it */
+  e = 0x81;
+  S = w_now + 1;
+  place(S - 1, 0, placed_stub(e, 0x2222));
+  place(S, 0, placed_stub(e, 0x2222));
+  fails += coord_steps(1);
+  sm_coord_upset(0, e, 0x00003u, S);
+  coord_double[0][e] = 1;
+  fails += coord_steps(1);
+  seen = slot_stub(frame_pending, 0);
+  fails += coord_steps(1);
+  expect(fails == 0 && seen == (0x7C002222u | 0xFFFu << 14) && sm_coord_angle(S, 0, e, &angle) &&
+             angle == 0xFFF && sm_coord_angle(S - 1, 0, e, &angle) && angle == coord_table[0][e],
+         "a double error converts to 0xFFF from the row of the upset on");
+  uint32_t data, data_alt;
+  int flag, flag_alt;
+  int outcome = sm_coord_read(0, e, w_now - 1, &data, &flag, &data_alt, &flag_alt);
+  expect(outcome == 1 && ((data == (coord_table[0][e] ^ 3u) && flag) || (data == 0xFFF && !flag)),
+         "a double error reads as stored with bit 30, or as 0xFFF once scrubbed");
+  int before = sm_failed();
+  sm_coord_check_read(0, e, w_now - 1, coord_table[0][e] ^ 3u, 0);
+  expect(sm_failed() == before + 1, "a double error read without bit 30 is reported");
+  fails = coord_steps(4);
+  expect(fails == 0, "frames after a double error");
+}
+
+static int counts_are(int64_t w, int cmin, int cmax, int umin, int umax) {
+  int a, b, x, y;
+  sm_coord_counts(w, &a, &b, &x, &y);
+  return a == cmin && b == cmax && x == umin && y == umax;
+}
+
+static int read_at_is(int link, int entry, int64_t w, uint32_t data, int flag) {
+  uint32_t d, da;
+  int f, fa;
+  return sm_coord_read(link, entry, w, &d, &f, &da, &fa) == 1 && d == data && f == flag;
+}
+
+/* the model follows the scrubber up to the crossing before the last one stepped */
+static void step_through(int64_t w) {
+  while (w_now <= w + 1) coord_step();
+}
+
+/* After a core reset the scrubber starts at entry 0 of table 0. With tables 0 to 2 enabled from crossing
+   E and no slow-control access, position i (entry i / 3 of table i % 3) is read in crossing E + i plus
+   the write-backs made before it, each write-back taking the free edge after its read. */
+static void test_coord_scrub_order(void) {
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  memset(coord_double, 0, sizeof coord_double);
+  global_offset = 0;
+  nplaced = 0;
+  frame_pending_w = -1;
+  coord_on = 0;
+  start_system();
+  int fails = coord_steps(2);
+  coord_load(0, w_now);
+  coord_load(1, w_now);
+  coord_load(2, w_now);
+  fails += coord_steps(2);
+
+  /* upsets while every table is disabled */
+  int64_t U = w_now;
+  sm_coord_upset(2, 0x05, 0x30000u, U);
+  sm_coord_upset(1, 0x10, 1u << 15, U);
+  sm_coord_upset(0, 0x40, 0x01001u, U);
+  sm_coord_upset(2, 0x30, 1u << 2, U);
+  coord_double[2][0x05] = 1;
+  coord_double[0][0x40] = 1;
+  fails += coord_steps(2);
+  expect(read_at_is(1, 0x10, w_now, coord_table[1][0x10], 0), "a single error reads back corrected without bit 30");
+  expect(read_at_is(2, 0x05, w_now, coord_table[2][0x05], 1),
+         "a double error of two check bits reads back its angle with bit 30");
+  expect(read_at_is(0, 0x40, w_now, coord_table[0][0x40] ^ 0x001u, 1),
+         "a double error reads back as stored with bit 30");
+  sm_coord_write(2, 0x30, 0x456, w_now);
+  coord_table[2][0x30] = 0x456;
+  fails += coord_steps(20);
+  expect(counts_are(w_now - 1, 0, 0, 0, 0) && status_at(w_now - 1, 0, 0xFFFFFFFFu), "nothing is counted while disabled");
+
+  int64_t E = w_now;
+  sm_coord_enable(7u, E);
+  coord_on = 7u;
+
+  /* table 2 entry 5 is position 17, read in E + 17 and written back in E + 18 */
+  step_through(E + 16);
+  expect(counts_are(E + 16, 0, 0, 0, 0) && status_at(E + 16, 0, 0xFFFFFFFFu), "no count before the first read");
+  step_through(E + 19);
+  expect(counts_are(E + 19, 0, 0, 1, 1), "the double error of table 2 entry 5 counted in crossing E + 17");
+  expect(status_at(w_now - 1, 0x80000205u, 0xFFFFFFFFu), "COORD_STATUS latches table 2 entry 5");
+  expect(read_at_is(2, 0x05, E + 18, coord_table[2][0x05], 1) && read_at_is(2, 0x05, E + 19, 0xFFF, 0),
+         "a read in the crossing of the write-back sees the word as stored, one after it the reserved angle");
+
+  /* table 1 entry 0x10 is position 49, read in E + 50; table 0 entry 0x40 position 192, read in E + 194 */
+  step_through(E + 51);
+  expect(counts_are(E + 51, 0, 1, 1, 1) && counts_are(E + 49, 0, 0, 1, 1), "the single error read in E + 50");
+  step_through(E + 193);
+  expect(counts_are(E + 52, 1, 1, 1, 1) && counts_are(E + 193, 1, 1, 1, 1), "one single error counted once");
+  step_through(E + 196);
+  expect(counts_are(E + 196, 1, 1, 2, 2), "the double error of table 0 entry 0x40 read in E + 194");
+  expect(status_at(w_now - 1, 0x80000205u, 0xFFFFFFFFu), "COORD_STATUS keeps the first double error in scrub order");
+  expect(read_at_is(0, 0x40, E + 195, coord_table[0][0x40] ^ 0x001u, 1) && read_at_is(0, 0x40, E + 196, 0xFFF, 0) &&
+             read_at_is(2, 0x30, E + 196, 0x456, 0),
+         "the scrubbed double reads 0xFFF, the rewritten entry its new angle");
+  int before = sm_failed();
+  sm_coord_check(E + 196, 1, 2, 0x80000205u);
+  expect(sm_failed() == before, "counters and COORD_STATUS as predicted");
+  expect(sm_coord_check(E + 196, 0, 2, 0x80000205u) == 1 && sm_coord_check(E + 196, 1, 1, 0x80000205u) == 1 &&
+             sm_coord_check(E + 196, 1, 2, 0x80000040u) == 1 && sm_coord_check(E + 196, 1, 2, 0) == 1,
+         "a wrong counter or COORD_STATUS is reported");
+
+  /* after a clear, of two double errors the one the scrubber reaches first is latched */
+  sm_coord_status_clear(w_now);
+  coord_steps(2);
+  expect(status_at(w_now - 1, 0, 0xFFFFFFFFu), "nothing latched after the clear");
+  int64_t U2 = w_now;
+  int64_t i_first = U2 + 4 - E - 3, i_second = U2 + 8 - E - 3;
+  int t1 = (int)(i_first % 3), e1 = (int)((i_first / 3) % 256), t2 = (int)(i_second % 3), e2 = (int)((i_second / 3) % 256);
+  sm_coord_upset(t2, e2, 0x00006u, U2);
+  sm_coord_upset(t1, e1, 0x00840u, U2);
+  coord_double[t1][e1] = 1;
+  coord_double[t2][e2] = 1;
+  step_through(U2 + 11);
+  expect(status_at(w_now - 1, 0x80000000u | (uint32_t)(t1 << 8) | (uint32_t)e1, 0xFFFFFFFFu),
+         "the double error read first after the clear is latched");
+  expect(counts_are(U2 + 11, 1, 1, 4, 4), "four uncorrectable in all");
+  before = sm_failed();
+  sm_coord_check(U2 + 11, 1, 4, 0x80000000u | (uint32_t)(t1 << 8) | (uint32_t)e1);
+  expect(sm_failed() == before, "COORD_STATUS after the clear as predicted");
+
+  /* a counter clear keeps the reads of the crossings after it */
+  sm_coord_counters_clear(w_now);
+  coord_steps(3);
+  expect(counts_are(w_now - 1, 0, 0, 0, 0), "no counts after the clear");
+
+  /* a slow-control read takes the free edge of its crossing, so every later read comes a crossing later */
+  int64_t A = w_now;
+  sm_reg_write(SEY_REG_COORD_ADDR, 0x00000000u, A, A);
+  int64_t i3 = A + 3 - E - 5 - 1;
+  int t3 = (int)(i3 % 3), e3 = (int)((i3 / 3) % 256);
+  sm_coord_upset(t3, e3, 0x00011u, A);
+  coord_double[t3][e3] = 1;
+  step_through(A + 6);
+  expect(counts_are(A + 4, 0, 0, 0, 1) && counts_are(A + 5, 0, 0, 1, 1),
+         "the read after a slow-control access comes one crossing later");
+  expect(fails == 0, "frames while tables are scrubbed");
+}
+
+/* A COORD_DATA read with auto-increment is not placed to a free edge, so the scrubber is no longer
+   followed, and the counts and COORD_STATUS become bounds and candidates. */
+static void test_coord_unfollowed(void) {
+  int64_t S = w_now;
+  sm_reg_write(SEY_REG_COORD_ADDR, 0x800000FEu, S, S);
+  coord_step();
+  int before = sm_failed();
+  sm_coord_check_regs(0x800000FEu, coord_table[0][0xFE]);
+  sm_coord_data_read(w_now);
+  sm_coord_check_regs(0x800000FFu, coord_table[0][0xFF]);
+  sm_coord_data_read(w_now);
+  sm_coord_check_regs(0x80000100u, coord_table[1][0x00]);
+  expect(sm_failed() == before, "COORD_ADDR auto-increments from entry 255 into the next table");
+
+  sm_coord_status_clear(w_now);
+  coord_step();
+  int64_t u1 = w_now;
+  sm_coord_upset(1, 0x91, 0x00006u, u1);
+  sm_coord_upset(2, 0x06, 0x30000u, u1);
+  coord_double[1][0x91] = 1;
+  coord_double[2][0x06] = 1;
+  int cmin, cmax, umin, umax;
+  sm_coord_counts(w_now, &cmin, &cmax, &umin, &umax);
+  expect(cmin == 0 && cmax == 0 && umin == 1 && umax == 3, "two double errors not yet certainly read count 0 to 2 more");
+  expect(sm_coord_status_candidates(w_now) == 3, "COORD_STATUS may be 0 or either entry");
+  wait_pass(u1);
+  expect(status_at(w_now - 1, 0x80000191u, 0x80000206u), "two double errors in one pass leave both entries as candidates");
+  expect(counts_are(w_now, 0, 0, 3, 3), "both counted after one pass");
+  before = sm_failed();
+  sm_coord_check(w_now, 0, 3, 0x80000040u);
+  expect(sm_failed() == before + 1, "an entry never upset is reported");
+  sm_coord_check(w_now, 0, 3, 0x80000206u);
+  expect(sm_failed() == before + 1 && status_at(w_now - 1, 0x80000206u, 0xFFFFFFFFu), "the status seen settles the candidates");
+
+  /* register read-back */
+  sm_reg_write(SEY_REG_COORD_ADDR, 0x00000205u, w_now, w_now);
+  sm_coord_check_regs(0x40000205u, coord_table[2][0x05]);
+  expect(sm_failed() == before + 2, "a scrubbed double error read back with bit 30 is reported");
+  sm_coord_check_regs(0x00000205u, 0xFFF);
+  expect(sm_failed() == before + 2, "a scrubbed double error reads 0xFFF");
+  coord_step();
+  sm_reg_write(SEY_REG_COORD_ADDR, 0x80000200u, w_now, w_now);
+  coord_steps(2);
+  sm_reg_write(SEY_REG_COORD_DATA, 0xABCu, w_now, w_now);
+  coord_table[2][0] = 0xABC;
+  coord_steps(3);
+  sm_coord_check_regs(0x80000201u, coord_table[2][1]);
+  uint32_t angle;
+  expect(sm_failed() == before + 2 && sm_coord_angle(w_now, 2, 0, &angle) && angle == 0xABC,
+         "a COORD_DATA write lands at COORD_ADDR and steps on");
+  sm_reg_write(SEY_REG_COORD_STATUS, 0x80000000u, w_now, w_now);
+  expect(status_at(w_now, 0, 0xFFFFFFFFu), "a write of bit 31 clears COORD_STATUS");
+
+  /* a table with entries never written cannot be predicted */
+  sm_coord_enable(0x27u, w_now);
+  coord_steps(2);
+  before = sm_failed();
+  sm_coord_check(w_now, 0, 3, 0);
+  expect(sm_failed() == before + 1, "a scrubbed table the model does not know fails the check");
+  sm_coord_enable(7u, w_now);
+}
+
+/* crossings with the strobe alone, no link words; a slip moves the strobe one cycle late, so the fourth
+   crossing from it is stretched */
+static int64_t fly_w, fly_t;
+
+static void fly_steps(int count) {
+  const uint8_t idle = sm_fcmd_encode(0, 0);
+  for (int i = 0; i < count; i++, fly_t += CROSSING_PS) sm_crossing(fly_w++, fly_t, 1, idle);
+}
+
+static int counts_before(int64_t read, int uncorrectable) {
+  return counts_are(read - 1, 0, 0, uncorrectable - 1, uncorrectable - 1) &&
+         counts_are(read + 2, 0, 0, uncorrectable, uncorrectable);
+}
+
+/* A stretched crossing has one free edge like any other, so with one table enabled from crossing E and
+   no access, entry i is read in E + i whether crossings in between are stretched or not. */
+static void test_coord_stretch(void) {
+  sm_init();
+  sm_set_verbose(-1);
+  fly_w = 0;
+  fly_t = CROSSING_PS / 4;
+  sm_core_reset(0, 0);
+  fly_steps(4);
+  sm_core_release(fly_w);
+  fly_steps(10);
+  for (int e = 0; e < SM_COORD_ENTRIES; e++) sm_coord_write(0, e, (uint32_t)(e * 7 + 1), fly_w);
+  int64_t E = fly_w + 2;
+  sm_coord_enable(1u, E);
+  sm_coord_upset(0, 20, 0x00005u, E);
+  sm_coord_upset(0, 60, 0x00300u, E);
+  fly_steps(12);
+  int link, entry, link_after, entry_after;
+  expect(sm_coord_scrub_predict(E + 20, &link, &entry) && link == 0 && entry == 20 &&
+             !sm_coord_scrub_predict(E + 21, &link_after, &entry_after) &&
+             sm_coord_scrub_predict(E + 22, &link_after, &entry_after) && link_after == 0 && entry_after == 21,
+         "the predicted reads leave the free edge after a double error to its write-back");
+  fly_t += CROSSING_PS / 2;
+  fly_steps(3);
+  int64_t stretched = fly_w;
+  fly_steps(20);
+  expect(sm_phase_cycles(stretched) == 3 && sm_phase_cycles(stretched - 1) == 2 &&
+             sm_phase_cycles(stretched + 1) == 2 && stretched < E + 20,
+         "a strobe one cycle late stretches the fourth crossing");
+  expect(counts_before(E + 20, 1), "a stretched crossing before the read makes one scrubber read");
+
+  /* a write in a stretched crossing takes its free edge, and the auto-increment read the free edge of
+     the next crossing */
+  int64_t A = E + 40;
+  fly_steps((int)(A - fly_w));
+  sm_reg_write(SEY_REG_COORD_ADDR, 0x80000080u, A, A);
+  fly_steps(4);
+  fly_t += CROSSING_PS / 2;
+  fly_steps(3);
+  int64_t S = fly_w;
+  sm_reg_write(SEY_REG_COORD_DATA, 0x555u, S, S);
+  fly_steps(40);
+  expect(sm_phase_cycles(S) == 3, "the write lands in a stretched crossing");
+  expect(counts_before(E + 64, 2), "the address write, the data write and the read after it each take a free edge");
+  uint32_t angle;
+  expect(sm_coord_angle(S, 0, 0x80, &angle) && angle == 0x555 && sm_coord_addr_reg() == 0x80000081u,
+         "the write in the stretched crossing lands at COORD_ADDR and steps on");
+  int before = sm_failed();
+  sm_coord_check(fly_w - 1, 0, 2, 0x80000014u);
+  expect(sm_failed() == before, "COORD_STATUS latches the first double error over the stretched crossings");
+  sm_set_verbose(0);
+}
+
+static void test_coord(void) {
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  global_offset = 0;
+  start_system();
+  test_coord_path();
+  test_coord_scrub_order();
+  test_coord_unfollowed();
+  int fails = coord_steps(4);
+  expect(fails == 0, "frames after the register accesses");
+  sm_core_reset(w_now, t_of(w_now));
+  expect(sm_coord_enabled(w_now) == 0 && status_at(w_now, 0, 0xFFFFFFFFu) && counts_are(w_now, 0, 0, 0, 0),
+         "a core reset clears COORD_ENABLE, COORD_STATUS and the table counters");
+  coord_on = 0;
+  nplaced = 0;
+  frame_pending_w = -1;
+}
+
 int main(void) {
   test_prbs_predictor();
   test_prbs_checker();
@@ -1375,6 +1887,8 @@ int main(void) {
   test_spy();
   test_seu();
   test_runs();
+  test_coord();
+  test_coord_stretch();
   sm_report();
   printf("%d passed, %d failed\n", passed, failed + 0);
   return failed ? 1 : 0;

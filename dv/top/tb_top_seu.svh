@@ -37,9 +37,12 @@ localparam int SeuDescriptorDouble = 9;
 localparam int SeuDescriptorBoth = 10;
 localparam int SeuSpySingle = 11;
 localparam int SeuSpyDouble = 12;
-localparam int SeuKinds = 13;
+localparam int SeuCoordSingle = 13;
+localparam int SeuCoordDouble = 14;
+localparam int SeuKinds = 15;
 localparam int SeuSpyLink = 6;
 localparam int SeuSpyPretrigger = 8;
+localparam logic [NumLinks-1:0] SeuCoordEnabled = 16'h0011;
 
 // macro model instances by the number they registered with, -1 until found
 int seu_delay[NumLinks] = '{default: -1};
@@ -49,6 +52,10 @@ int seu_ring[SeuRowTiles] = '{default: -1};
 int seu_descriptor[SeuDescriptorCopies][SeuDescriptorTiles] = '{default: -1};
 logic [63:0] seu_rows[SeuRowTiles][];
 int seu_spy = -1;
+int seu_coord_macros = 0;
+bit seu_coord_used[CoordEntries];
+bit seu_coord_enabled_double = 1'b0;
+int seu_coord_singles = 0;
 int seu_unknown_macros = 0;
 int seu_done[SeuKinds];
 int seu_skipped[SeuKinds];
@@ -73,7 +80,9 @@ string seu_kind_names[SeuKinds] = '{
     "descriptor double in one copy",
     "descriptor double in both copies",
     "spy single",
-    "spy double"
+    "spy double",
+    "coordinate-table single",
+    "coordinate-table double"
 };
 
 // the number in brackets after key in an instance path, -1 without one
@@ -104,7 +113,13 @@ task automatic seu_sort_macros();
     words = sey_sram_model_pkg::words[i];
     tile  = seu_path_index(path, "gen_tile");
     if (tile < 0) tile = 0;
-    if (seu_path_has(path, "u_aligner") && words == SeuDelayWords) begin
+    // the coordinate tables are the only 256 x 32 macros, told apart later by their contents
+    if (words == CoordMacroWords && sey_sram_model_pkg::bits[i] == CoordMacroBits) begin
+      seu_coord_macros++;
+    end else if (seu_path_has(path, "u_spy") && seu_spy < 0) begin
+      // the spy sits inside the pattern unit, so it is placed before the pattern macros
+      seu_spy = i;
+    end else if (seu_path_has(path, "u_aligner") && words == SeuDelayWords) begin
       link = seu_path_index(path, "g_link");
       if (link >= 0 && link < NumLinks && tile < SeuDelayTiles) seu_delay[link] = i;
       else seu_unknown_macros++;
@@ -118,8 +133,6 @@ task automatic seu_sort_macros();
       copy = seu_path_index(path, "gen_copy");
       if (copy >= 0 && copy < SeuDescriptorCopies) seu_descriptor[copy][tile] = i;
       else seu_unknown_macros++;
-    end else if (seu_path_has(path, "spy") && seu_spy < 0) begin
-      seu_spy = i;
     end else begin
       seu_unknown_macros++;
       $display("[tb] macro model %s (%0d words) not placed by the campaign", path, words);
@@ -138,7 +151,9 @@ task automatic seu_sort_macros();
   for (int c = 0; c < SeuDescriptorCopies; c++)
     for (int t = 0; t < SeuDescriptorTiles; t++)
       check(seu_descriptor[c][t] >= 0, $sformatf("descriptor copy %0d macro %0d", c, t));
-  if (seu_spy < 0) $display("[tb] no spy memory in this design, so memory 5 is not upset");
+  check(seu_spy >= 0, "spy macro");
+  check(seu_coord_macros == CoordTables, $sformatf(
+        "%0d coordinate-table macros, expected %0d", seu_coord_macros, CoordTables));
   check(seu_unknown_macros == 0, "every macro model placed");
 endtask
 
@@ -388,7 +403,7 @@ task automatic seu_spy_upsets();
   logic [63:0] word;
   bit ok;
   longint cap;
-  int address, first, second, errors;
+  int address, first, second, errors, hits, location;
   if (seu_spy < 0) return;
   wr(RegSpyControl, 32'(SeuSpyLink | (int'(SpyOnCommand) << 4) | (SeuSpyPretrigger << 8)), 1'b0);
   wr(RegCommand, 32'(1 << CmdBitSpyArm), 1'b0);
@@ -400,17 +415,38 @@ task automatic seu_spy_upsets();
   for (int k = 0; k < 2; k++) begin
     errors  = k + 1;
     address = int'(xorshift(seu_rng) % SpyDepth);
+
+    // the specification gives no macro address for a SPY_ADDR value, so the word read back clean is
+    // found in the macro by its contents
+    wr(RegSpyAddr, 32'(address), 1'b0);
+    u_i2c.reg_read(RegSpyAddr, 2, d, ok, cap);
+    check(ok, "I2C read of SPY_ADDR and SPY_DATA acknowledged");
     seu_snapshot(seu_spy, image);
-    word = image[address];
+    hits = 0;
+    location = -1;
+    foreach (image[a]) begin
+      if (!ok || image[a][AlignedW-1:0] != {d[0][17:16], d[1]}) continue;
+      location = a;
+      hits++;
+    end
+    check(hits == 1, $sformatf(
+          "spy word %0d (%08x, status %0d) found at %0d macro addresses",
+          address,
+          ok ? d[1] : 32'h0,
+          ok ? d[0][17:16] : 2'd0,
+          hits
+          ));
+    if (hits != 1) continue;
+    word = image[location];
     check(sm_ecc_syndrome(word[EccWordW-1:0], AlignedW) == 0, $sformatf(
-          "spy word %0d: %011x decodes", address, word[EccWordW-1:0]));
+          "spy word %0d at macro address %0d: %011x decodes", address, location, word[EccWordW-1:0]));
     if (errors == 1) begin
-      sey_sram_model_pkg::flip(seu_spy, address, int'(xorshift(seu_rng) % EccWordW));
+      sey_sram_model_pkg::flip(seu_spy, location, int'(xorshift(seu_rng) % EccWordW));
       sm_seu_expect_ecc(MemSpy, 1, 0);
     end else begin
       seu_two_check_bits(AlignedW, first, second);
-      sey_sram_model_pkg::flip(seu_spy, address, first);
-      sey_sram_model_pkg::flip(seu_spy, address, second);
+      sey_sram_model_pkg::flip(seu_spy, location, first);
+      sey_sram_model_pkg::flip(seu_spy, location, second);
       sm_seu_expect_ecc(MemSpy, 0, 1);
     end
     wr(RegSpyAddr, 32'(address), 1'b0);
@@ -558,6 +594,40 @@ task automatic seu_episode(input int kind);
   accept_ppm = saved_ppm;
 endtask
 
+// coordinate tables: singles in enabled and disabled tables in turn, one double in an enabled table so
+// that COORD_STATUS latches a known entry, the other doubles in disabled tables, which are neither
+// scrubbed nor counted
+
+task automatic seu_coord_upset(input int errors);
+  int link, entry, first, second;
+  bit enabled;
+  link = int'(xorshift(seu_rng) % NumLinks);
+  if (errors == 1) begin
+    while (SeuCoordEnabled[link] != (seu_coord_singles % 2 == 0)) link = (link + 1) % NumLinks;
+    seu_coord_singles++;
+  end else begin
+    while (SeuCoordEnabled[link] == seu_coord_enabled_double) link = (link + 1) % NumLinks;
+    seu_coord_enabled_double = 1'b1;
+  end
+  enabled = SeuCoordEnabled[link];
+  entry = int'(xorshift(seu_rng) % CoordDepth);
+  while (seu_coord_used[coord_index(link, entry)]) entry = (entry + 1) % CoordDepth;
+  seu_coord_used[coord_index(link, entry)] = 1'b1;
+  first = int'(xorshift(seu_rng) % CoordCodeW);
+  if (errors == 1) begin
+    coord_upset(link, entry, first, -1);
+    if (enabled) coord_expect_corrected++;
+  end else begin
+    second = (first + 1 + int'(xorshift(seu_rng) % (CoordCodeW - 1))) % CoordCodeW;
+    coord_upset(link, entry, first, second);
+    if (enabled) begin
+      coord_expect_uncorrectable++;
+      coord_expect_status = CoordStatusLatched | 32'((link << CoordAddrW) | entry);
+    end
+  end
+  seu_done[errors==1?SeuCoordSingle : SeuCoordDouble]++;
+endtask
+
 // triplicated registers
 
 function automatic bit seu_core_edge(input longint edge_ps);
@@ -648,11 +718,19 @@ task automatic test_seu();
   // pattern words to upset and read back; playback stays off
   wr(RegPatternAddr, 32'h8000_0000 | 32'(SeuPatternLink << 8));
   for (int i = 0; i < SeuPatternWords; i++) wr(RegPatternData, xorshift(seu_rng));
+
+  // every coordinate table filled, conversion on for some links
+  coord_checking = 1'b1;
+  coord_fill_all(seu_rng);
+  coord_set_enable(SeuCoordEnabled);
   wait_x(sm_active(ActDepth) + 16);
 
   // counts from here on; the writes above read words never written
   wr(RegCommand, 32'(1 << CmdBitClearCounters), 1'b0);
   wr(RegAlarm, 32'h3FFFF, 1'b0);
+  wr(RegCounterClear, 32'(CoordCounterCorrected));
+  wr(RegCounterClear, 32'(CoordCounterUncorrectable));
+  wr(RegCoordStatus, CoordStatusLatched);
   sm_seu_clear();
 
   tready_low_pct = 10;
@@ -693,7 +771,10 @@ task automatic test_seu();
         SeuDescriptorSingle,
         SeuDescriptorSingle,
         SeuDescriptorDouble,
-        SeuDescriptorBoth
+        SeuDescriptorBoth,
+        SeuCoordSingle,
+        SeuCoordSingle,
+        SeuCoordDouble
     };
     while (kinds.size() > 0 && w_now - start < crossings) begin
       pick = int'(xorshift(seu_rng) % kinds.size());
@@ -702,6 +783,7 @@ task automatic test_seu();
       case (kind)
         SeuDelaySingle, SeuDelayDouble: seu_delay_upset(kind == SeuDelaySingle ? 1 : 2);
         SeuLatencySingle, SeuLatencyDouble: seu_latency_upset(kind == SeuLatencySingle ? 1 : 2);
+        SeuCoordSingle, SeuCoordDouble: seu_coord_upset(kind == SeuCoordSingle ? 1 : 2);
         default: seu_episode(kind);
       endcase
       wait_x(SeuDelayReach + int'(xorshift(seu_rng) % 80));
@@ -715,6 +797,7 @@ task automatic test_seu();
   wait_x(sm_active(ActDepth) + 16);
   check(sm_seu_delay_open(w_now + SeuDelayReach + 1) == 0,
         "every delay-line upset reached its row");
+  coord_wait_scrub_pass($countones(SeuCoordEnabled));
 
   for (int k = 0; k < SeuKinds; k++) begin
     $display("[tb] %s: %0d upsets, %0d skipped", seu_kind_names[k], seu_done[k], seu_skipped[k]);
@@ -725,7 +808,13 @@ task automatic test_seu();
     check(tb_seu_pkg::upsets[i] > 0, $sformatf("register %s upset", tb_seu_pkg::paths[i]));
   $display("[tb] %0d triplicated registers, %0d single-copy upsets (%0d core side, %0d rx side)",
            tb_seu_pkg::paths.size(), seu_tmr_core + seu_tmr_rx, seu_tmr_core, seu_tmr_rx);
+  foreach (tb_seu_pkg::paths[i])
+  if (seu_coord_register(tb_seu_pkg::paths[i]) ||
+      seu_path_has(tb_seu_pkg::paths[i], "u_coord_timing."))
+    $display("[tb] %s: %0d single-copy upsets", tb_seu_pkg::paths[i], tb_seu_pkg::upsets[i]);
   seu_check_counters();
+  coord_expect_registers("at the end of the campaign", 1'b0);
+  coord_report();
 endtask
 
 // The specification gives no guarantee of one fragment per accept until a core reset after a
@@ -752,18 +841,123 @@ function automatic bit seu_latency_register(input string path);
   return seu_path_has(path, "u_latency_buffer");
 endfunction
 
-// Receiver, fast-command and latency-buffer checkers assert the undisturbed behaviour of the state that these upsets
-// change, so each is held off for a window after such an upset and the outcome is checked instead.
+function automatic bit seu_regfile_register(input string path);
+  return seu_path_has(path, "u_regfile");
+endfunction
+
+// the link whose PRBS checker holds the register, -1 for any other register
+function automatic int seu_prbs_link(input string path);
+  return seu_path_has(path, "u_pattern.gen_prbs[") ? seu_path_index(path, "gen_prbs") : -1;
+endfunction
+
+// the voted state of the coordinate tables, of their access port and COORD_ENABLE
+function automatic bit seu_coord_register(input string path);
+  return seu_path_has(path, "u_coord_lut.") || seu_path_has(path, "u_coord_port.") ||
+      seu_path_has(path, "u_regfile.u_coord_enable.");
+endfunction
+
+// configuration registers of the register file by voter name, with their addresses
+string seu_config_voters[] = '{
+    "u_regfile.u_link_enable.",
+    "u_regfile.u_pattern_enable.",
+    "u_regfile.u_sync_control.",
+    "u_regfile.u_order_slip.",
+    "u_regfile.u_trunc_limit.",
+    "u_regfile.u_throttle_high.",
+    "u_regfile.u_throttle_low.",
+    "u_regfile.u_pattern_control.",
+    "u_regfile.u_align_timeout.",
+    "u_regfile.u_guard.",
+    "u_regfile.u_prbs_enable.",
+    "u_regfile.u_coord_enable.",
+    "u_regfile.u_spy_control.",
+    "u_regfile.u_irq_mask.",
+    "u_regfile.u_counter_select.",
+    "u_regfile.u_shadow.u_depth_",
+    "u_regfile.u_shadow.u_window_",
+    "u_regfile.u_shadow.u_orbit_",
+    "u_regfile.u_shadow.u_offset_"
+};
+logic [RegAddrW-1:0] seu_config_addresses[] = '{
+    RegLinkEnable,
+    RegPatternEnable,
+    RegSyncControl,
+    RegRxControl,
+    RegTruncLimit,
+    RegThrottle,
+    RegThrottle,
+    RegPatternControl,
+    RegAlignTimeout,
+    RegAlignControl,
+    RegPrbsEnable,
+    RegCoordEnable,
+    RegSpyControl,
+    RegIrqMask,
+    RegCounterSelect,
+    RegLatencyDepth,
+    RegWindowSize,
+    RegOrbitLength,
+    RegGlobalOffset
+};
+
+// the configuration register that a voter holds, -1 for any other voter; active is set for the
+// applied copy of a shadowed register
+function automatic int seu_config_address(input string path, output bit active);
+  active = seu_path_has(path, "_active.");
+  foreach (seu_config_voters[i])
+  if (seu_path_has(path, seu_config_voters[i])) return int'(seu_config_addresses[i]);
+  return -1;
+endfunction
+
+// The test writes no configuration register after the bring-up, so the value in force is the reset
+// value. An active shadow value is restored only by an apply, so a Resync follows the write, with the
+// accepts held off until it has applied because an open window defers the apply.
+task automatic seu_restore_config(input int address, input bit active);
+  logic [31:0] v;
+  longint resync;
+  int saved_ppm;
+  saved_ppm = accept_ppm;
+  if (active) accept_ppm = 0;
+  wr(RegAddrW'(address), sm_seu_register_reset(address));
+  if (active) begin
+    wait_x(MatchOffsetK + sm_active(ActWindow) + 4);
+    resync = w_now + 4;
+    at(resync, 0, CmdResyncCode);
+    wait_until(resync + 20);
+    rd(RegShadowStatus, v);
+    check(v[1:0] == 2'b01, $sformatf(
+          "SHADOW_STATUS %0b after the Resync that restores register %02x, expected applied",
+          v[1:0],
+          address
+          ));
+  end
+  accept_ppm = saved_ppm;
+endtask
+
+// Receiver, fast-command, latency-buffer, register-file, coordinate and PRBS checkers assert the
+// undisturbed behaviour of the state that these upsets change, so each is held off for a window
+// after such an upset and the outcome is checked instead.
 // The scope list of $assertoff and $asserton is ignored by Verilator 5.052, which switches every
 // assertion, so the closed scopes are switched on first and the open ones off after. Every assertion
 // is then off while any window is open.
 localparam int SeuQuietCrossings = 64;
 localparam int SeuFastCmdLink = -1;
 localparam int SeuLatencyLink = -2;
+localparam int SeuRegfileLink = -3;
+localparam int SeuCoordLink = -4;
+localparam int SeuOtherLink = -5;
+// the PRBS checker of link n is SeuPrbsLink - n
+localparam int SeuPrbsLink = -16;
+// the table and port voters and COORD_ENABLE
+localparam int SeuCoordVoters = 6;
 
 int seu_quiet_link[NumLinks];
+int seu_quiet_prbs[NumLinks];
 int seu_quiet_fast_cmd = 0;
 int seu_quiet_latency = 0;
+int seu_quiet_regfile = 0;
+int seu_quiet_coord = 0;
+int seu_quiet_other = 0;
 event seu_quiet_on;
 event seu_quiet_off;
 
@@ -774,6 +968,12 @@ for (genvar n = 0; n < NumLinks; n++) begin : g_seu_quiet
   always @(seu_quiet_off)
     if (seu_quiet_link[n] > 0)
       $assertoff(0, u_dut.g_link[n].u_link_rx.u_link_rx_chk);
+  always @(seu_quiet_on)
+    if (seu_quiet_prbs[n] == 0)
+      $asserton(0, u_dut.u_pattern.gen_prbs[n].u_check.u_prbs_check_chk);
+  always @(seu_quiet_off)
+    if (seu_quiet_prbs[n] > 0)
+      $assertoff(0, u_dut.u_pattern.gen_prbs[n].u_check.u_prbs_check_chk);
 end
 
 always @(seu_quiet_on) if (seu_quiet_fast_cmd == 0) $asserton(0, u_dut.u_fast_cmd.u_fast_cmd_chk);
@@ -788,6 +988,27 @@ always @(seu_quiet_off)
   if (seu_quiet_latency > 0)
     $assertoff(0, u_dut.u_latency_buffer.u_latency_buffer_chk);
 
+always @(seu_quiet_on)
+  if (seu_quiet_regfile == 0)
+    $asserton(0, u_dut.u_slow_control.u_regfile.u_regfile_chk);
+always @(seu_quiet_off)
+  if (seu_quiet_regfile > 0)
+    $assertoff(0, u_dut.u_slow_control.u_regfile.u_regfile_chk);
+
+always @(seu_quiet_on)
+  if (seu_quiet_coord == 0) begin
+    $asserton(0, u_dut.u_coord_lut.u_coord_lut_chk);
+    $asserton(0, u_dut.u_slow_control.u_coord_port.u_coord_port_chk);
+  end
+always @(seu_quiet_off)
+  if (seu_quiet_coord > 0) begin
+    $assertoff(0, u_dut.u_coord_lut.u_coord_lut_chk);
+    $assertoff(0, u_dut.u_slow_control.u_coord_port.u_coord_port_chk);
+  end
+
+always @(seu_quiet_on) if (seu_quiet_other == 0) $asserton(0, u_dut);
+always @(seu_quiet_off) if (seu_quiet_other > 0) $assertoff(0, u_dut);
+
 task automatic seu_quiet_apply();
   ->seu_quiet_on;
   #1;
@@ -795,11 +1016,17 @@ task automatic seu_quiet_apply();
   #1;
 endtask
 
-// opens the window of a link receiver, of the fast-command decoder (SeuFastCmdLink) or of the
-// latency buffer (SeuLatencyLink) before the upset, and closes it the given crossings later
+// opens the window of a link receiver, of the fast-command decoder (SeuFastCmdLink), of the
+// latency buffer (SeuLatencyLink), of the register file (SeuRegfileLink), of the coordinate
+// tables and their port (SeuCoordLink), of the PRBS checker of a link (SeuPrbsLink - link) or of
+// the whole design (SeuOtherLink) before the upset, and closes it the given crossings later
 task automatic seu_quiet_open(input int link, input int crossings);
   if (link == SeuFastCmdLink) seu_quiet_fast_cmd++;
   else if (link == SeuLatencyLink) seu_quiet_latency++;
+  else if (link == SeuRegfileLink) seu_quiet_regfile++;
+  else if (link == SeuCoordLink) seu_quiet_coord++;
+  else if (link == SeuOtherLink) seu_quiet_other++;
+  else if (link <= SeuPrbsLink) seu_quiet_prbs[SeuPrbsLink-link]++;
   else seu_quiet_link[link]++;
   seu_quiet_apply();
   fork
@@ -807,6 +1034,10 @@ task automatic seu_quiet_open(input int link, input int crossings);
       wait_x(crossings);
       if (link == SeuFastCmdLink) seu_quiet_fast_cmd--;
       else if (link == SeuLatencyLink) seu_quiet_latency--;
+      else if (link == SeuRegfileLink) seu_quiet_regfile--;
+      else if (link == SeuCoordLink) seu_quiet_coord--;
+      else if (link == SeuOtherLink) seu_quiet_other--;
+      else if (link <= SeuPrbsLink) seu_quiet_prbs[SeuPrbsLink-link]--;
       else seu_quiet_link[link]--;
       seu_quiet_apply();
     end
@@ -818,8 +1049,13 @@ endtask
 task automatic test_seu_double_copy();
   int eligible[$];
   int fast_cmd_eligible[$];
-  int picks, copies, spacing, id, link, fast_cmd_upsets;
-  longint edge_ps, last_receiver;
+  int coord_eligible[$];
+  int coord_upsets, coord_link, coord_entry;
+  logic [AngleW-1:0] coord_angle;
+  int picks, copies, spacing, id, link, fast_cmd_upsets, index, address, resyncs;
+  bit active;
+  bit counter_reset;
+  longint edge_ps, last_receiver, last_restore;
   longint receiver_upset[NumLinks];
   logic [31:0] d[];
   bit ok;
@@ -841,14 +1077,30 @@ task automatic test_seu_double_copy();
   picks = 40;
   spacing = 400;
   fast_cmd_upsets = 0;
+  coord_upsets = 0;
+  counter_reset = 1'b0;
+  resyncs = 0;
   last_receiver = -1;
+  last_restore = -1;
   for (int n = 0; n < NumLinks; n++) receiver_upset[n] = -1;
   foreach (eligible[i])
     if (seu_fast_cmd_register(tb_seu_pkg::paths[eligible[i]]))
       fast_cmd_eligible.push_back(eligible[i]);
-  for (int i = 0; i < picks && eligible.size() > 0; i++) begin
-    id = eligible[xorshift(seu_rng)%eligible.size()];
-    // the last pick is a fast-command register, so that the outcome of such an upset is always seen
+  foreach (eligible[i])
+    if (seu_coord_register(tb_seu_pkg::paths[eligible[i]])) coord_eligible.push_back(eligible[i]);
+  check(coord_eligible.size() == SeuCoordVoters, $sformatf(
+        "%0d voters of the coordinate tables, their port and COORD_ENABLE, expected %0d",
+        coord_eligible.size(),
+        SeuCoordVoters
+        ));
+
+  // The coordinate voters follow the random picks, each once, so that the draw of the random
+  // picks stays the same.
+  for (int i = 0; i < picks + coord_eligible.size() && eligible.size() > 0; i++) begin
+    if (i < picks) id = eligible[xorshift(seu_rng)%eligible.size()];
+    else id = coord_eligible[i-picks];
+    // the last random pick is a fast-command register, so that the outcome of such an upset is
+    // always seen
     if (i == picks - 1 && fast_cmd_eligible.size() > 0)
       id = fast_cmd_eligible[xorshift(seu_rng)%fast_cmd_eligible.size()];
     copies = 3 << (xorshift(seu_rng) % 2);
@@ -859,17 +1111,70 @@ task automatic test_seu_double_copy();
       receiver_upset[link] = w_now;
       last_receiver = w_now;
     end else if (seu_fast_cmd_register(tb_seu_pkg::paths[id])) begin
-      seu_quiet_open(SeuFastCmdLink, SeuQuietCrossings);
+      // the crossing counter goes on from the upset value until a counter reset, which is sent
+      // inside a longer window because the decoder checker keeps its own count
+      counter_reset = seu_path_has(tb_seu_pkg::paths[id], "u_fast_cmd.u_bx.");
+      seu_quiet_open(SeuFastCmdLink, (counter_reset ? 2 : 1) * SeuQuietCrossings);
       fast_cmd_upsets++;
     end else if (seu_latency_register(tb_seu_pkg::paths[id])) begin
       // rows of other crossings or a wrong stale marking for up to D crossings, restored after
       seu_quiet_open(SeuLatencyLink, sm_active(ActDepth) + SeuQuietCrossings);
+    end else if (seu_regfile_register(tb_seu_pkg::paths[id])) begin
+      // an active shadow value changed without an apply, which the register-file checker forbids
+      seu_quiet_open(SeuRegfileLink, SeuQuietCrossings);
     end
-    tb_seu_pkg::upset(id, copies, int'(xorshift(seu_rng) % tb_seu_pkg::widths[id]), edge_ps);
-    $display("[tb] crossing %0d: copies %03b of %s upset", w_now, copies[2:0],
+    if (seu_coord_register(tb_seu_pkg::paths[id])) begin
+      seu_quiet_open(SeuCoordLink, SeuQuietCrossings);
+      coord_upsets++;
+    end
+    // lock set or dropped with no capture, which the PRBS checker's own checker forbids
+    if (seu_prbs_link(tb_seu_pkg::paths[id]) >= 0)
+      seu_quiet_open(SeuPrbsLink - seu_prbs_link(tb_seu_pkg::paths[id]), SeuQuietCrossings);
+
+    // The checker of any other unit also asserts transitions of its own logic that the upset value
+    // bypasses (a spy read acknowledged with no request, for example), so every checker of the
+    // design is held off for the window.
+    if (seu_receiver_link(tb_seu_pkg::paths[id]) < 0 &&
+        !seu_fast_cmd_register(tb_seu_pkg::paths[id]) &&
+        !seu_latency_register(tb_seu_pkg::paths[id]) &&
+        !seu_regfile_register(tb_seu_pkg::paths[id]) &&
+        !seu_coord_register(tb_seu_pkg::paths[id]) && seu_prbs_link(tb_seu_pkg::paths[id]) < 0)
+      seu_quiet_open(SeuOtherLink, SeuQuietCrossings);
+    index = int'(xorshift(seu_rng) % tb_seu_pkg::widths[id]);
+    tb_seu_pkg::upset(id, copies, index, edge_ps);
+    $display("[tb] crossing %0d: copies %03b of bit %0d of %s upset", w_now, copies[2:0], index,
              tb_seu_pkg::paths[id]);
-    wait_x(spacing + int'(xorshift(seu_rng) % spacing));
+    if (counter_reset) begin
+      at(w_now + SeuQuietCrossings, 0, CmdBcrCode);
+      $display("[tb] crossing-counter reset in crossing %0d", w_now + SeuQuietCrossings);
+      counter_reset = 1'b0;
+    end
+
+    // The upset value stays in force until software writes the register again, which is done
+    // here after the spacing. A wrong orbit length would otherwise keep every link out of range.
+    address = seu_config_address(tb_seu_pkg::paths[id], active);
+    wait_x(spacing);
+    if (address >= 0) begin
+      seu_restore_config(address, active);
+      if (active) resyncs++;
+      last_restore = w_now;
+      if (active)
+        $display("[tb] crossing %0d: register %02x written back and applied by a Resync", w_now,
+                 address);
+      else $display("[tb] crossing %0d: register %02x written back", w_now, address);
+    end
+    wait_x(int'(xorshift(seu_rng) % spacing));
   end
+  $display("[tb] %0d two-copy upsets of coordinate voters", coord_upsets);
+
+  // COORD_ADDR written again, then one entry written and read back through the port
+  coord_link = int'(xorshift(seu_rng) % NumLinks);
+  coord_entry = int'(xorshift(seu_rng) % CoordDepth);
+  coord_angle = coord_random_angle(seu_rng);
+  coord_set_addr(coord_link, coord_entry, 1'b0);
+  coord_write(coord_angle);
+  coord_readback(coord_link, coord_entry, coord_angle, 1'b0,
+                 "after the two-copy upsets of the coordinate voters");
   accept_ppm = 0;
 
   // a decoder upset can lose or add the accept of its crossing, and an event-counter upset moves the
@@ -887,17 +1192,20 @@ task automatic test_seu_double_copy();
       sm_seu_relaxed_stat(RelaxedFragments), sm_seu_relaxed_stat(RelaxedEvtJumps),
       sm_seu_relaxed_stat(RelaxedDescriptor), sm_seu_relaxed_stat(RelaxedLost));
   check(sm_seu_relaxed_stat(RelaxedFragments) > 0, "fragments after the first upset");
-  check(sm_seu_relaxed_stat(RelaxedEvtJumps) <= fast_cmd_upsets, $sformatf(
-        "%0d event-number jumps after %0d fast-command upsets",
+  check(sm_seu_relaxed_stat(RelaxedEvtJumps) <= fast_cmd_upsets + resyncs, $sformatf(
+        "%0d event-number jumps after %0d fast-command upsets and %0d Resyncs",
         sm_seu_relaxed_stat(
             RelaxedEvtJumps
         ),
-        fast_cmd_upsets
+        fast_cmd_upsets,
+        resyncs
         ));
 
-  // a receiver upset restarts at most its link, which the normal search readmits
+  // a receiver upset restarts at most its link, which the normal search readmits, and a restored
+  // orbit length or offset is followed by a realign-all that admits every link
   if (last_receiver >= 0) begin
-    wait_until(last_receiver + 2 * sm_active(ActOrbit) + 1000);
+    wait_until((last_receiver > last_restore ? last_receiver : last_restore) +
+               2 * sm_active(ActOrbit) + 1000);
     u_i2c.reg_read(RegLinkStatusBase, NumLinks, d, ok, cap);
     check(ok, "I2C burst read of LINK_STATUS");
     for (int n = 0; n < NumLinks; n++)

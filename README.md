@@ -9,7 +9,7 @@ Fast commands, I2C slow control and a monitor complete the block. The flow is Op
 an 80 MHz core clock and an 80 MHz receive clock per link.
 
 ```
- rx links x16 --> link receiver x16 --+--> aligner (delay lines, output mux) --+--> best-stub selector --> trigger frame
+ rx links x16 --> link receiver x16 --+--> aligner (delay lines, output mux) --+--> coordinate tables --> best-stub selector --> trigger frame
  (own clocks)     (status, pairing,   |        ^ pattern words                 |
                    async FIFO)        |        |                               +--> latency buffer --> trigger matcher
                                       +--> pattern unit (PRBS checkers, <-rows-+                              |
@@ -23,11 +23,11 @@ an 80 MHz core clock and an 80 MHz receive clock per link.
 ```
 
 The specification is [doc/interface.rst](doc/interface.rst). The review record is
-[doc/design_review.rst](doc/design_review.rst). Software sees the register map in
-[sw/sey_roc_regs.h](sw/sey_roc_regs.h).
+[doc/design_review.rst](doc/design_review.rst). Software sees the register map, the coordinate table
+registers included, in [sw/sey_roc_regs.h](sw/sey_roc_regs.h).
 
-This is release 1.0. It has every feature of the first release, and none of the known issues below is
-a data corruption, a hang or a missing feature.
+This is release 1.0 with coordinate conversion added, the first of the later features. None of the
+known issues below is a data corruption, a hang or a missing feature.
 
 ## Features
 
@@ -46,6 +46,11 @@ a data corruption, a hang or a missing feature.
   counters, and a 64-word SECDED spy of one link's aligned words with five trigger sources and a
   pre-trigger depth of 0 to 63 rows.
 - Best-stub selector: top four stubs by quality, ties to the lower link, one cycle plus the output register.
+- Coordinate conversion: a 256-entry table of 12-bit global angles per link, each in its own 256 x 32
+  SECDED macro, replaces the 8-bit position of an enabled link's stub in its trigger slot with no added
+  latency, and stub bit 31 of every slot gives its format. A scrubber over the enabled tables writes back
+  single errors, replaces an uncorrectable entry with the reserved angle and latches the first one in
+  `COORD_STATUS`.
 - 1,024-crossing SECDED latency buffer with shadowed depth and stale-row marking.
 - Trigger matcher with up to eight overlapping windows of 1 to 8 crossings, rows written once into a
   512-row ring, 60 window credits and 4 run entries for accepts that find no credit.
@@ -56,11 +61,13 @@ a data corruption, a hang or a missing feature.
 - Fast-command decoder: extended Hamming (8,4) with single-error correction, triplicated crossing-phase
   flywheel that re-phases by stretching a crossing, crossing and event counters, shadow-register apply.
 - I2C target (standard, fast and fast-mode-plus, oversampled in the core clock), triplicated register file
-  with background correction, indirect access to the pattern memories, the spy memory and every counter.
-- Monitor with 34 event counters, an 18-bit sticky alarm register and `irq_o`.
-- Every state machine and all control state triplicated through one voted register primitive, a voted
-  copy of the crossing strobe for every unit and link receiver, and reset synchronizers that assert at
-  once, so every output is 0 from the first core edge with `rst_core_ni` low.
+  with background correction, indirect access to the pattern memories, the coordinate tables, the spy
+  memory and every counter.
+- Monitor with 36 event counters, an 18-bit sticky alarm register and `irq_o`.
+- Every state machine and all control state triplicated through one voted register primitive (353
+  registers of 3,446 bits in `make elab`), a voted copy of the crossing strobe for every unit and link
+  receiver, and reset synchronizers that assert at once, so every output is 0 from the first core edge
+  with `rst_core_ni` low.
 
 ## Build and test
 
@@ -87,7 +94,7 @@ minutes), then 8 minutes for coverage and mutants.
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, undriven or multiply driven nets and lost triplicated copies |
 | `make formal` | every SymbiYosys task in `formal/` but the deep ones, failing on anything but a pass |
 | `make coverage` | the coverage data that `make test` left, 90% of lines and branches per unit and every cover point hit |
-| `make mutants` | the 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
+| `make mutants` | the 41 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
 | `make regress` | the top-level tests of `TOP_SEEDED_TESTS` in `dv/mk/top.mk` again at seeds 2 and 3, and `top_soak` with eight rounds at seeds 4 and 5 |
 | `make formal_deep` | the deep readout proofs (`*_deep.sby` in `formal/readout/`) |
 | `make synth` | full-design synthesis with the stock OpenROAD flow and a timing estimate before placement |
@@ -111,6 +118,11 @@ row. The targets are the specification's.
 | crossings with `throttle_o` set in that run | under 1% | 0.000% | `make top_throughput` |
 | trigger latency, guard and offset 0, from the rx edge of a stub's second word to its frame, every rx phase, 10 ps steps within 100 ps of each core edge, 20 ps jitter | constant, at most 4 crossings | constant per link; latest link 3.0012 to 3.4972 crossings, other links less their skew 2.9976 to 3.4972 | `make top_latency` |
 | trigger latency after receiver restarts, 15 links moved to rx phases near the row edge, near the mid-crossing edge and far from both, 20 ps jitter | at most 4 crossings | at most 3.5008 crossings, no link step over the bound at seeds 1 to 3 | `make top_phase_restart` |
+| coordinate conversion at the top: one table loaded over I2C with auto-increment, conversion on for some links, random traffic with accepts and pattern playback, enable changes mid-run, a core reset with conversion on, single and double table upsets | every frame as the model, bit 31 giving each slot's format, fragments raw and exact, table counters and `COORD_STATUS` as the model | 934,566 passed, 0 failed (68,634 converted and 824,889 raw slots); seeds 2 and 3 and both tables loaded over I2C at seed 4 (`make regress`) pass | `make top_coord` |
+| trigger latency with conversion on for every link, each step of `top_latency` again | the same as with conversion off | equal for every link at every step, latest link 3.0012 to 3.4972 crossings | `make top_latency_coord` |
+| coordinate table access over I2C: auto-increment runs with the carry into the next table and from table 15 to 0, read-back of single and double upsets, the scrubber's count and latch, writes seen by the trigger path, core and receive resets | as the specification and the model | 333,682 passed, 0 failed; seeds 2 and 3 pass | `make top_coord_access` |
+| coordinate tables across re-phases: a write-back, a double-error read and a slow-control write at the free edge of stretched crossings | every frame and the table counters as the model, each table access at its free edge | 336,246 passed, 0 failed; seeds 2 and 3 pass | `make top_coord_stretch` |
+| coordinate tables with the selector: random tables and rows, every enable pattern, writes in the crossing of their use, write-backs racing slow-control writes, single and double upsets, upsets of the scrubber's held word and of every voted register, wrong phases | as the testbench's reference, never a valid wrong angle | 2,713,909 passed, 0 failed; 2,738,593 and 2,704,072 at seeds 2 and 3 | `make coord` |
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met for slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
 | readmission after a receiver FIFO overflow and an underflow (rx clocks 2 to 4% off, then back) | within two orbits of clean data, other links exact | 3,579 to 3,580 crossings (1.004 orbits) from the slip at seeds 1 to 3, one slip counted each, other links exact | `make top_rx_overflow` |
@@ -119,9 +131,9 @@ row. The targets are the specification's.
 | readout ordering, ownership, nothing lost or duplicated (matcher and event buffer at 2 links) | proved | 13 of 13 tasks pass: the item framing of the readout and the event buffer's credit and run ownership proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1; the matcher's descriptors (accept order, event counter, restart mark, row count) unbounded with up to 6 accepts outstanding; descriptor order after the queue, row count and a watched row's data bounded to depth 18 (541 s with 2 jobs beside `make test`) | `make formal` |
 | the readout proofs deeper | proved | 7 of 7 tasks pass in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
 | line and branch coverage | 90% per unit | every unit at or above 96.3% of lines and branches (the aligner's branches the lowest), 50 of 50 cover points | `make coverage` |
-| mutants, 30 deliberate one-line faults | every mutant killed, at most two waived | 29 killed, 1 waived (m27), no survivor | `make mutants` |
-| synthesis of the full design | none set | 351,132 cells (185,019 after buffering), 11.25 mm2 with 53 SRAM macros, all 346 triplicated registers keep three copies | `make synth` |
-| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +4.43 / +6.91 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis | `make synth` |
+| mutants, 41 deliberate one-line faults | every mutant killed, at most two waived | MUTANTS_RESULT | `make mutants` |
+| synthesis of the full design | none set | 364,460 cells (192,156 after buffering), 12.18 mm2 with 69 SRAM macros (16 of them the coordinate tables), all 353 triplicated registers keep three copies | `make synth` |
+| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.79 / +6.75 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis | `make synth` |
 | netlist from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass; the 1,497 trigger frames and 280 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus | `make gls_reset` |
 | `top_smoke` on the netlist (cell functions in Verilator) | pass | 55,177 passed, 0 failed | `make gls_smoke` |
 | RTL from random state, reset pins low from power-up, then a reset between two edges | every output 0 from the first core edge with `rst_core_ni` low | 384 passed, 0 failed at seeds 1, 2 and 3 | `make reset_edge` |
@@ -130,11 +142,15 @@ row. The targets are the specification's.
 
 Each unit is laid out through its wrapper in `syn/wrap/` by the stock OpenROAD flow to a routed layout
 with extracted parasitics, from one config (`syn/config.mk`) and SDC (`syn/constraint.sdc`), at 80 MHz
-with 4 ns maximum and 1 ns minimum delay on every port (`make pnr UNIT=<unit>`). The full top (about
-186,000 cells after buffering, 53 SRAM macros) is past the 40,000-cell limit for one layout. The aligner
+with 4 ns maximum and 1 ns minimum delay on every port (`make pnr UNIT=<unit>`). The full top is past
+the 40,000-cell limit for one layout (192,156 cells after buffering and 69 SRAM macros in `make synth`). The aligner
 and the pattern unit are laid out with their `Links` parameter at 4 of 16 in the wrapper, so every
-per-link path is there and only the trees across links are narrower. The target is no negative slack,
-every net routed and no router DRC or antenna violation.
+per-link path is there and only the trees across links are narrower. The coordinate tables are laid out
+with the full selector and 8 of their 16 tables (`SEY_COORD_LINKS`, default 8). Their worst path runs
+from a row port through the ranking to the frame register. The path from a table macro through the
+decode and the slot multiplexer to the frame register has +1.55 ns at the slow corner, of which the
+macro's clock-to-output time is 5.25 ns. The target is no negative slack, every net routed and no router
+DRC or antenna violation.
 
 | unit | RTL | standard cells | setup slow / fast | hold slow / fast | unrouted nets | router DRC |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -142,6 +158,7 @@ every net routed and no router DRC or antenna violation.
 | aligner, 4 of 16 links (4 macros) | this release | 19,321 | +0.42 / +2.86 ns | +0.07 / +0.08 ns | 0 | 0 |
 | pattern, 4 of 16 links (4 macros) | this release | 8,401 | +2.80 / +4.29 ns | +0.10 / +0.06 ns | 0 | 0 |
 | selector | this release | 7,441 | +1.15 / +5.70 ns | +0.51 / +0.21 ns | 0 | 0 |
+| coordinate tables with the selector, 8 of 16 tables (8 macros) | this release | 12,482 | +0.65 / +3.18 ns | +0.42 / +0.20 ns | 0 | 0 |
 | latency_buffer (11 macros) | this release | 17,369 | +0.30 / +5.22 ns | +0.45 / +0.10 ns | 0 | 0 |
 | trigger_matcher | this release | 17,394 | +2.68 / +3.79 ns | +0.46 / +0.19 ns | 0 | 0 |
 | event_buffer (15 macros) | this release | 25,329 | +0.77 / +2.96 ns | +0.46 / +0.19 ns | 0 | 0 |
@@ -161,11 +178,15 @@ unchanged, so the latency buffer, matcher, selector and fast-command rows stand 
 Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 
 - The full 16-link aligner and pattern unit are laid out only at 4 links, because of their port and cell counts.
+- The coordinate tables with the selector are laid out clean only at 8 of 16 tables. With all 16, global routing overflowed in both attempts: 1,296 overflows in four columns and two channels, where only the column gaps joined the channels, and 10 in two columns either side of a 400 um gap, near the port edge (`SEY_COORD_LINKS=16 make pnr UNIT=coord`).
+- The top-level coordinate tests load one table whole over I2C and fill the others through the macro models, telling the model each write, and the full load of two tables over I2C runs only in `make regress` (`top_coord_long_seed4`). The data-ready bounds after a `COORD_DATA` or `COORD_ADDR` access are checked in the unit test, not at the top.
+- The coordinate port holds the angle of a `COORD_DATA` write in a plain register until the free edge that writes it, so an upset in those few cycles writes a valid wrong angle. The scrubber's held code word is plain too, but an upset of it can only leave a detectable error.
+- The fast-command driver of the top-level testbench seeds its own random generator with a constant, so the accepts do not change with the seed of a top-level test.
 - Paths between units are timed only in the synthesis estimate, which has no wires and repairs no hold; its worst hold paths end on SRAM macro inputs.
 - The gate-level runs use the stock cell models in Icarus and the cells' Liberty functions in Verilator, with no timing annotation.
 - An unchanged link whose receive clock edge lies within a few ps of the jitter limit at the row edge can still move by one row at a restart, because the pointer samples cannot tell it from a moved link (specification, Link receiver); with the guard at 0 the latest link then stays masked until a realign-all.
 - Two-copy upsets of readout control state and of the strobe copies can lose, duplicate or merge fragments or stop the readout until a core reset, as the specification states, and are not tested.
-- `top_seu_double_copy` holds every assertion of the design off for its upset windows, because Verilator 5.052 ignores the scope given to `$assertoff`, and the model then checks fragment form, CRC, count and order only.
+- `top_seu_double_copy` holds every assertion of the design off for its upset windows, because Verilator 5.052 ignores the scope given to `$assertoff`, and the model then checks fragment form, CRC, count and order only. After a two-copy upset of a configuration register it writes the register back (with a Resync for an active shadow value), and after one of the crossing counter it sends a crossing-counter reset, as the specification's restore column says, so it checks recovery and not the wrong behaviour in between. Its two-copy upsets of the coordinate voters run with the tables neither filled nor enabled, so they check only that readout and the access port go on working.
 - End-to-end order at the builder port is proved unbounded only in two parts (the matcher writes in accept order, the queue delivers what was written); as a whole it is bounded to depth 18, and the data of a watched row is bounded.
 - The matcher's descriptor proof allows at most 6 accepts outstanding (14 in `make formal_deep`), and the general bounded proofs with 4 credits stop at depth 21 (23 without upsets), short of the drain of four windows at step 32 that only the steered proof reaches.
 - The unbounded event buffer proof leaves every macro read free, and its drain and offer bounds stay bounded, because they are not inductive without a measure of the ring's remaining work.
