@@ -183,7 +183,7 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The coordinate port holds the angle of a `COORD_DATA` write in a plain register until the free edge that writes it, so an upset in those few cycles writes a valid wrong angle. The scrubber's held code word is plain too, but an upset of it can only leave a detectable error.
 - The fast-command driver of the top-level testbench seeds its own random generator with a constant, so the accepts do not change with the seed of a top-level test.
 - Paths between units are timed only in the synthesis estimate, which has no wires and repairs no hold; its worst hold paths end on SRAM macro inputs.
-- The stub position that addresses the coordinate tables leaves the aligner's output mux combinationally, so the path from the aligner's delay-line decode to the 16 table macros is one of those paths between units. The tables' layout gives it 4 ns of the cycle at its port.
+- The stub position that addresses the coordinate tables leaves the aligner's output mux combinationally, so the path from the aligner's delay-line decode to the 16 table macros is one of those paths between units. The layout of the tables allows the aligner side 4 ns of that path (the port input delay).
 - The gate-level runs use the stock cell models in Icarus and the cells' Liberty functions in Verilator, with no timing annotation.
 - An unchanged link whose receive clock edge lies within a few ps of the jitter limit at the row edge can still move by one row at a restart, because the pointer samples cannot tell it from a moved link (specification, Link receiver); with the guard at 0 the latest link then stays masked until a realign-all.
 - Two-copy upsets of readout control state and of the strobe copies can lose, duplicate or merge fragments or stop the readout until a core reset, as the specification states, and are not tested.
