@@ -83,9 +83,10 @@ make coverage mutants              # side by side, after make test
 
 Every test build carries Verilator line and user coverage, and every run writes its own data file into
 `build/coverage/data/`, so `make coverage` only merges what `make test` left and judges it. A
-clean-clone `.ci/run` with an empty HOME passed in 26 minutes (1,564 s) on this 8-core machine while
-other simulations shared it: 18 minutes for lint, test and elab with `make formal` beside them (3
-minutes), then 8 minutes for coverage and mutants.
+clean-clone `.ci/run` with an empty HOME passed in 40 minutes (2,386 s) on this 8-core machine: 31
+minutes for lint, test and elab with `make formal` beside them (3 minutes), then 9 minutes for coverage
+and mutants. The longest test is `top_seu`, which waits 14 minutes for its testbench build and then
+runs for 16.
 
 | target | what it runs |
 | --- | --- |
@@ -130,8 +131,8 @@ row. The targets are the specification's.
 | the top-level tests at seeds 2 and 3 | pass | 24 of 24 runs pass: the register-timing, orbit-change, order-slip, PRBS, SEU, phase-restart, ring-error, soak and receiver FIFO slip tests at seeds 2 and 3, and the eight-round soak runs at seeds 4 and 5 | `make regress` |
 | readout ordering, ownership, nothing lost or duplicated (matcher and event buffer at 2 links) | proved | 13 of 13 tasks pass: the item framing of the readout and the event buffer's credit and run ownership proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1; the matcher's descriptors (accept order, event counter, restart mark, row count) unbounded with up to 6 accepts outstanding; descriptor order after the queue, row count and a watched row's data bounded to depth 18 (541 s with 2 jobs beside `make test`) | `make formal` |
 | the readout proofs deeper | proved | 7 of 7 tasks pass in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
-| line and branch coverage | 90% per unit | every unit at or above 96.3% of lines and branches (the aligner's branches the lowest), 50 of 50 cover points | `make coverage` |
-| mutants, 41 deliberate one-line faults | every mutant killed, at most two waived | MUTANTS_RESULT | `make mutants` |
+| line and branch coverage | 90% per unit | every unit at or above 96.3% of lines and branches (the aligner's branches the lowest; the coordinate tables 100%), 50 of 50 cover points | `make coverage` |
+| mutants, 41 deliberate one-line faults | every mutant killed, at most two waived | 40 killed (the 8 of the coordinate tables among them), 1 waived (m27), no survivor | `make mutants` |
 | synthesis of the full design | none set | 364,460 cells (192,156 after buffering), 12.18 mm2 with 69 SRAM macros (16 of them the coordinate tables), all 353 triplicated registers keep three copies | `make synth` |
 | timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.79 / +6.75 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis | `make synth` |
 | netlist from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass; the 1,497 trigger frames and 280 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus | `make gls_reset` |
@@ -202,4 +203,5 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The latency-buffer checker compares rows by an 8-bit tag per link and skips words a double error made errored, and the fast-command checker stops checking the crossing counter after a lost crossing until the next crossing-counter reset.
 - The trigger matcher keeps one triplicated window slot more than it can use (at most K + N - 1 are in use).
 - The PRBS unit test's earlier failure in its coverage build no longer occurs, and its cause was not confirmed.
+- A clean-clone CI run takes about 40 minutes, over the half hour aimed at, because `top_seu` and its testbench build take 31 minutes of it.
 - Test and proof limits are wall-clock times (2,000 s a top-level test, 3,000 s a formal task), so a heavily loaded machine can fail a run that passes on a quiet one.
