@@ -109,9 +109,9 @@ module sey_coord_lut
   logic                                            ecc_single_q;
   logic                                            ecc_double_q;
 
-  // Free edges end the first cycle of a crossing and the middle cycle of a stretched one. A row
-  // edge is never free, because a row loaded at the end of a middle cycle must stay on the macro
-  // outputs through the last cycle to its strobe.
+  // The free edge ends the first cycle of a crossing. A row edge is never free, because a row
+  // loaded at the end of a middle cycle must stay on the macro outputs through the last cycle to
+  // its strobe.
   assign free = ~timing.phase & ~coord.load;
 
   // Free-edge arbitration: slow control, then write-back, then scrubber read. The check cycle
