@@ -41,27 +41,20 @@ module sey_coord_wrap
   sey_coord_access_if access ();
   sey_aligned_if aligned ();
 
+  timing_t  timing_fields;
   aligned_t aligned_fields;
   cfg_t     cfg_fields;
 
-  // the tables read the phase alone, the other timing fields are tied
+  // the tables read the phase alone
   always_comb begin
-    timing.phase        = phase_i;
-    timing.xing         = 1'b0;
-    timing.bx           = '0;
-    timing.l1a          = 1'b0;
-    timing.evt          = '0;
-    timing.bc0          = 1'b0;
-    timing.bcr          = 1'b0;
-    timing.ecr          = 1'b0;
-    timing.resync       = 1'b0;
-    timing.test_pulse   = 1'b0;
-    timing.rephase      = 1'b0;
-    timing.apply_shadow = 1'b0;
-    timing.xing_next    = 1'b0;
-    timing.stretch      = 1'b0;
-    timing.quiet        = 1'b0;
+    timing_fields       = '0;
+    timing_fields.phase = phase_i;
   end
+
+  sey_timing_unpack u_timing_unpack (
+      .timing_i(timing_fields),
+      .timing  (timing)
+  );
 
   // the tables read the enable mask alone
   always_comb begin
