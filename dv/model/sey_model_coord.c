@@ -275,18 +275,17 @@ static void write_back(int64_t w) {
   u->written_back_at = w;
 }
 
+static void scrub_advance(int *table, int *entry) {
+  if (++*table == SM_LINKS) {
+    *table = 0;
+    *entry = (*entry + 1) % SM_COORD_ENTRIES;
+  }
+}
+
 static void scrub_read(int64_t w, uint32_t mask) {
-  while (!((mask >> c.scrub_table) & 1)) {
-    if (++c.scrub_table == SM_LINKS) {
-      c.scrub_table = 0;
-      c.scrub_entry = (c.scrub_entry + 1) % SM_COORD_ENTRIES;
-    }
-  }
+  while (!((mask >> c.scrub_table) & 1)) scrub_advance(&c.scrub_table, &c.scrub_entry);
   int link = c.scrub_table, entry = c.scrub_entry;
-  if (++c.scrub_table == SM_LINKS) {
-    c.scrub_table = 0;
-    c.scrub_entry = (c.scrub_entry + 1) % SM_COORD_ENTRIES;
-  }
+  scrub_advance(&c.scrub_table, &c.scrub_entry);
 
   const version_t *v = version_at(link, entry, w);
   if (!v || !v->written) {
@@ -326,13 +325,6 @@ static void scrub_crossing(int64_t w) {
     write_back(w);
   else if (mask)
     scrub_read(w, mask);
-}
-
-static void scrub_advance(int *table, int *entry) {
-  if (++*table == SM_LINKS) {
-    *table = 0;
-    *entry = (*entry + 1) % SM_COORD_ENTRIES;
-  }
 }
 
 /* The read at the free edge of crossing w as the stimulus known now gives it, with every crossing not
