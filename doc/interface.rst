@@ -3,8 +3,8 @@ Seychelles-ROC interface specification
 
 Seychelles-ROC takes 16 serial links, each delivering one 32-bit stub per bunch crossing as two 16-bit
 words, aligns the links to one another, sends the four best stubs of every crossing to the trigger and
-keeps 1,024 crossings of history. For every L1 accept it sends one zero-suppressed fragment on a 32-bit
-AXI4-Stream output. This document fixes what is seen at the pins and in the registers. The reference
+keeps 1,024 crossings of history. For every L1 accept it sends one zero-suppressed fragment on one of two
+32-bit AXI4-Stream outputs. This document fixes what is seen at the pins and in the registers. The reference
 model and every test are written from it.
 
 Clocks and crossings
@@ -67,14 +67,16 @@ low. A reset pin must be held low for at least 32 cycles of its own clock.
    * - Reset
      - Outcome
    * - core
-     - All core state is cleared. While it is held, ``m_axis_tvalid_o``, every trigger slot valid bit,
+     - All core state is cleared. While it is held, ``m_axis_tvalid_o``, ``m1_axis_tvalid_o``, every
+       trigger slot valid bit,
        ``trig_strobe_o`` and ``throttle_o`` are low, ``i2c_sda_oe_o`` is low (SDA released) and fast
        commands are ignored. After release the configuration holds its reset values, every link FIFO is
        restarted through the flush handshake and a realign-all runs. The event counter is 0 and every
        row already in the latency buffer is stale (see `Stale rows`_). The coordinate tables keep their
        contents. ``COORD_ENABLE`` and ``COORD_STATUS`` are cleared, so every slot is raw, and the
        scrubber returns to table 0, entry 0, and drops a pending write-back, whose entry is found again
-       at its next read.
+       at its next read. Both output FIFOs are emptied, without counting a dropped fragment, and
+       ``OUTPUT_ENABLE`` returns to output 0 alone.
    * - rx ``n``
      - The receive side of link ``n`` is cleared. The core side sees a restart of link ``n`` only: its
        words are errored until the flush handshake completes and the FIFO refills, the link is declared
@@ -178,6 +180,26 @@ Top-level ports
      - 1
      - core
      - high on the last trailer word (the CRC)
+   * - ``m1_axis_tdata_o``
+     - out
+     - 32
+     - core
+     - fragment word of output 1
+   * - ``m1_axis_tvalid_o``
+     - out
+     - 1
+     - core
+     - AXI4-Stream valid of output 1
+   * - ``m1_axis_tready_i``
+     - in
+     - 1
+     - core
+     - AXI4-Stream ready of output 1
+   * - ``m1_axis_tlast_o``
+     - out
+     - 1
+     - core
+     - high on the last trailer word of output 1
    * - ``throttle_o``
      - out
      - 1
@@ -209,10 +231,12 @@ Top-level ports
      - core
      - high while any unmasked alarm bit is set
 
-The AXI4-Stream output follows the usual rules. Once ``m_axis_tvalid_o`` is high it stays high with
-``m_axis_tdata_o`` and ``m_axis_tlast_o`` unchanged until a cycle with ``m_axis_tready_i`` high. While
-``m_axis_tvalid_o`` is low, ``m_axis_tdata_o`` and ``m_axis_tlast_o`` are 0. The builder can send one word
-in every cycle.
+The ``m_axis`` ports are output 0 and the ``m1_axis`` ports output 1. Both follow the usual AXI4-Stream
+rules. Once ``m_axis_tvalid_o`` is high it stays high with ``m_axis_tdata_o`` and ``m_axis_tlast_o``
+unchanged until a cycle with ``m_axis_tready_i`` high, and the same holds for output 1. The one exception
+is a flush of a disabled output (see `Output sharing`_), after which its valid falls without a handshake.
+While a valid is low, the data and last pins of that output are 0. Each output can send one word in every
+cycle.
 
 Formats
 -------
@@ -539,8 +563,8 @@ word in that crossing.
      - ring error
      - a word of the window failed to decode in the event buffer (trailer 0 only)
    * - 7:6
-     - reserved, 0
-     -
+     - restart count
+     - event-counter restarts before the accept, modulo 4 (see `Event counter`_)
 
 The CRC is the IEEE 802.3 CRC-32 of every word of the fragment before the CRC word, with the bytes of
 each word taken in the order bits 7:0, 15:8, 23:16, 31:24. It equals zlib's ``crc32(0, bytes, len)`` over
@@ -1019,7 +1043,12 @@ Credits and runs
 ~~~~~~~~~~~~~~~~
 
 The descriptor queue has 64 entries: 60 window credits and 4 run entries. A window takes a credit at
-its accept and returns it when the builder has read its last row. An accept that finds no credit still
+its accept and returns it when the last word of its fragment is accepted at its output port. A run entry
+is returned when the last word of the run's last fragment is accepted, and a run of no events returns its
+entry when the builder takes its descriptor. A fragment whose descriptor failed to decode returns the
+credit or run entry of its queue entry in the same way. A fragment whose last word is accepted in any
+cycle of crossing ``X`` returns in crossing ``X``, and a flush returns in the crossing of the cycle in
+which it acts (see `Output sharing`_). An accept that finds no credit still
 takes an event counter and joins the current run of lost events, or starts one.
 
 A run ends when an event-counter reset or a Resync arrives, or when a credit frees while at least two run
@@ -1077,6 +1106,108 @@ The 24-bit event counter counts accepts, lost ones included, and starts at 0 aft
 event-counter reset or a Resync. The builder keeps its own count and compares it with each descriptor.
 A mismatch sets the flag, counts, and the builder takes the descriptor's value.
 
+A 2-bit restart count counts event-counter resets and Resyncs modulo 4 and is 0 after a core reset. It
+steps in the cycle in which the event counter is set to 0, so an accept that shares a crossing with
+either command carries the new count with event counter 0. Each accept takes the count with its event
+counter, and its fragment carries it in flag bits 7:6 of header 2 and trailer 0. The fragments of a run
+carry the count of the run's first accept, also when the run continues through a reset and its event
+counters continue the run's count. A fragment whose descriptor failed to decode carries the count of the
+fragment before it.
+
+Output sharing
+~~~~~~~~~~~~~~
+
+The builder passes each fragment whole to one of two outputs. Each output has a FIFO of 512 words and
+drives its own AXI4-Stream port. Every fragment leaves on exactly one output, and each output sends its
+fragments in accept order. A fragment's credit or run entry is returned when its last word is accepted at
+its port, so ``throttle_o`` counts the fragments waiting in both FIFOs too.
+
+``OUTPUT_ENABLE`` selects the outputs that can take new fragments. Its reset value enables output 0 alone,
+so a chip that is never configured sends every fragment on output 0, a few cycles later than the builder
+makes it.
+
+The output of a fragment is chosen in the cycle in which the builder offers its first word. An output is
+eligible in that cycle when all of these hold:
+
+- its ``OUTPUT_ENABLE`` bit is set;
+- it holds at most 371 words, so 141 more words (the largest fragment) fit in its 512;
+- it holds fewer than 16 window credits;
+- it holds no fragment that returns a run entry.
+
+The words an output holds are those written into its FIFO and not yet accepted at its port. The credits
+and run entries it holds are those of its fragments whose first word it has taken and whose last word has
+not been accepted. Each count is taken as it stands at the start of the cycle. Of two eligible outputs
+the one holding fewer words is chosen, and with equal counts the one not chosen for the fragment before.
+After a core reset output 1 counts as chosen last. If neither output is eligible the first word waits,
+and the builder with it. Once a fragment has started, every word of it is taken in the cycle it is
+offered, so the builder never waits inside a fragment. An output whose ready stays low therefore strands
+at most 16 credits and no run entry, and at low load fragments alternate between the outputs.
+
+A word taken from the builder in cycle ``c`` is presented at an empty output's port in cycle ``c + 4``.
+With ready held high an output sends one word in every cycle.
+
+.. list-table:: Events of the outputs
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - ``OUTPUT_ENABLE`` written, taking effect in crossing ``S``
+     - Assignments from the first cycle of ``S`` use the new bits. A fragment already started finishes on
+       its output, and a disabled output still sends every word it holds. With both bits clear, new
+       fragments wait as for a stalled output.
+   * - flush of output ``n`` (``COMMAND`` bit ``7 + n``), taking effect in crossing ``S``
+     - Ignored if bit ``n`` of ``OUTPUT_ENABLE`` is set in the first cycle of ``S``. Otherwise it is
+       pending from that cycle, and acts in the first cycle in which the builder is not writing a
+       fragment to output ``n``. It is dropped if bit ``n`` is set again before it acts.
+   * - flush acting in cycle ``f``
+     - A word accepted at the port in cycle ``f`` leaves normally. Every other word of the output is
+       dropped, ``m_axis_tvalid_o`` (or ``m1_axis_tvalid_o``) is low from cycle ``f + 1`` without a
+       handshake, every credit and run entry the output still holds is returned in cycle ``f``, and the
+       fragments whose last word had not been accepted are added to its dropped counter. A fragment
+       partly sent counts as dropped. Nothing else drops a fragment.
+   * - last word of a fragment accepted at a port in cycle ``c``
+     - Its credit or run entry is returned in cycle ``c``, and both outputs can return in one cycle. The
+       fragment counter of the output counts it.
+   * - core reset
+     - Both FIFOs are emptied and both valids are low from the first core edge with the reset asserted.
+       Nothing is counted as dropped, because the event buffers and their credits are reset too.
+
+Each FIFO word holds the fragment word under SECDED (32 data bits and 7 check bits, Hsiao columns as for
+every memory) and a 9-bit framing field. The framing field is one of four code words, kept encoded up to
+the port register, where ``m_axis_tlast_o`` and the return are decoded from it.
+
+.. list-table:: Framing code words
+   :header-rows: 1
+
+   * - Bits 8:0
+     - Meaning
+   * - 0b000000000
+     - not the last word
+   * - 0b111111000
+     - last word, returns a window credit
+   * - 0b000111111
+     - last word, returns a run entry
+   * - 0b111000111
+     - last word, returns nothing (a fragment of a run other than its last)
+
+Any two code words differ in six bits. A field within two bits of a code word is corrected to it and
+counted as corrected (monitor event 38). A field that is three or more bits from every code word is
+counted as uncorrectable (monitor event 39) and taken as the last word returning nothing, so the credit
+of its fragment stays held by the output until a flush or a core reset, and a credit is never returned
+twice. A data single error is corrected and counted (monitor event 36). A data double error is counted
+(monitor event 37) and the word is sent as read, so the fragment's CRC, computed before the FIFO, fails
+at the receiver. Each of these events is counted once in a cycle in which a word with that error is
+accepted at either port, and raises alarm bit 1 or 2. A word dropped by a flush is not counted.
+
+Because the two outputs carry alternate fragments, the receiver merges them by the restart count and the
+event counter in header 0 and header 2. It keeps the restart count ``E`` of the last fragment it passed
+on, 0 after a core reset. Of the two fragments at the heads of the streams it passes on first the one
+with the smaller ``((count - E) mod 4, event counter)``. When one stream is empty it waits for a
+fragment there, or for the chip to report that the other output holds nothing (``OUTPUT_STATUS``). The
+rule gives accept order as long as no fragment waiting at the head of a stream is four or more restarts
+ahead of the last fragment passed on, which needs four event-counter resets or Resyncs while one output
+holds a fragment.
+
 Memories and protection
 -----------------------
 
@@ -1125,6 +1256,10 @@ single and a double error counts once in each event.
      - scrubber read
      - the entry that the scrubber reads. Trigger-path reads and read-backs through ``COORD_DATA`` are not
        included.
+   * - 7 output FIFOs
+     - cycle
+     - the words accepted at either port in the cycle. The framing field has its own pair of events (see
+       `Output sharing`_).
 
 A word of the event buffer ring with a double error is sent as an errored stub word. Header 1 and header
 2 are sent before the rows are read, so they describe the rows as written and do not show the change.
@@ -1201,8 +1336,11 @@ pattern injector, every configuration register, the register file's staging and 
 pulses, the address and pending accesses of the pattern and coordinate access ports, the position, state
 and pending write-back (valid, kind, table and entry) of the coordinate scrubber, the access handshake of
 the coordinate tables, the coordinate enable taken with the row, ``COORD_STATUS``, the I2C target, the
-alarm register and the framing bits (crossing word, last word) of the ring words on their way to the
-builder.
+alarm register, the framing bits (crossing word, last word) of the ring words on their way to the
+builder, the last flag and return kind of the words in the builder's output stage, and in the output
+share its FIFO pointers, prefetch valids, the fragment in progress and its
+output, the output chosen last, the words, credits, run entries and fragments held by each output and the
+pending flushes.
 The voted value is written back into all three copies every cycle, so an upset copy is corrected at the
 next edge and the vote never shows it.
 
@@ -1310,6 +1448,10 @@ edge, and nothing but the one SEU count reveals it. The outcome depends on the s
      - fragments can be lost, duplicated, merged, cut short or wrongly flagged, credits can be lost, and
        the readout can stop (for example a builder sent into its body state with no window being read)
      - a core reset only
+   * - output share pointers, counts and assignment state
+     - words of one output lost or repeated, a fragment split between the outputs, credits or run
+       entries held wrongly, so that an output takes no fragment or returns a credit twice
+     - a flush of that output while it is disabled, or a core reset
    * - alarm register
      - an alarm bit set or cleared
      - a write-one-to-clear
@@ -1363,8 +1505,13 @@ stops the block.
    * - descriptor register of the trigger matcher, in the cycle before the queue is written
      - one descriptor. A window can read other rows or another number of rows, and a run can yield another
        number of lost-event fragments, up to 16,777,215.
-   * - output registers
-     - one word, or the last flag of one word
+   * - builder output stage data registers
+     - one fragment word changed, which the CRC shows at the receiver
+   * - output FIFO data and prefetch registers, port registers
+     - one data word changed, which the CRC shows at the receiver. The framing field is coded, so one
+       upset of it is corrected.
+   * - counters of the output share
+     - one fragment or dropped count changed by a bit flip
    * - register-file staging data, I2C shift and byte registers, pattern, coordinate and counter port
        data
      - one register write or read with a wrong value
@@ -1394,8 +1541,7 @@ is captured when its first byte is sent, so the four bytes belong together, and 
 address moves on. A register address that is not in the map is not acknowledged, and a read of it is not
 started. A wrong device address is not acknowledged. A stop in the middle of a register discards the
 bytes of that register already received. When auto-increment reaches an unmapped address, written data
-bytes are not acknowledged and read bytes are 0xFF. ``COUNTER_SELECT`` values 196 to 199 and from 232 up
-read 0.
+bytes are not acknowledged and read bytes are 0xFF. ``COUNTER_SELECT`` values from 236 up read 0.
 A write to a shadowed register in the cycle in which the shadow values are applied stays pending.
 ``irq_o`` follows ``ALARM`` one cycle later.
 
@@ -1423,7 +1569,7 @@ ignored.
      - WO
      - 0
      - 0 realign-all, 1 pattern start, 2 pattern stop, 3 clear all counters, 4 clear latched statuses,
-       5 spy arm, 6 spy trigger; each bit acts once when written as 1
+       5 spy arm, 6 spy trigger, 7 flush output 0, 8 flush output 1; each bit acts once when written as 1
    * - 0x02
      - LINK_ENABLE
      - RW
@@ -1625,6 +1771,17 @@ ignored.
      - 0
      - 7:0 entry, 11:8 table of the first uncorrectable entry found by the scrubber, 31 latched, written
        1 clears it
+   * - 0x34
+     - OUTPUT_ENABLE
+     - RW
+     - 1
+     - 1:0 output n takes new fragments
+   * - 0x36 + n
+     - OUTPUT_STATUS n
+     - RO
+     - 0
+     - 9:0 words held, 20:16 window credits held, 21 a run entry held, 22 a fragment is being written to
+       the output, 23 flush pending, 24 ``OUTPUT_ENABLE`` bit n
    * - 0x40 + n
      - LINK_STATUS n
      - RO
@@ -1777,6 +1934,14 @@ from the first cycle of the next crossing, or from the third cycle of a stretche
    * - ``COMMAND``
      - 6 spy trigger
      - Row of ``S + 2`` is the trigger row of source 0.
+   * - ``COMMAND``
+     - 7, 8 flush output 0, 1
+     - Taken or ignored in the first cycle of ``S`` (see `Output sharing`_). ``OUTPUT_STATUS`` shows it
+       pending from the second cycle of ``S`` until the cycle after it acts.
+   * - ``OUTPUT_ENABLE``
+     -
+     - A fragment whose first word is offered in the first cycle of ``S`` or later is assigned with the
+       new bits. ``OUTPUT_STATUS`` bit 24 shows them from the first cycle of ``S``.
    * - ``SPY_ADDR``
      - write
      - The word is read in the second cycle of ``S``, or bit 29 is set when the spy is not done in that
@@ -1906,6 +2071,10 @@ clear in the same cycle as an increment wins. ``COMMAND`` bit 3 clears every cou
      - PRBS checker of link n, errored pairs while locked
    * - 216 + n
      - PRBS checker of link n, lock losses
+   * - 232 + n
+     - output n, fragments whose last word was accepted at its port
+   * - 234 + n
+     - output n, fragments dropped by flushes
 
 .. list-table:: Monitor events
    :header-rows: 1
@@ -1930,7 +2099,7 @@ clear in the same cycle as an increment wins. ``COMMAND`` bit 3 clears every cou
    * - 18
      - crossings with throttle set
    * - 19
-     - fragments sent
+     - core cycles in which the last word of a fragment is accepted at either port
    * - 20
      - crossings with any link errored
    * - 21
@@ -1954,6 +2123,10 @@ clear in the same cycle as an increment wins. ``COMMAND`` bit 3 clears every cou
      - crossings with a lock loss on any PRBS checker
    * - 34, 35
      - memory 6 (coordinate tables) corrected, uncorrectable, counted by the scrubber
+   * - 36, 37
+     - memory 7 (output FIFOs) data word corrected, uncorrectable
+   * - 38, 39
+     - output FIFO framing field corrected, uncorrectable
 
 A clear by ``COMMAND`` bit 3 or ``COUNTER_CLEAR`` that takes effect in crossing ``S`` holds the counter
 at 0 in every cycle of ``S``, so it counts exactly the events signalled in crossing ``S + 1`` and later.
@@ -1995,8 +2168,9 @@ crossing in which an event is signalled is given below.
      - the crossing in which the pair is delivered
    * - monitor events 32, 33
      - the crossing after the one in which the pair is delivered
-   * - monitor events 0, 7 to 12, 15 to 17, 19, 34, 35, and 3, 4 for a read-back
-     - the cycle of the event, which depends on the output, the I2C accesses, the scrubber or the upset
+   * - monitor events 0, 7 to 12, 15 to 17, 19, 34 to 39, and 3, 4 for a read-back, output counters
+     - the cycle of the event, which depends on the output, the I2C accesses, the scrubber or the upset.
+       A flush adds every dropped fragment in the cycle in which it acts.
 
 Alarms
 ~~~~~~
@@ -2009,9 +2183,9 @@ Alarms
    * - 0
      - SEU
    * - 1
-     - ECC corrected (any memory, monitor event 1, 3, 5, 7, 9, 11 or 34)
+     - ECC corrected (any memory, monitor event 1, 3, 5, 7, 9, 11, 34, 36 or 38)
    * - 2
-     - ECC uncorrectable (any memory, monitor event 2, 4, 6, 8, 10, 12 or 35)
+     - ECC uncorrectable (any memory, monitor event 2, 4, 6, 8, 10, 12, 35, 37 or 39)
    * - 3
      - link out of sync
    * - 4

@@ -30,6 +30,7 @@ module sey_fast_cmd_copy (
   assign timing.bx = source.bx;
   assign timing.l1a = source.l1a;
   assign timing.evt = source.evt;
+  assign timing.restarts = source.restarts;
   assign timing.bc0 = source.bc0;
   assign timing.bcr = source.bcr;
   assign timing.ecr = source.ecr;

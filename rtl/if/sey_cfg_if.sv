@@ -21,6 +21,7 @@ interface sey_cfg_if;
   logic [  AlignGuardW-1:0] guard;
   logic [     NumLinks-1:0] prbs_enable;
   logic [     NumLinks-1:0] coord_enable;
+  logic [   NumOutputs-1:0] output_enable;
   logic [     LinkIdxW-1:0] spy_link;
   spy_source_e              spy_source;
   logic [     SpyAddrW-1:0] spy_pretrigger;
@@ -32,6 +33,7 @@ interface sey_cfg_if;
   logic                     clear_counters;
   logic                     spy_arm;
   logic                     spy_trigger;
+  logic [   NumOutputs-1:0] output_flush;
 
   modport ctrl(
       output link_enable,
@@ -53,6 +55,7 @@ interface sey_cfg_if;
       output guard,
       output prbs_enable,
       output coord_enable,
+      output output_enable,
       output spy_link,
       output spy_source,
       output spy_pretrigger,
@@ -61,7 +64,8 @@ interface sey_cfg_if;
       output pattern_stop,
       output clear_counters,
       output spy_arm,
-      output spy_trigger
+      output spy_trigger,
+      output output_flush
   );
 
   modport unit(
@@ -84,6 +88,7 @@ interface sey_cfg_if;
       input guard,
       input prbs_enable,
       input coord_enable,
+      input output_enable,
       input spy_link,
       input spy_source,
       input spy_pretrigger,
@@ -92,6 +97,7 @@ interface sey_cfg_if;
       input pattern_stop,
       input clear_counters,
       input spy_arm,
-      input spy_trigger
+      input spy_trigger,
+      input output_flush
   );
 endinterface

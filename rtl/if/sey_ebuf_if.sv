@@ -6,6 +6,7 @@ interface sey_ebuf_if;
   logic                 desc_ready;
   desc_t                desc;
   logic                 desc_error;
+  logic                 desc_run;  // entry kind from the voted flops, valid even when desc_error
 
   // zero-suppressed words of the current window: per row one crossing word, then its stub words
   logic                 item_valid;
@@ -22,6 +23,7 @@ interface sey_ebuf_if;
       input desc_ready,
       output desc,
       output desc_error,
+      output desc_run,
       output item_valid,
       input item_ready,
       output item_is_xing,
@@ -37,6 +39,7 @@ interface sey_ebuf_if;
       output desc_ready,
       input desc,
       input desc_error,
+      input desc_run,
       input item_valid,
       output item_ready,
       input item_is_xing,

@@ -6,6 +6,7 @@ interface sey_timing_if;
   logic [ BxW-1:0] bx;
   logic            l1a;
   logic [EvtW-1:0] evt;
+  logic [RestartsW-1:0] restarts;
   logic            bc0;
   logic            bcr;
   logic            ecr;
@@ -30,6 +31,7 @@ interface sey_timing_if;
       output bx,
       output l1a,
       output evt,
+      output restarts,
       output bc0,
       output bcr,
       output ecr,
@@ -48,6 +50,7 @@ interface sey_timing_if;
       input bx,
       input l1a,
       input evt,
+      input restarts,
       input bc0,
       input bcr,
       input ecr,
@@ -65,6 +68,7 @@ interface sey_timing_if;
       input bx,
       input l1a,
       input evt,
+      input restarts,
       input bc0,
       input bcr,
       input ecr,
@@ -80,6 +84,7 @@ interface sey_timing_if;
       input bx,
       input l1a,
       input evt,
+      input restarts,
       input bc0,
       input bcr,
       input ecr,

@@ -209,6 +209,7 @@ package sey_pkg;
   localparam int FlagEvtMismatch = 3;
   localparam int FlagStale = 4;
   localparam int FlagRingError = 5;
+  localparam int FlagRestartsLo = 6;  // flag bits 7:6 carry the restart count
 
   // Hsiao check-bit column: weight-3 columns in ascending order, then weight 5, then weight 7
   function automatic logic [7:0] hsiao_column(int check_w, int index);
@@ -250,11 +251,52 @@ package sey_pkg;
   typedef struct packed {
     logic                   is_run;
     logic                   evt_restart;  // first accept after an event-counter reset or Resync
+    logic [RestartsW-1:0]   restarts;     // event-counter restarts before the accept, modulo 4
     logic [EvtW-1:0]        evt;
     logic [WindowDescW-1:0] body;         // window_desc_t, or run_desc_t in the low RunDescW bits
   } desc_t;
 
   localparam int DescW = $bits(desc_t);
+
+  // second readout output
+  localparam int NumOutputs = 2;
+  localparam int OutputIdxW = 1;
+  localparam int OutFifoDepth = 512;
+  localparam int OutFifoAddrW = 9;
+  localparam int OutLevelW = 10;  // words held by one output, FIFO and prefetch
+  localparam int FragmentMax = HeaderWords + WindowMax * (1 + NumLinks) + TrailerWords;
+  localparam int OutCreditsMax = 16;  // an output holding this many window credits takes no fragment
+  localparam int OutCreditsW = 5;
+  localparam int ReturnCreditsW = 6;  // credits returned in one cycle, both outputs
+  localparam int ReturnRunsW = 2;
+  localparam int OutDataCheckW = 7;
+  localparam int OutDataCodeW = StreamW + OutDataCheckW;
+  localparam int FramingW = 9;
+  localparam int OutWordW = OutDataCodeW + FramingW;
+  localparam int RestartsW = 2;  // event-counter restarts modulo 4, in flag bits 7:6
+
+  // what a fragment's last word returns to the event buffer when it is accepted at its port
+  typedef enum logic [1:0] {
+    ReturnNone   = 2'd0,
+    ReturnCredit = 2'd1,
+    ReturnRun    = 2'd2
+  } return_e;
+
+  // Framing code words, pairwise distance 6: two flips are corrected, three detected. A field
+  // that decodes to none of them is taken as FramingLastNone.
+  localparam logic [FramingW-1:0] FramingNotLast = 9'b000_000_000;
+  localparam logic [FramingW-1:0] FramingLastCredit = 9'b111_111_000;
+  localparam logic [FramingW-1:0] FramingLastRun = 9'b000_111_111;
+  localparam logic [FramingW-1:0] FramingLastNone = 9'b111_000_111;
+
+  function automatic logic [FramingW-1:0] framing_encode(logic last, return_e kind);
+    if (!last) return FramingNotLast;
+    case (kind)
+      ReturnCredit: return FramingLastCredit;
+      ReturnRun: return FramingLastRun;
+      default: return FramingLastNone;
+    endcase
+  endfunction
 
   // crossing counter value carried by lost-event fragments; never reached with a legal orbit
   localparam logic [BxW-1:0] BxUnknown = 12'hFFF;
@@ -304,6 +346,8 @@ package sey_pkg;
   localparam logic [RegAddrW-1:0] RegCoordAddr = 8'h31;
   localparam logic [RegAddrW-1:0] RegCoordData = 8'h32;
   localparam logic [RegAddrW-1:0] RegCoordStatus = 8'h33;
+  localparam logic [RegAddrW-1:0] RegOutputEnable = 8'h34;
+  localparam logic [RegAddrW-1:0] RegOutputStatusBase = 8'h36;  // one register per output
   localparam logic [RegAddrW-1:0] RegLinkStatusBase = 8'h40;
   localparam logic [RegAddrW-1:0] RegLinkLatchedBase = 8'h50;
 
@@ -317,6 +361,7 @@ package sey_pkg;
   localparam int CmdBitClearLatched = 4;
   localparam int CmdBitSpyArm = 5;
   localparam int CmdBitSpyTrigger = 6;
+  localparam int CmdBitFlushBase = 7;  // bit 7 flushes output 0, bit 8 output 1
 
   // spy trigger sources (SPY_CONTROL 6:4)
   localparam int SpySourceW = 3;
@@ -374,7 +419,9 @@ package sey_pkg;
   localparam int CounterBaseMonitor = 160;
   localparam int CounterBasePrbsError = 200;
   localparam int CounterBasePrbsLockLoss = 216;
-  localparam int NumCounters = 232;
+  localparam int CounterBaseOutput = 232;  // 232 + n fragments sent, 234 + n dropped on output n
+  localparam int OutputCounters = 2 * NumOutputs;
+  localparam int NumCounters = 236;
   localparam int CounterSelW = 8;
 
   // memories with ECC
@@ -386,6 +433,7 @@ package sey_pkg;
   localparam int MemSpy = 5;
   localparam int NumMems = 6;
   localparam int MemCoord = 6;  // counted at MonCoordCorrected and MonCoordUncorrectable
+  localparam int MemOutput = 7;  // counted at MonOutput*
 
   // monitor events, each counted by a 16-bit saturating counter
   localparam int MonSeu = 0;
@@ -413,6 +461,10 @@ package sey_pkg;
   localparam int MonPrbsLockLoss = 33;
   localparam int MonCoordCorrected = 34;  // ECC events of memory 6, the coordinate tables
   localparam int MonCoordUncorrectable = 35;
-  localparam int NumMonEvents = 36;
+  localparam int MonOutputCorrected = 36;  // output FIFO data word, single error
+  localparam int MonOutputUncorrectable = 37;  // output FIFO data word, double error
+  localparam int MonFramingCorrected = 38;  // output FIFO framing field, one or two flips
+  localparam int MonFramingUncorrectable = 39;  // output FIFO framing field, three or more flips
+  localparam int NumMonEvents = 40;
 
 endpackage
