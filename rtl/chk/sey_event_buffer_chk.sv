@@ -15,6 +15,8 @@ module sey_event_buffer_chk
     input desc_t                        desc_write_i,
     input logic                         credit_take_i,
     input logic                         run_take_i,
+    input logic         [ReturnCreditsW-1:0] return_credits_i,
+    input logic         [ReturnRunsW-1:0] return_runs_i,
     input logic         [          6:0] credits_free_i,
     input logic         [          2:0] runs_free_i,
     input logic         [          6:0] in_use_i,
@@ -22,6 +24,7 @@ module sey_event_buffer_chk
     input logic                         desc_ready_i,
     input desc_t                        desc_i,
     input logic                         desc_error_i,
+    input logic                         desc_run_i,
     input logic                         item_valid_i,
     input logic                         item_ready_i,
     input logic                         item_is_xing_i,
@@ -116,20 +119,22 @@ module sey_event_buffer_chk
                    desc_i == written_q[read_count_q[DescAddrW-1:0]]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) desc_take |->
                    desc_i.is_run == written_q[read_count_q[DescAddrW-1:0]].is_run);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_take |->
+                   desc_run_i == written_q[read_count_q[DescAddrW-1:0]].is_run);
 
-  // Entries in use, counted here from the takes and returns. A window holds its credit until its
-  // last item is taken, or until its descriptor is taken errored, and a run holds its entry until
-  // its descriptor is taken. The kind comes from the descriptor as written.
-  logic [InUseW-1:0] credits_used_q;
-  logic [InUseW-1:0] runs_used_q;
-  logic [InUseW-1:0] used;
-  logic              taken_is_run;
-  logic              credit_back;
-  logic              run_back;
+  // Entries in use, counted here from the takes and returns. Credits and run entries come back
+  // through the return port, except the entry of a run of no events, which returns at its take.
+  // The kind and count come from the descriptor as written.
+  logic      [InUseW-1:0] credits_used_q;
+  logic      [InUseW-1:0] runs_used_q;
+  logic      [InUseW-1:0] used;
+  desc_t                  taken;
+  run_desc_t              taken_run;
+  logic                   empty_run_back;
 
-  assign taken_is_run = written_q[read_count_q[DescAddrW-1:0]].is_run;
-  assign credit_back = (item_take && item_last_i) || (desc_take && desc_error_i && !taken_is_run);
-  assign run_back = desc_take && taken_is_run;
+  assign taken = written_q[read_count_q[DescAddrW-1:0]];
+  assign taken_run = run_desc_t'(taken.body[RunDescW-1:0]);
+  assign empty_run_back = desc_take && !desc_error_i && taken.is_run && taken_run.count == '0;
   assign used = credits_used_q + runs_used_q;
 
   always_ff @(posedge clk_i) begin
@@ -137,10 +142,21 @@ module sey_event_buffer_chk
       credits_used_q <= '0;
       runs_used_q <= '0;
     end else begin
-      credits_used_q <= credits_used_q + InUseW'(credit_take_i) - InUseW'(credit_back);
-      runs_used_q <= runs_used_q + InUseW'(run_take_i) - InUseW'(run_back);
+      credits_used_q <= credits_used_q + InUseW'(credit_take_i) - InUseW'(return_credits_i);
+      runs_used_q <= runs_used_q + InUseW'(run_take_i) - InUseW'(return_runs_i) -
+          InUseW'(empty_run_back);
     end
   end
+
+  // nothing is returned that is not held
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   InUseW'(return_credits_i) <= credits_used_q)
+  else $error("%0d credits returned, %0d held", return_credits_i, credits_used_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   InUseW'(return_runs_i) + InUseW'(empty_run_back) <= runs_used_q)
+  else $error("%0d run entries returned, %0d held", return_runs_i, runs_used_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credits_used_q <= InUseW'(Credits));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) runs_used_q <= InUseW'(Runs));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_use_i == used)
   else $error("entries in use %0d, counted %0d", in_use_i, used);

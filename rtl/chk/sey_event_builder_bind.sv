@@ -12,8 +12,10 @@ bind sey_event_builder sey_event_builder_chk u_event_builder_chk (
     .item_data_i   (ebuf.item_data),
     .item_errored_i(ebuf.item_errored),
     .item_link_i   (ebuf.item_link),
-    .tdata_i       (m_axis_tdata_o),
-    .tvalid_i      (m_axis_tvalid_o),
-    .tready_i      (m_axis_tready_i),
-    .tlast_i       (m_axis_tlast_o)
+    .desc_run_i    (ebuf.desc_run),
+    .tdata_i       (frag.data),
+    .tvalid_i      (frag.valid),
+    .tready_i      (frag.ready),
+    .tlast_i       (frag.last),
+    .kind_i        (frag.kind)
 );

@@ -17,7 +17,9 @@ module sey_event_builder_chk
     input logic  [ StreamW-1:0] tdata_i,
     input logic                 tvalid_i,
     input logic                 tready_i,
-    input logic                 tlast_i
+    input logic                 tlast_i,
+    input logic                 desc_run_i,
+    input return_e              kind_i
 );
 
   localparam int MaxWords = HeaderWords + WindowMax * (1 + NumLinks) + TrailerWords;
@@ -44,6 +46,39 @@ module sey_event_builder_chk
       count_field_q <= tdata_i[WordCountW-1:0];
     end
   end
+
+  // return kind of the first word, restart count of header 2, and the word before the last
+  localparam int Header2RestartsLo = StubCountW + FlagRestartsLo;
+  localparam int Trailer0RestartsLo = WordCountW + (StreamW - 4 - FlagsW - WordCountW) +
+      FlagRestartsLo;
+
+  return_e                 kind_q;
+  logic    [RestartsW-1:0] header_restarts_q;
+  logic    [RestartsW-1:0] previous_restarts_q;
+
+  always_ff @(posedge clk_i) begin
+    if (beat) begin
+      previous_restarts_q <= tdata_i[Trailer0RestartsLo+:RestartsW];
+      if (words_q == '0) begin
+        kind_q <= kind_i;
+      end
+      if (words_q == CountW'(2)) begin
+        header_restarts_q <= tdata_i[Header2RestartsLo+:RestartsW];
+      end
+    end
+  end
+
+  a_kind_constant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tvalid_i && words_q != '0 |-> kind_i == kind_q);
+
+  a_kind_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tvalid_i |-> kind_i inside {ReturnNone, ReturnCredit, ReturnRun});
+
+  a_restarts_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat && tlast_i |-> previous_restarts_q == header_restarts_q);
 
   // stub items still owed by the last crossing word, and its error pattern
   logic                item_beat;
@@ -113,6 +148,10 @@ module sey_event_builder_chk
   ) && $stable(
       item_last_i
   ));
+
+  a_desc_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      desc_valid_i && !desc_error_i |-> desc_run_i == desc_i.is_run);
 
   a_one_side :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(desc_ready_i && item_ready_i));

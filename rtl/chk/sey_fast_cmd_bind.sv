@@ -7,6 +7,7 @@ bind sey_fast_cmd sey_fast_cmd_chk u_fast_cmd_chk (
     .orbit_i       (cfg.orbit),
     .bx_i          (timing.bx),
     .evt_i         (timing.evt),
+    .restarts_i    (timing.restarts),
     .l1a_i         (timing.l1a),
     .bc0_i         (timing.bc0),
     .bcr_i         (timing.bcr),

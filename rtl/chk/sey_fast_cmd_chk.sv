@@ -9,6 +9,7 @@ module sey_fast_cmd_chk
     input logic [ BxW-1:0] orbit_i,
     input logic [ BxW-1:0] bx_i,
     input logic [EvtW-1:0] evt_i,
+    input logic [RestartsW-1:0] restarts_i,
     input logic            l1a_i,
     input logic            bc0_i,
     input logic            bcr_i,
@@ -106,6 +107,17 @@ module sey_fast_cmd_chk
 
   a_reset_clears_evt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ecr_i || resync_i |-> evt_i == '0);
+
+  // restart count steps exactly with the pulses that clear the event counter
+  a_restarts_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ecr_i || resync_i |-> restarts_i == $past(
+      restarts_i
+  ) + 1'b1);
+
+  a_restarts_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+      restarts_i
+  ) |-> ecr_i || resync_i);
 
   // own crossing counter, wrapping with the orbit length of the crossing that ends
   // A crossing lasts two or three cycles. A longer gap means an upset beyond the voters lost the

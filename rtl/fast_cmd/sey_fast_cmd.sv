@@ -30,7 +30,7 @@ module sey_fast_cmd
     logic late;
   } shadow_t;
 
-  localparam int NumVoters = 5;
+  localparam int NumVoters = 6;
 
   // flywheel
   logic                 sample;
@@ -146,6 +146,20 @@ module sey_fast_cmd
       .mismatch_o(seu[3])
   );
 
+  // event-counter restarts, stepped with the clear
+  logic [RestartsW-1:0] restarts_q;
+
+  sey_tmr_reg #(
+      .Width(RestartsW)
+  ) u_restarts (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (evt_clear),
+      .d_i       (restarts_q + 1'b1),
+      .q_o       (restarts_q),
+      .mismatch_o(seu[5])
+  );
+
   // shadow apply
   // quiet is sampled in the first phase-1 cycle of each crossing, which is also
   // the cycle of the command pulses. The pulse goes out in the last cycle of
@@ -185,6 +199,7 @@ module sey_fast_cmd
   assign timing.xing = xing;
   assign timing.bx = bx_q;
   assign timing.evt = evt_q;
+  assign timing.restarts = restarts_q;
   assign timing.l1a = command_q.l1a;
   assign timing.bc0 = command_q.bc0;
   assign timing.bcr = command_q.bcr;

@@ -15,7 +15,6 @@ module sey_ebuf_ring
     input  logic         [RingAddrW-1:0] start_i,
     input  logic         [  WindowW-1:0] rows_i,
     output logic                         busy_o,
-    output logic                         done_o,
     output logic                         item_valid_o,
     input  logic                         item_ready_i,
     output logic                         item_is_xing_o,
@@ -31,6 +30,8 @@ module sey_ebuf_ring
 
   localparam int RowAddrW = $clog2(RingRows);
   localparam int RowW = Links * EccWordW;
+
+  logic window_done;
 
   typedef logic [RowAddrW-1:0] address_t;
 
@@ -241,7 +242,7 @@ module sey_ebuf_ring
     end
 
     // window start and end
-    if (done_o) begin
+    if (window_done) begin
       read_d.busy = 1'b0;
     end
     if (begin_i) begin
@@ -392,7 +393,7 @@ module sey_ebuf_ring
   assign item_errored_o    = head_data_q.errored;
   assign item_link_o       = head_data_q.link;
   assign item_ring_error_o = head_data_q.ring_error;
-  assign done_o            = pop && head_q.last;
+  assign window_done       = pop && head_q.last;
   assign busy_o            = read_q.busy;
   assign seu_o             = |seu;
 

@@ -11,6 +11,7 @@ module sey_event_buffer
            sey_cfg_if.unit                     cfg,
            sey_ring_if.buffer                  ring,
            sey_ebuf_if.buffer                  ebuf,
+           sey_return_if.buffer                ret,
     output logic                               throttle_o,
     output logic              [    InUseW-1:0] in_use_o,
     output logic              [BufferMems-1:0] ecc_single_o,
@@ -38,12 +39,12 @@ module sey_event_buffer
   logic               queue_run;
   logic               take;
   logic               ring_busy;
-  logic               ring_done;
   logic               ring_offer;
   logic               ring_begin;
-  // only the ring position of a window descriptor is used here
+  // only the ring position of a window and the count of a run are used here
   /* verilator lint_off UNUSEDSIGNAL */
   window_desc_t       window;
+  run_desc_t          run;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sey_ebuf_desc_queue u_desc_queue (
@@ -65,8 +66,10 @@ module sey_event_buffer
   assign ebuf.desc_valid = queue_valid && !ring_busy && rst_ni;
   assign ebuf.desc = queue_desc;
   assign ebuf.desc_error = queue_error;
+  assign ebuf.desc_run = queue_run;
   assign take = ebuf.desc_valid && ebuf.desc_ready;
   assign window = window_desc_t'(queue_desc.body);
+  assign run = run_desc_t'(queue_desc.body[RunDescW-1:0]);
   assign ring_offer = queue_valid && !queue_run;
   assign ring_begin = take && !queue_run && !queue_error;
 
@@ -88,7 +91,6 @@ module sey_event_buffer
       .start_i          (window.start),
       .rows_i           (window.rows),
       .busy_o           (ring_busy),
-      .done_o           (ring_done),
       .item_valid_o     (item_valid),
       .item_ready_i     (ebuf.item_ready),
       .item_is_xing_o   (ebuf.item_is_xing),
@@ -104,20 +106,20 @@ module sey_event_buffer
 
   assign ebuf.item_valid = item_valid && rst_ni;
 
-  // credits: a window returns its credit with its last item, a run its entry with its descriptor
-  logic credit_return;
-  logic run_return;
+  // Credits and run entries come back from the outputs when a fragment's last word leaves. A run
+  // of no events builds nothing, so its entry is returned when its descriptor is taken.
+  logic              empty_run_return;
   logic [CountW-1:0] in_use;
 
-  assign credit_return = ring_done || (take && !queue_run && queue_error);
-  assign run_return = take && queue_run;
+  assign empty_run_return = take && queue_run && !queue_error && run.count == '0;
   assign in_use = credit_q.credits_used + CountW'(credit_q.runs_used);
 
   always_comb begin
     credit_d = credit_q;
     credit_d.credits_used = credit_q.credits_used + CountW'(ring.credit_take) -
-        CountW'(credit_return);
-    credit_d.runs_used = credit_q.runs_used + RunsW'(ring.run_take) - RunsW'(run_return);
+        CountW'(ret.credits);
+    credit_d.runs_used = credit_q.runs_used + RunsW'(ring.run_take) - RunsW'(ret.runs) -
+        RunsW'(empty_run_return);
     if (in_use >= cfg.throttle_high) begin
       credit_d.throttle = 1'b1;
     end else if (in_use <= cfg.throttle_low) begin

@@ -5,11 +5,7 @@ module sey_event_builder
     input  logic                             rst_ni,
            sey_cfg_if.unit                   cfg,
            sey_ebuf_if.builder               ebuf,
-    output logic               [StreamW-1:0] m_axis_tdata_o,
-    output logic                             m_axis_tvalid_o,
-    input  logic                             m_axis_tready_i,
-    output logic                             m_axis_tlast_o,
-    output logic                             fragment_o,
+           sey_frag_if.builder               frag,
     output logic                             truncated_o,
     output logic                             desc_error_o,
     output logic                             evt_mismatch_o,
@@ -20,7 +16,7 @@ module sey_event_builder
   localparam logic [CrcW-1:0] CrcInit = 32'hFFFF_FFFF;
   localparam int LimitW = StubCountW;
   localparam int PatternW = NumLinks;
-  localparam int NumVoters = 7;
+  localparam int NumVoters = 9;
   localparam int Header1PadW = StreamW - NumLinks - BxW;
   localparam int Trailer0PadW = StreamW - $bits(TrailerTag) - FlagsW - WordCountW;
 
@@ -37,12 +33,23 @@ module sey_event_builder
   typedef struct packed {
     state_e state;
     logic   has_body;
+    logic   run;       // the queue entry is a run entry
   } control_t;
 
   typedef struct packed {
-    logic last;
+    logic    last;
+    return_e kind;
+  } framing_t;
+
+  typedef struct packed {
+    framing_t           framing;
     logic [StreamW-1:0] data;
   } beat_t;
+
+  typedef struct packed {
+    framing_t out;
+    framing_t skid;
+  } stage_framing_t;
 
   logic  [NumVoters-1:0] seu;
 
@@ -50,14 +57,14 @@ module sey_event_builder
   logic                  in_ready;
   logic                  push;
   beat_t                 push_beat;
-  beat_t                 out_q;
-  beat_t                 skid_q;
+  logic  [  StreamW-1:0] out_data_q;
+  logic  [  StreamW-1:0] skid_data_q;
   logic  [          1:0] valid_q;
   logic  [          1:0] valid_d;
   logic                  out_free;
 
   assign in_ready = !valid_q[1];
-  assign out_free = !valid_q[0] || m_axis_tready_i;
+  assign out_free = !valid_q[0] || frag.ready;
 
   always_comb begin
     valid_d = valid_q;
@@ -80,18 +87,44 @@ module sey_event_builder
       .mismatch_o(seu[0])
   );
 
-  always_ff @(posedge clk_i) begin
+  // the data words are plain, their last flag and return kind are voted
+  stage_framing_t framing_q;
+  stage_framing_t framing_d;
+
+  always_comb begin
+    framing_d = framing_q;
     if (out_free) begin
-      out_q <= valid_q[1] ? skid_q : push_beat;
+      framing_d.out = valid_q[1] ? framing_q.skid : push_beat.framing;
     end
     if (!out_free && push) begin
-      skid_q <= push_beat;
+      framing_d.skid = push_beat.framing;
     end
   end
 
-  assign m_axis_tvalid_o = valid_q[0];
-  assign m_axis_tdata_o  = out_q.data;
-  assign m_axis_tlast_o  = out_q.last;
+  sey_tmr_reg #(
+      .Width($bits(stage_framing_t))
+  ) u_framing (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (framing_d),
+      .q_o       (framing_q),
+      .mismatch_o(seu[7])
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (out_free) begin
+      out_data_q <= valid_q[1] ? skid_data_q : push_beat.data;
+    end
+    if (!out_free && push) begin
+      skid_data_q <= push_beat.data;
+    end
+  end
+
+  assign frag.valid = valid_q[0];
+  assign frag.data  = out_data_q;
+  assign frag.last  = framing_q.out.last;
+  assign frag.kind  = framing_q.out.kind;
 
   // control state
   control_t                      control_q;
@@ -99,6 +132,9 @@ module sey_event_builder
   logic         [      EvtW-1:0] own_evt_q;
   logic         [      EvtW-1:0] own_evt_d;
   logic                          own_evt_en;
+  logic         [ RestartsW-1:0] own_restarts_q;
+  logic         [ RestartsW-1:0] restarts_new;
+  return_e                       fragment_kind;
   logic         [ RunCountW-1:0] remaining_q;
   logic         [ RunCountW-1:0] remaining_d;
   logic                          remaining_en;
@@ -152,8 +188,12 @@ module sey_event_builder
   assign window_active = (cfg.window == '0) ? WindowW'(1) :
       (cfg.window > WindowW'(WindowMax)) ? WindowW'(WindowMax) : cfg.window;
 
+  // a descriptor that failed to decode keeps the count of the fragment before it
+  assign restarts_new = ebuf.desc_error ? own_restarts_q : ebuf.desc.restarts;
+
   always_comb begin
     flags_new = '0;
+    flags_new[FlagRestartsLo+:RestartsW] = restarts_new;
     if (ebuf.desc_error) begin
       flags_new[FlagDescError] = 1'b1;
     end else begin
@@ -187,10 +227,23 @@ module sey_event_builder
     end
   end
 
+  // Every word carries the return of its fragment. Only the last fragment of a run gives back the
+  // run entry.
+  always_comb begin
+    if (!control_q.run) begin
+      fragment_kind = ReturnCredit;
+    end else if (remaining_q == RunCountW'(1)) begin
+      fragment_kind = ReturnRun;
+    end else begin
+      fragment_kind = ReturnNone;
+    end
+  end
+
   // word sequence
   always_comb begin
     push = 1'b0;
     push_beat = '0;
+    push_beat.framing.kind = fragment_kind;
     case (control_q.state)
       StHead0: begin
         push = in_ready;
@@ -222,7 +275,7 @@ module sey_event_builder
       StTrail1: begin
         push = in_ready;
         push_beat.data = ~crc_q;
-        push_beat.last = 1'b1;
+        push_beat.framing.last = 1'b1;
       end
       default: begin
         push = 1'b0;
@@ -240,6 +293,7 @@ module sey_event_builder
         if (desc_take) begin
           control_d.state = StHead0;
           control_d.has_body = !ebuf.desc_error && !ebuf.desc.is_run;
+          control_d.run = ebuf.desc_run;
         end
       end
       StHead0: begin
@@ -271,6 +325,7 @@ module sey_event_builder
         if (desc_take) begin
           control_d.state = StHead0;
           control_d.has_body = !ebuf.desc_error && !ebuf.desc.is_run;
+          control_d.run = ebuf.desc_run;
         end else if (fragment_done) begin
           control_d.state = StIdle;
         end else if (push) begin
@@ -290,7 +345,7 @@ module sey_event_builder
 
   sey_tmr_reg #(
       .Width     ($bits(control_t)),
-      .ResetValue({StIdle, 1'b0})
+      .ResetValue({StIdle, 1'b0, 1'b0})
   ) u_control (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -313,6 +368,18 @@ module sey_event_builder
       .d_i       (own_evt_d),
       .q_o       (own_evt_q),
       .mismatch_o(seu[2])
+  );
+
+  // restart count of the last descriptor that decoded
+  sey_tmr_reg #(
+      .Width(RestartsW)
+  ) u_own_restarts (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (desc_take),
+      .d_i       (restarts_new),
+      .q_o       (own_restarts_q),
+      .mismatch_o(seu[8])
   );
 
   // events left in the descriptor
@@ -435,12 +502,10 @@ module sey_event_builder
   // event pulses
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      fragment_o <= 1'b0;
       truncated_o <= 1'b0;
       desc_error_o <= 1'b0;
       evt_mismatch_o <= 1'b0;
     end else begin
-      fragment_o <= m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o;
       truncated_o <= control_q.state == StTrail0 && push && trailer_flags[FlagTruncated];
       desc_error_o <= desc_take && ebuf.desc_error;
       evt_mismatch_o <= desc_take && mismatch;

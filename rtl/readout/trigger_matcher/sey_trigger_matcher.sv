@@ -37,6 +37,7 @@ module sey_trigger_matcher
   } slot_ctrl_t;
 
   typedef struct packed {
+    logic [RestartsW-1:0]  restarts;
     logic [EvtW-1:0]       evt;
     logic [BxW-1:0]        bx;
     logic [NumLinks-1:0]   error_summary;
@@ -61,6 +62,7 @@ module sey_trigger_matcher
   command_t                  command_q;
   command_t                  command_d;
   logic     [      EvtW-1:0] command_evt_q;
+  logic     [ RestartsW-1:0] command_restarts_q;
   logic     [       BxW-1:0] command_bx_q;
   logic     [StubCountW-1:0] command_limit_q;
   logic     [StubCountW-1:0] limit_now;
@@ -102,6 +104,7 @@ module sey_trigger_matcher
   always_ff @(posedge clk_i) begin
     if (timing.l1a) begin
       command_evt_q   <= timing.evt;
+      command_restarts_q <= timing.restarts;
       command_bx_q    <= timing.bx;
       command_limit_q <= limit_now;
     end
@@ -259,6 +262,7 @@ module sey_trigger_matcher
             start: '0
         };
         slot_data_d[slot] = '{
+            restarts: command_restarts_q,
             evt: command_evt_q,
             bx: command_bx_q,
             error_summary: '0,
@@ -312,6 +316,7 @@ module sey_trigger_matcher
   logic                 credit_free;
   logic                 run_write;
   logic [     EvtW-1:0] run_evt;
+  logic [RestartsW-1:0] run_restarts;
   logic                 run_restart;
   logic [RunCountW-1:0] run_count;
   logic [  WindowW-1:0] run_rows;
@@ -342,11 +347,13 @@ module sey_trigger_matcher
       .join_i         (join_run),
       .start_i        (start_run),
       .evt_i          (command_evt_q),
+      .restarts_i     (command_restarts_q),
       .restart_i      (restart_now),
       .wait_i         (run_wait),
       .rows_i         (window_rows),
       .write_o        (run_write),
       .write_evt_o    (run_evt),
+      .write_restarts_o(run_restarts),
       .write_restart_o(run_restart),
       .write_count_o  (run_count),
       .write_rows_o   (run_rows),
@@ -390,6 +397,7 @@ module sey_trigger_matcher
     desc_d = '{
         is_run: 1'b0,
         evt_restart: close_ctrl.restart,
+        restarts: close_data.restarts,
         evt: close_data.evt,
         body: window_desc
     };
@@ -397,6 +405,7 @@ module sey_trigger_matcher
       desc_d = '{
           is_run: 1'b1,
           evt_restart: run_restart,
+          restarts: run_restarts,
           evt: run_evt,
           body: WindowDescW'(run_desc)
       };

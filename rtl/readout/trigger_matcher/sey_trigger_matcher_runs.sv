@@ -14,11 +14,13 @@ module sey_trigger_matcher_runs
     input  logic                 join_i,
     input  logic                 start_i,
     input  logic [     EvtW-1:0] evt_i,
+    input  logic [RestartsW-1:0] restarts_i,
     input  logic                 restart_i,
     input  logic [    WaitW-1:0] wait_i,
     input  logic [  WindowW-1:0] rows_i,
     output logic                 write_o,
     output logic [     EvtW-1:0] write_evt_o,
+    output logic [RestartsW-1:0] write_restarts_o,
     output logic                 write_restart_o,
     output logic [RunCountW-1:0] write_count_o,
     output logic [  WindowW-1:0] write_rows_o,
@@ -47,10 +49,13 @@ module sey_trigger_matcher_runs
   run_t               run_q;
   run_t               run_d;
   logic   [ EvtW-1:0] run_evt_q;
+  logic   [RestartsW-1:0] run_restarts_q;
   ended_t             ended_q    [Runs];
   ended_t             ended_d    [Runs];
   logic   [ EvtW-1:0] ended_evt_q[Runs];
   logic   [ EvtW-1:0] ended_evt_d[Runs];
+  logic   [RestartsW-1:0] ended_restarts_q[Runs];
+  logic   [RestartsW-1:0] ended_restarts_d[Runs];
   logic   [FillW-1:0] fill_q;
   logic   [FillW-1:0] fill_d;
   logic   [ Runs+1:0] seu;
@@ -128,6 +133,7 @@ module sey_trigger_matcher_runs
   always_ff @(posedge clk_i) begin
     if (step_i && start_i) begin
       run_evt_q <= evt_i;
+      run_restarts_q <= restarts_i;
     end
   end
 
@@ -136,6 +142,7 @@ module sey_trigger_matcher_runs
     for (int entry = 0; entry < Runs; entry++) begin
       ended_d[entry] = ended_q[entry];
       ended_evt_d[entry] = ended_evt_q[entry];
+      ended_restarts_d[entry] = ended_restarts_q[entry];
     end
     fill_d = fill_q;
     if (step_i) begin
@@ -146,6 +153,7 @@ module sey_trigger_matcher_runs
         for (int entry = 0; entry < Runs - 1; entry++) begin
           ended_d[entry] = ended_d[entry+1];
           ended_evt_d[entry] = ended_evt_q[entry+1];
+          ended_restarts_d[entry] = ended_restarts_q[entry+1];
         end
         fill_d = fill_q - 1'b1;
       end
@@ -159,6 +167,7 @@ module sey_trigger_matcher_runs
                 count: run_q.count
             };
             ended_evt_d[entry] = run_evt_q;
+            ended_restarts_d[entry] = run_restarts_q;
           end
         end
         fill_d = fill_d + 1'b1;
@@ -180,6 +189,7 @@ module sey_trigger_matcher_runs
 
     always_ff @(posedge clk_i) begin
       ended_evt_q[entry] <= ended_evt_d[entry];
+      ended_restarts_q[entry] <= ended_restarts_d[entry];
     end
   end
 
@@ -198,12 +208,14 @@ module sey_trigger_matcher_runs
   always_comb begin
     write_o = 1'b0;
     write_evt_o = run_evt_q;
+    write_restarts_o = run_restarts_q;
     write_restart_o = run_q.restart;
     write_count_o = run_q.count;
     write_rows_o = run_q.rows;
     if (step_i && head_due) begin
       write_o = 1'b1;
       write_evt_o = ended_evt_q[0];
+      write_restarts_o = ended_restarts_q[0];
       write_restart_o = ended_q[0].restart;
       write_count_o = ended_q[0].count;
       write_rows_o = ended_q[0].rows;
