@@ -16,6 +16,9 @@ rtl/if/sey_inject_if.sv
 rtl/if/sey_prbs_if.sv
 rtl/if/sey_spy_if.sv
 rtl/if/sey_timing_if.sv
+rtl/if/sey_frag_if.sv
+rtl/if/sey_return_if.sv
+rtl/if/sey_share_stat_if.sv
 rtl/prim/sey_secded_enc.sv
 rtl/prim/sey_secded_dec.sv
 rtl/prim/sey_tmr_reg.sv
@@ -42,6 +45,7 @@ rtl/readout/event_buffer/sey_ebuf_desc_queue.sv
 rtl/readout/event_buffer/sey_ebuf_ring.sv
 rtl/readout/event_buffer/sey_event_buffer.sv
 rtl/readout/event_builder/sey_event_builder.sv
+rtl/readout/output_share/sey_output_share.sv
 rtl/fast_cmd/sey_fast_cmd_decoder.sv
 rtl/fast_cmd/sey_fast_cmd_flywheel.sv
 rtl/fast_cmd/sey_fast_cmd.sv

@@ -128,8 +128,11 @@ module sey_event_buffer_chk
   logic      [InUseW-1:0] credits_used_q;
   logic      [InUseW-1:0] runs_used_q;
   logic      [InUseW-1:0] used;
+  // only the kind of the entry and the count of a run are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   desc_t                  taken;
   run_desc_t              taken_run;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                   empty_run_back;
 
   assign taken = written_q[read_count_q[DescAddrW-1:0]];

@@ -24,11 +24,11 @@ module sey_monitor_chk
       0: events[0] = 1'b1;
       1: begin
         for (int memory = 0; memory < Memories; memory++) events[1+2*memory] = 1'b1;
-        events[34] = 1'b1;
+        {events[34], events[36], events[38]} = 3'b111;
       end
       2: begin
         for (int memory = 0; memory < Memories; memory++) events[2+2*memory] = 1'b1;
-        events[35] = 1'b1;
+        {events[35], events[37], events[39]} = 3'b111;
       end
       3: events[21] = 1'b1;
       4: {events[20], events[30]} = 2'b11;

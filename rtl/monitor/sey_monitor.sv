@@ -49,8 +49,10 @@ module sey_monitor
       ecc_corrected |= event_hit[MonEccBase+2*memory];
       ecc_uncorrectable |= event_hit[MonEccBase+2*memory+1];
     end
-    ecc_corrected |= event_hit[MonCoordCorrected];
-    ecc_uncorrectable |= event_hit[MonCoordUncorrectable];
+    ecc_corrected |= event_hit[MonCoordCorrected] | event_hit[MonOutputCorrected] |
+        event_hit[MonFramingCorrected];
+    ecc_uncorrectable |= event_hit[MonCoordUncorrectable] | event_hit[MonOutputUncorrectable] |
+        event_hit[MonFramingUncorrectable];
 
     source = '0;
     source[AlarmSeu] = event_hit[MonSeu];

@@ -17,26 +17,26 @@ module sey_counter_port
     output logic [    NumLinks-1:0]                                         prbs_error_clear_o,
     input  logic [    NumLinks-1:0][            CounterW-1:0]               prbs_lock_loss_i,
     output logic [    NumLinks-1:0]                                         prbs_lock_loss_clear_o,
+    input  logic [OutputCounters-1:0][            CounterW-1:0]             output_counter_i,
+    output logic [OutputCounters-1:0]                                       output_clear_o,
     output logic [    CounterW-1:0]                                         data_o
 );
 
   localparam int NumRx = NumLinks * RxCountersPerLink;
   localparam int NumAlign = NumLinks * AlignCountersPerLink;
   localparam int MonEnd = CounterBaseMonitor + NumMonEvents;
-  localparam int NumUnused = CounterBasePrbsError - MonEnd;
-  localparam int NumPrbs = NumCounters - CounterBasePrbsError;
+  localparam int NumHigh = NumCounters - CounterBasePrbsError;
 
-  // the packed counter arrays are already in index order: 6n + k, then 4n + k,
-  // and the gap after the monitor events reads 0
+  // the packed counter arrays are already in index order: 6n + k, then 4n + k
   logic [NumCounters-1:0][CounterW-1:0] counters;
   logic [MonEnd-1:0] clear_low;
-  logic [NumPrbs-1:0] clear_prbs;
+  logic [NumHigh-1:0] clear_high;
   logic [CounterW-1:0] data_q;
 
   assign counters = {
+    output_counter_i,
     prbs_lock_loss_i,
     prbs_error_i,
-    {NumUnused * CounterW{1'b0}},
     mon_counter_i,
     align_counter_i,
     rx_counter_i
@@ -52,17 +52,17 @@ module sey_counter_port
     end
   end
 
-  // clear decode, the counters below the gap and the PRBS counters above it
+  // clear decode, the unit counters up to the monitor and the PRBS and output counters above
   always_comb begin
     clear_low  = '0;
-    clear_prbs = '0;
+    clear_high = '0;
     if (clear_all_i) begin
       clear_low  = '1;
-      clear_prbs = '1;
+      clear_high = '1;
     end else if (clear_one_i) begin
       clear_low = MonEnd'(1) << clear_index_i;
       if (clear_index_i >= CounterSelW'(CounterBasePrbsError)) begin
-        clear_prbs = NumPrbs'(1) << (clear_index_i - CounterSelW'(CounterBasePrbsError));
+        clear_high = NumHigh'(1) << (clear_index_i - CounterSelW'(CounterBasePrbsError));
       end
     end
   end
@@ -70,8 +70,9 @@ module sey_counter_port
   assign rx_clear_o = clear_low[CounterBaseRx+:NumRx];
   assign align_clear_o = clear_low[CounterBaseAlign+:NumAlign];
   assign mon_clear_o = clear_low[CounterBaseMonitor+:NumMonEvents];
-  assign prbs_error_clear_o = clear_prbs[0+:NumLinks];
-  assign prbs_lock_loss_clear_o = clear_prbs[NumLinks+:NumLinks];
+  assign prbs_error_clear_o = clear_high[0+:NumLinks];
+  assign prbs_lock_loss_clear_o = clear_high[NumLinks+:NumLinks];
+  assign output_clear_o = clear_high[2*NumLinks+:OutputCounters];
   assign data_o = data_q;
 
 endmodule

@@ -51,6 +51,7 @@ module sey_regfile
     input  logic              [       RegW-1:0]                        coord_addr_i,
     input  logic              [       RegW-1:0]                        coord_data_i,
     input  logic              [       RegW-1:0]                        coord_status_i,
+    input  logic              [ NumOutputs-1:0][                RegW-1:0] output_status_i,
     output logic                                                       seu_o
 );
 
@@ -86,10 +87,10 @@ module sey_regfile
   localparam int LinkStateW = 2;
   localparam int LinkArrivalLo = 12;
   localparam logic [SpyControlW-1:0] SpyControlMask = 14'h3F7F;
-  localparam int CommandW = CmdBitSpyTrigger + 1;
+  localparam int CommandW = CmdBitFlushBase + NumOutputs;
   localparam int ShadowStatusW = 2;
   localparam int CoordStatusClearBit = 31;
-  localparam int NumVoters = 19;
+  localparam int NumVoters = 20;
   localparam int LatchedW = NumLinks * RxCountersPerLink;
   localparam int LatchedIndexW = $clog2(LatchedW);
 
@@ -102,6 +103,7 @@ module sey_regfile
   localparam logic [ThrottleW-1:0] ThrottleLowReset = 7'h20;
   localparam logic [TimeoutW-1:0] AlignTimeoutReset = 16'h4000;
   localparam logic [AlarmW-1:0] IrqMaskReset = '1;
+  localparam logic [NumOutputs-1:0] OutputEnableReset = NumOutputs'(1);
 
   typedef struct packed {
     logic                valid;
@@ -162,6 +164,7 @@ module sey_regfile
   logic [AlignGuardW-1:0] guard_q;
   logic [EnableW-1:0] prbs_enable_q;
   logic [EnableW-1:0] coord_enable_q;
+  logic [NumOutputs-1:0] output_enable_q;
   logic [SpyControlW-1:0] spy_control_q;
   logic [AlarmW-1:0] irq_mask_q;
   logic [CounterSelW-1:0] counter_select_q;
@@ -176,13 +179,18 @@ module sey_regfile
     return addr inside {[base : base + RegAddrW'(NumLinks - 1)]};
   endfunction
 
+  function automatic logic is_output_page(logic [RegAddrW-1:0] addr);
+    return addr inside {[RegOutputStatusBase : RegOutputStatusBase + RegAddrW'(NumOutputs - 1)]};
+  endfunction
+
   function automatic logic reg_mapped(logic [RegAddrW-1:0] addr);
     return (addr inside {[RegId : RegAlignControl]}) ||
         (addr inside {[RegShadowStatus : RegSeuCount]}) ||
         (addr inside {[RegPatternAddr : RegCounterClear]}) ||
         (addr inside {[RegPrbsEnable : RegPrbsStatus]}) ||
         (addr inside {[RegSpyControl : RegSpyData]}) ||
-        (addr inside {[RegCoordEnable : RegCoordStatus]}) ||
+        (addr inside {[RegCoordEnable : RegOutputEnable]}) ||
+        is_output_page(addr) ||
         is_link_page(addr, RegLinkStatusBase) || is_link_page(addr, RegLinkLatchedBase);
   endfunction
 
@@ -355,6 +363,18 @@ module sey_regfile
       .d_i       (write_data[EnableW-1:0]),
       .q_o       (coord_enable_q),
       .mismatch_o(mismatch[18])
+  );
+
+  sey_tmr_reg #(
+      .Width     (NumOutputs),
+      .ResetValue(OutputEnableReset)
+  ) u_output_enable (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (hit(RegOutputEnable)),
+      .d_i       (write_data[NumOutputs-1:0]),
+      .q_o       (output_enable_q),
+      .mismatch_o(mismatch[19])
   );
 
   sey_tmr_reg #(
@@ -548,10 +568,12 @@ module sey_regfile
     cfg.clear_counters = pulse_q.command[CmdBitClearCounters];
     cfg.spy_arm = pulse_q.command[CmdBitSpyArm];
     cfg.spy_trigger = pulse_q.command[CmdBitSpyTrigger];
+    cfg.output_flush = pulse_q.command[CmdBitFlushBase+:NumOutputs];
 
     cfg.guard = guard_q;
     cfg.prbs_enable = prbs_enable_q;
     cfg.coord_enable = coord_enable_q;
+    cfg.output_enable = output_enable_q;
     cfg.spy_link = spy_control_q[SpyLinkLo+:LinkIdxW];
     cfg.spy_source = spy_source_e'(spy_control_q[SpySourceLo+:SpySourceW]);
     cfg.spy_pretrigger = spy_control_q[SpyPretriggerLo+:SpyAddrW];
@@ -620,6 +642,7 @@ module sey_regfile
       RegCoordAddr: read_value = coord_addr_i;
       RegCoordData: read_value = coord_data_i;
       RegCoordStatus: read_value = coord_status_i;
+      RegOutputEnable: read_value[NumOutputs-1:0] = output_enable_q;
       default: begin
         if (is_link_page(addr_i, RegLinkStatusBase)) begin
           read_value[DelayW-1:0] = link_delay_i[link_sel];
@@ -627,6 +650,8 @@ module sey_regfile
           read_value[LinkArrivalLo+:BxW] = link_arrival_i[link_sel];
         end else if (is_link_page(addr_i, RegLinkLatchedBase)) begin
           read_value[RxCountersPerLink-1:0] = latched_i[link_sel];
+        end else if (is_output_page(addr_i)) begin
+          read_value = output_status_i[OutputIdxW'(addr_i - RegOutputStatusBase)];
         end
       end
     endcase

@@ -17,6 +17,7 @@ module sey_slow_control
            sey_spy_if.ctrl                  spy,
            sey_mon_if.ctrl                  mon,
            sey_status_if.ctrl               status,
+           sey_share_stat_if.ctrl           share_stat,
     output logic                            seu_o
 );
 
@@ -49,6 +50,8 @@ module sey_slow_control
   logic [RegW-1:0] spy_addr_reg;
   logic [RegW-1:0] spy_data_reg;
 
+  logic [NumOutputs-1:0][RegW-1:0] output_status;
+
   logic target_seu;
   logic regfile_seu;
   logic pattern_seu;
@@ -71,6 +74,25 @@ module sey_slow_control
       .rdata_i     (reg_rdata),
       .seu_o       (target_seu)
   );
+
+  // OUTPUT_STATUS n
+  localparam int OutCreditsLo = 16;
+  localparam int OutRunBit = 21;
+  localparam int OutReceivingBit = 22;
+  localparam int OutFlushBit = 23;
+  localparam int OutEnableBit = 24;
+
+  always_comb begin
+    output_status = '0;
+    for (int output_index = 0; output_index < NumOutputs; output_index++) begin
+      output_status[output_index][OutLevelW-1:0] = share_stat.level[output_index];
+      output_status[output_index][OutCreditsLo+:OutCreditsW] = share_stat.credits[output_index];
+      output_status[output_index][OutRunBit] = share_stat.run_held[output_index];
+      output_status[output_index][OutReceivingBit] = share_stat.receiving[output_index];
+      output_status[output_index][OutFlushBit] = share_stat.flush_pending[output_index];
+      output_status[output_index][OutEnableBit] = cfg.output_enable[output_index];
+    end
+  end
 
   sey_regfile u_regfile (
       .clk_i                (clk_i),
@@ -123,6 +145,7 @@ module sey_slow_control
       .coord_addr_i         (coord_addr_reg),
       .coord_data_i         (coord_data_reg),
       .coord_status_i       (coord_status_reg),
+      .output_status_i      (output_status),
       .seu_o                (regfile_seu)
   );
 
@@ -143,6 +166,8 @@ module sey_slow_control
       .prbs_error_clear_o    (prbs.error_clear),
       .prbs_lock_loss_i      (prbs.lock_loss_count),
       .prbs_lock_loss_clear_o(prbs.lock_loss_clear),
+      .output_counter_i      (share_stat.counter),
+      .output_clear_o        (share_stat.counter_clear),
       .data_o                (counter_data)
   );
 

@@ -58,6 +58,9 @@ module sey_roc_top
   sey_row_if latency_row ();
   sey_ring_if ring ();
   sey_ebuf_if ebuf ();
+  sey_frag_if frag ();
+  sey_return_if ret ();
+  sey_share_stat_if share_stat ();
   sey_mon_if mon ();
   sey_status_if status ();
 
@@ -289,13 +292,20 @@ module sey_roc_top
   logic [1:0] ebuf_ecc_single;
   logic [1:0] ebuf_ecc_double;
   logic ebuf_seu;
-  logic builder_fragment;
   logic builder_truncated;
   logic builder_desc_error;
   logic builder_evt_mismatch;
   logic builder_seu;
-  logic [StreamW-1:0] stream_data;
-  logic stream_last;
+  logic share_fragment;
+  logic share_ecc_single;
+  logic share_ecc_double;
+  logic share_framing_single;
+  logic share_framing_double;
+  logic share_seu;
+  logic [NumOutputs-1:0][StreamW-1:0] out_data;
+  logic [NumOutputs-1:0] out_valid;
+  logic [NumOutputs-1:0] out_ready;
+  logic [NumOutputs-1:0] out_last;
 
   sey_latency_buffer u_latency_buffer (
       .clk_i       (clk_core_i),
@@ -327,6 +337,7 @@ module sey_roc_top
       .cfg         (cfg),
       .ring        (ring),
       .ebuf        (ebuf),
+      .ret         (ret),
       .throttle_o  (throttle_o),
       .in_use_o    (status.in_use),
       .ecc_single_o(ebuf_ecc_single),
@@ -335,26 +346,45 @@ module sey_roc_top
   );
 
   sey_event_builder u_event_builder (
-      .clk_i          (clk_core_i),
-      .rst_ni         (rst_n),
-      .cfg            (cfg),
-      .ebuf           (ebuf),
-      .m_axis_tdata_o (stream_data),
-      .m_axis_tvalid_o(m_axis_tvalid_o),
-      .m_axis_tready_i(m_axis_tready_i),
-      .m_axis_tlast_o (stream_last),
-      .fragment_o     (builder_fragment),
-      .truncated_o    (builder_truncated),
-      .desc_error_o   (builder_desc_error),
-      .evt_mismatch_o (builder_evt_mismatch),
-      .seu_o          (builder_seu)
+      .clk_i         (clk_core_i),
+      .rst_ni        (rst_n),
+      .cfg           (cfg),
+      .ebuf          (ebuf),
+      .frag          (frag),
+      .truncated_o   (builder_truncated),
+      .desc_error_o  (builder_desc_error),
+      .evt_mismatch_o(builder_evt_mismatch),
+      .seu_o         (builder_seu)
   );
 
-  // The builder's output word is a pipeline register without reset. It is
-  // gated with valid so that the stream pins are 0 from the first core edge
-  // of a reset.
-  assign m_axis_tdata_o = stream_data & {StreamW{m_axis_tvalid_o}};
-  assign m_axis_tlast_o = stream_last & m_axis_tvalid_o;
+  sey_output_share u_output_share (
+      .clk_i           (clk_core_i),
+      .rst_ni          (rst_n),
+      .cfg             (cfg),
+      .frag            (frag),
+      .ret             (ret),
+      .stat            (share_stat),
+      .m_axis_tdata_o  (out_data),
+      .m_axis_tvalid_o (out_valid),
+      .m_axis_tready_i (out_ready),
+      .m_axis_tlast_o  (out_last),
+      .fragment_o      (share_fragment),
+      .ecc_single_o    (share_ecc_single),
+      .ecc_double_o    (share_ecc_double),
+      .framing_single_o(share_framing_single),
+      .framing_double_o(share_framing_double),
+      .seu_o           (share_seu)
+  );
+
+  // Port words are gated with valid so that data and last are 0 whenever valid is low, a reset
+  // included, whatever the output registers hold.
+  assign out_ready = {m1_axis_tready_i, m_axis_tready_i};
+  assign m_axis_tvalid_o = out_valid[0];
+  assign m_axis_tdata_o = out_data[0] & {StreamW{out_valid[0]}};
+  assign m_axis_tlast_o = out_last[0] & out_valid[0];
+  assign m1_axis_tvalid_o = out_valid[1];
+  assign m1_axis_tdata_o = out_data[1] & {StreamW{out_valid[1]}};
+  assign m1_axis_tlast_o = out_last[1] & out_valid[1];
 
   // control
   logic control_seu;
@@ -376,6 +406,7 @@ module sey_roc_top
       .spy           (spy),
       .mon           (mon),
       .status        (status),
+      .share_stat    (share_stat),
       .seu_o         (control_seu)
   );
 
@@ -396,8 +427,8 @@ module sey_roc_top
   always_comb begin
     mon.event_pulse = '0;
     mon.event_pulse[MonSeu] = |{rx_seu, fcmd_seu, align_seu, pattern_seu, coord_seu, latency_seu,
-                                matcher_seu, ebuf_seu, builder_seu, control_seu, rx_timing_seu,
-                                aligner_timing_seu, pattern_timing_seu, coord_timing_seu,
+                                matcher_seu, ebuf_seu, builder_seu, share_seu, control_seu,
+                                rx_timing_seu, aligner_timing_seu, pattern_timing_seu, coord_timing_seu,
                                 latency_timing_seu, matcher_timing_seu, control_timing_seu};
     mon.event_pulse[MonEccBase+2*MemDelay] = align_ecc_single;
     mon.event_pulse[MonEccBase+2*MemDelay+1] = align_ecc_double;
@@ -415,7 +446,7 @@ module sey_roc_top
     mon.event_pulse[MonDescError] = builder_desc_error;
     mon.event_pulse[MonEvtMismatch] = builder_evt_mismatch;
     mon.event_pulse[MonThrottle] = throttle_o & control_timing.xing;
-    mon.event_pulse[MonFragment] = builder_fragment;
+    mon.event_pulse[MonFragment] = share_fragment;
     mon.event_pulse[MonLinkError] = align_link_error;
     mon.event_pulse[MonOutOfSync] = align_out_of_sync;
     mon.event_pulse[MonFcmdSingle] = fcmd_single;
@@ -436,6 +467,10 @@ module sey_roc_top
     mon.event_pulse[MonPrbsLockLoss] = prbs_lock_loss;
     mon.event_pulse[MonCoordCorrected] = coord_ecc_single;
     mon.event_pulse[MonCoordUncorrectable] = coord_ecc_double;
+    mon.event_pulse[MonOutputCorrected] = share_ecc_single;
+    mon.event_pulse[MonOutputUncorrectable] = share_ecc_double;
+    mon.event_pulse[MonFramingCorrected] = share_framing_single;
+    mon.event_pulse[MonFramingUncorrectable] = share_framing_double;
   end
 
 endmodule
