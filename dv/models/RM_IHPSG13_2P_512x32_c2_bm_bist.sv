@@ -1,0 +1,76 @@
+module RM_IHPSG13_2P_512x32_c2_bm_bist (
+    input  logic        A_CLK,
+    input  logic        A_MEN,
+    input  logic        A_WEN,
+    input  logic        A_REN,
+    input  logic [ 8:0] A_ADDR,
+    input  logic [31:0] A_DIN,
+    input  logic        A_DLY,
+    output logic [31:0] A_DOUT,
+    input  logic [31:0] A_BM,
+    // BIST ports are not modelled beyond A_BIST_EN and B_BIST_EN
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        A_BIST_CLK,
+    input  logic        A_BIST_EN,
+    input  logic        A_BIST_MEN,
+    input  logic        A_BIST_WEN,
+    input  logic        A_BIST_REN,
+    input  logic [ 8:0] A_BIST_ADDR,
+    input  logic [31:0] A_BIST_DIN,
+    input  logic [31:0] A_BIST_BM,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        B_CLK,
+    input  logic        B_MEN,
+    input  logic        B_WEN,
+    input  logic        B_REN,
+    input  logic [ 8:0] B_ADDR,
+    // port B writes are flagged by the model, their data is not modelled
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [31:0] B_DIN,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        B_DLY,
+    output logic [31:0] B_DOUT,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [31:0] B_BM,
+    input  logic        B_BIST_CLK,
+    input  logic        B_BIST_EN,
+    input  logic        B_BIST_MEN,
+    input  logic        B_BIST_WEN,
+    input  logic        B_BIST_REN,
+    input  logic [ 8:0] B_BIST_ADDR,
+    input  logic [31:0] B_BIST_DIN,
+    input  logic [31:0] B_BIST_BM
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // port A reads are not modelled and flagged
+  assign A_DOUT = '0;
+
+  sey_sram_2p_model #(
+      .Words(512),
+      .Bits (32)
+  ) u_core (
+      .a_clk_i        (A_CLK),
+      .a_enable_i     (A_MEN),
+      .a_write_i      (A_WEN),
+      .a_read_i       (A_REN),
+      .a_addr_i       (A_ADDR),
+      .a_wdata_i      (A_DIN),
+      .a_wmask_i      (A_BM),
+      .a_delay_i      (A_DLY),
+      .a_bist_enable_i(A_BIST_EN),
+      .b_clk_i        (B_CLK),
+      .b_enable_i     (B_MEN),
+      .b_write_i      (B_WEN),
+      .b_read_i       (B_REN),
+      .b_addr_i       (B_ADDR),
+      .b_delay_i      (B_DLY),
+      .b_bist_enable_i(B_BIST_EN),
+      .b_rdata_o      (B_DOUT)
+  );
+
+  task automatic flip_bit(input int addr, input int bit_index);
+    u_core.flip_bit(addr, bit_index);
+  endtask
+
+endmodule
