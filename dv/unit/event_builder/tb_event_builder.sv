@@ -16,7 +16,7 @@ module tb_event_builder;
   logic               tvalid;
   logic               tready;
   logic               tlast;
-  logic               fragment;
+  return_e            tkind;
   logic               truncated;
   logic               desc_error;
   logic               evt_mismatch;
@@ -24,6 +24,7 @@ module tb_event_builder;
 
   sey_cfg_if cfg ();
   sey_ebuf_if ebuf ();
+  sey_frag_if frag ();
 
   initial begin
     clk = 1'b0;
@@ -34,23 +35,27 @@ module tb_event_builder;
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .cfg            (cfg),
-      .ebuf           (ebuf),
-      .m_axis_tdata_o (tdata),
-      .m_axis_tvalid_o(tvalid),
-      .m_axis_tready_i(tready),
-      .m_axis_tlast_o (tlast),
-      .fragment_o     (fragment),
-      .truncated_o    (truncated),
-      .desc_error_o   (desc_error),
-      .evt_mismatch_o (evt_mismatch),
-      .seu_o          (seu)
+      .ebuf          (ebuf),
+      .frag          (frag),
+      .truncated_o   (truncated),
+      .desc_error_o  (desc_error),
+      .evt_mismatch_o(evt_mismatch),
+      .seu_o         (seu)
   );
+
+  assign tdata = frag.data;
+  assign tvalid = frag.valid;
+  assign tlast = frag.last;
+  assign tkind = frag.kind;
+  assign frag.ready = tready;
 
   // transactions
 
+  // run is the entry kind that the queue keeps apart from the descriptor words
   typedef struct {
     desc_t desc;
     bit    error;
+    bit    run;
   } desc_entry_t;
 
   typedef struct {
@@ -65,6 +70,7 @@ module tb_event_builder;
   typedef struct {
     logic [StreamW-1:0] data;
     bit                 last;
+    return_e            kind;
   } beat_t;
 
   desc_entry_t desc_q                 [$];
@@ -74,6 +80,7 @@ module tb_event_builder;
   // reference model of the fragment format
 
   int          model_own;
+  int          model_restarts;
   int          restart_value = -1;
   int          window_limit = -1;
   int          window_ring_errors = 0;
@@ -95,8 +102,15 @@ module tb_event_builder;
     return int'(cfg.window);
   endfunction
 
-  // words of one fragment, trailer included, with the CRC from zlib
-  function automatic void expect_fragment(logic [StreamW-1:0] words[$], logic [FlagsW-1:0] flags);
+  // restart count of a descriptor: mostly the one before, now and then a step or a jump
+  function automatic logic [RestartsW-1:0] next_restarts(int evt_mode);
+    if (evt_mode == 2 || $urandom_range(0, 9) == 0) return RestartsW'($urandom());
+    return RestartsW'(model_restarts);
+  endfunction
+
+  // words of one fragment, trailer included, with the CRC from zlib, all of one return kind
+  function automatic void expect_fragment(logic [StreamW-1:0] words[$], logic [FlagsW-1:0] flags,
+                                          return_e kind);
     int unsigned crc;
     int count;
     count = words.size() + TrailerWords;
@@ -105,7 +119,7 @@ module tb_event_builder;
     foreach (words[index]) crc = tb_crc32_word(crc, words[index]);
     words.push_back(crc);
     foreach (words[index])
-    expect_q.push_back('{data: words[index], last: index == words.size() - 1});
+    expect_q.push_back('{data: words[index], last: index == words.size() - 1, kind: kind});
     expect_fragments++;
     expect_words += words.size();
     if (flags[FlagTruncated]) expect_truncated++;
@@ -179,8 +193,11 @@ module tb_event_builder;
     evt = model_own;
     mismatch = 0;
     entry.error = 0;
+    entry.run = 0;
     entry.desc.is_run = 1'b0;
     entry.desc.evt_restart = evt_mode == 2;
+    entry.desc.restarts = next_restarts(evt_mode);
+    model_restarts = int'(entry.desc.restarts);
     if (evt_mode == 1) begin
       evt = (model_own + $urandom_range(1, 1000)) & EvtMask;
       mismatch = 1;
@@ -223,6 +240,7 @@ module tb_event_builder;
 
     // expected fragment
     flags = '0;
+    flags[FlagRestartsLo+:RestartsW] = entry.desc.restarts;
     flags[FlagTruncated] = stubs > limit;
     flags[FlagEvtMismatch] = mismatch;
     flags[FlagStale] = stale;
@@ -253,7 +271,7 @@ module tb_event_builder;
       foreach (kept[index]) words.push_back(kept[index]);
       if (ring_row[row]) trailer_flags[FlagRingError] = 1'b1;
     end
-    expect_fragment(words, trailer_flags);
+    expect_fragment(words, trailer_flags, ReturnCredit);
     if (mismatch) expect_mismatches++;
     model_own = (evt + 1) & EvtMask;
   endfunction
@@ -273,8 +291,11 @@ module tb_event_builder;
       evt = 0;
     end
     entry.error = 0;
+    entry.run = 1;
     entry.desc.is_run = 1'b1;
     entry.desc.evt_restart = evt_mode == 2;
+    entry.desc.restarts = next_restarts(evt_mode);
+    model_restarts = int'(entry.desc.restarts);
     entry.desc.evt = EvtW'(evt);
     // the window size of the run comes from the descriptor, and the bits above it carry nothing
     rows = $urandom_range(1, WindowMax);
@@ -284,30 +305,34 @@ module tb_event_builder;
     for (int event_index = 0; event_index < count; event_index++) begin
       logic [StreamW-1:0] words[$];
       flags = '0;
+      flags[FlagRestartsLo+:RestartsW] = entry.desc.restarts;
       flags[FlagLost] = 1'b1;
       flags[FlagEvtMismatch] = mismatch && event_index == 0;
       words.push_back({HeaderTag, WindowW'(rows), EvtW'(evt + event_index)});
       words.push_back({16'h0000, 4'h0, BxUnknown});
       words.push_back({16'h0000, flags, 8'h00});
-      expect_fragment(words, flags);
+      expect_fragment(words, flags, (event_index == count - 1) ? ReturnRun : ReturnNone);
     end
     if (mismatch) expect_mismatches++;
     model_own = (evt + count) & EvtMask;
   endfunction
 
+  // the fragment returns the entry of its kind, and keeps the restart count of the one before
   function automatic void add_desc_error();
     desc_entry_t entry;
     logic [FlagsW-1:0] flags;
     logic [StreamW-1:0] words[$];
     entry.error = 1;
-    entry.desc  = {$urandom(), $urandom(), $urandom()};
+    entry.run = $urandom_range(0, 3) == 0;
+    entry.desc = {$urandom(), $urandom(), $urandom(), $urandom()};
     desc_q.push_back(entry);
     flags = '0;
+    flags[FlagRestartsLo+:RestartsW] = RestartsW'(model_restarts);
     flags[FlagDescError] = 1'b1;
     words.push_back({HeaderTag, WindowW'(window_active()), EvtW'(model_own)});
     words.push_back({16'h0000, 4'h0, BxUnknown});
     words.push_back({16'h0000, flags, 8'h00});
-    expect_fragment(words, flags);
+    expect_fragment(words, flags, entry.run ? ReturnRun : ReturnCredit);
     expect_desc_errors++;
     model_own = (model_own + 1) & EvtMask;
   endfunction
@@ -355,10 +380,12 @@ module tb_event_builder;
         ebuf.desc_valid <= 1'b1;
         ebuf.desc <= desc_q[0].desc;
         ebuf.desc_error <= desc_q[0].error;
+        ebuf.desc_run <= desc_q[0].run;
       end else begin
         ebuf.desc_valid <= 1'b0;
-        ebuf.desc <= {$urandom(), $urandom(), $urandom()};
+        ebuf.desc <= {$urandom(), $urandom(), $urandom(), $urandom()};
         ebuf.desc_error <= 1'b0;
+        ebuf.desc_run <= $urandom_range(0, 1);
       end
     end
 
@@ -421,13 +448,13 @@ module tb_event_builder;
         end else begin
           beat_t want;
           want = expect_q.pop_front();
-          if (tdata !== want.data || tlast !== want.last) begin
-            error($sformatf("word %h last %b, model %h last %b", tdata, tlast, want.data, want.last
-                  ));
+          if (tdata !== want.data || tlast !== want.last || tkind !== want.kind) begin
+            error($sformatf("word %h last %b kind %s, model %h last %b kind %s", tdata, tlast,
+                            tkind.name(), want.data, want.last, want.kind.name()));
           end
+          if (tlast) got_fragments++;
         end
       end
-      got_fragments += int'(fragment);
       got_truncated += int'(truncated);
       got_desc_errors += int'(desc_error);
       got_mismatches += int'(evt_mismatch);
@@ -477,7 +504,7 @@ module tb_event_builder;
   task automatic finish_case(string what);
     drain();
     if (got_fragments != expect_fragments) begin
-      error($sformatf("fragment pulses %0d, model %0d", got_fragments, expect_fragments));
+      error($sformatf("fragments %0d, model %0d", got_fragments, expect_fragments));
     end
     if (got_truncated != expect_truncated) begin
       error($sformatf("truncated pulses %0d, model %0d", got_truncated, expect_truncated));
@@ -667,6 +694,7 @@ module tb_event_builder;
     expect_q.delete();
     clear_counts();
     model_own = 0;
+    model_restarts = 0;
     set_flow(0, 10, 20);
     add_window(2, -1, 1'b0, 0);
     add_random(10);
@@ -679,33 +707,41 @@ module tb_event_builder;
   endtask
 
   // one copy is forced to a wrong value for part of a cycle, as an upset would
-  logic [3:0] upset_control;
+  logic [4:0] upset_control;
   logic [EvtW-1:0] upset_evt;
   logic [1:0] upset_valid;
+  logic [2*$bits(return_e)+1:0] upset_framing;
+  logic [RestartsW-1:0] upset_restarts;
 
   task automatic case_upsets();
     set_flow(10, 10, 20);
     add_random(40);
-    for (int which = 0; which < 3; which++) begin
+    for (int which = 0; which < 5; which++) begin
       repeat (50) @(posedge clk);
       #1;
       upset_control = ~u_dut.u_control.copy_q[0];
       upset_evt = ~u_dut.u_own_evt.copy_q[1];
       upset_valid = ~u_dut.u_valid.copy_q[2];
+      upset_framing = ~u_dut.u_framing.copy_q[1];
+      upset_restarts = ~u_dut.u_own_restarts.copy_q[0];
       case (which)
         0: force u_dut.u_control.copy_q[0] = upset_control;
         1: force u_dut.u_own_evt.copy_q[1] = upset_evt;
-        default: force u_dut.u_valid.copy_q[2] = upset_valid;
+        2: force u_dut.u_valid.copy_q[2] = upset_valid;
+        3: force u_dut.u_framing.copy_q[1] = upset_framing;
+        default: force u_dut.u_own_restarts.copy_q[0] = upset_restarts;
       endcase
       #1;
       case (which)
         0: release u_dut.u_control.copy_q[0];
         1: release u_dut.u_own_evt.copy_q[1];
-        default: release u_dut.u_valid.copy_q[2];
+        2: release u_dut.u_valid.copy_q[2];
+        3: release u_dut.u_framing.copy_q[1];
+        default: release u_dut.u_own_restarts.copy_q[0];
       endcase
     end
     drain();
-    if (got_seu != 3) error($sformatf("%0d voter mismatches for 3 upsets", got_seu));
+    if (got_seu != 5) error($sformatf("%0d voter mismatches for 5 upsets", got_seu));
     finish_case("single-copy upsets in traffic");
   endtask
 
@@ -720,12 +756,14 @@ module tb_event_builder;
     passed = 0;
     failed = 0;
     model_own = 0;
+    model_restarts = 0;
     was_reset = 1'b0;
     set_flow(0, 0, 0);
     clear_counts();
     ebuf.desc_valid = 1'b0;
     ebuf.desc = '0;
     ebuf.desc_error = 1'b0;
+    ebuf.desc_run = 1'b0;
     ebuf.item_valid = 1'b0;
     ebuf.item_is_xing = 1'b0;
     ebuf.item_last = 1'b0;
