@@ -52,6 +52,7 @@ module tb_fast_cmd;
     bit xing;
     int bx;
     int evt;
+    int restarts;
     bit l1a;
     bit bc0;
     bit bcr;
@@ -83,6 +84,7 @@ module tb_fast_cmd;
   // counters and shadow
   int m_bx;
   int m_evt;
+  int m_restarts;
   bit m_armed;
   bit m_late;
 
@@ -138,6 +140,7 @@ module tb_fast_cmd;
     e.test_pulse = pulse && m_code == 5;
     e.bx = m_bx;
     e.evt = m_evt;
+    e.restarts = m_restarts;
     e.rephase = m_locked && !m_waiting && m_position == 2;
     if (m_locked && !m_waiting && m_position == 1) begin
       e.apply_shadow = (m_armed || e.resync) && quiet_now && !model_stretch(strobe_now);
@@ -165,6 +168,7 @@ module tb_fast_cmd;
     m_code = 0;
     m_bx = 0;
     m_evt = 0;
+    m_restarts = 0;
     m_armed = 0;
     m_late = 0;
     m_single_q = 0;
@@ -220,7 +224,10 @@ module tb_fast_cmd;
             m_code = code;
             m_unused_q = code >= 6;
             if (code == 2) m_bx = 0;
-            if (code == 3 || code == 4) m_evt = 0;
+            if (code == 3 || code == 4) begin
+              m_evt = 0;
+              m_restarts = (m_restarts + 1) % (1 << RestartsW);
+            end
           end
         end else begin
           m_missing_q = 1;
@@ -280,6 +287,7 @@ module tb_fast_cmd;
   longint apply_cycles[$];
   longint xing_cycles[$];
   int l1a_evt[$];
+  int l1a_restarts[$];
   int l1a_bx[$];
   longint strobe_cycles[$];
   longint resync_cycles[$];
@@ -302,6 +310,7 @@ module tb_fast_cmd;
     apply_cycles.delete();
     xing_cycles.delete();
     l1a_evt.delete();
+    l1a_restarts.delete();
     l1a_bx.delete();
     strobe_cycles.delete();
     resync_cycles.delete();
@@ -329,6 +338,9 @@ module tb_fast_cmd;
       if (timing.xing !== e.xing) mismatch("xing", timing.xing, e.xing);
       if (timing.bx !== BxW'(e.bx)) mismatch("bx", timing.bx, e.bx);
       if (timing.evt !== EvtW'(e.evt)) mismatch("evt", timing.evt, e.evt);
+      if (timing.restarts !== RestartsW'(e.restarts)) begin
+        mismatch("restarts", timing.restarts, e.restarts);
+      end
       if (timing.l1a !== e.l1a) mismatch("l1a", timing.l1a, e.l1a);
       if (timing.bc0 !== e.bc0) mismatch("bc0", timing.bc0, e.bc0);
       if (timing.bcr !== e.bcr) mismatch("bcr", timing.bcr, e.bcr);
@@ -368,6 +380,7 @@ module tb_fast_cmd;
       end
       if (timing.l1a) begin
         l1a_evt.push_back(int'(timing.evt));
+        l1a_restarts.push_back(int'(timing.restarts));
         l1a_bx.push_back(int'(timing.bx));
       end
       if (strobe) strobe_cycles.push_back(cycle);
@@ -533,6 +546,10 @@ module tb_fast_cmd;
       require(l1a_evt[4] == 0 && l1a_evt[5] == 1, "Resync with L1A does not give event 0");
       require(l1a_evt[6] == 0 && l1a_evt[7] == 1, "ECR alone does not reset the count");
       require(l1a_bx[7] == 0 && l1a_bx[8] == 1, "BCR with L1A does not give crossing 0");
+      require(l1a_restarts[1] == l1a_restarts[0] && l1a_restarts[2] == (l1a_restarts[1] + 1) % 4 &&
+              l1a_restarts[3] == l1a_restarts[2] && l1a_restarts[4] == (l1a_restarts[3] + 1) % 4 &&
+              l1a_restarts[6] == (l1a_restarts[5] + 1) % 4 && l1a_restarts[8] == l1a_restarts[6],
+              "restart count does not step with the accept of an ECR or Resync crossing");
     end
     finish_case("ECR, Resync and BCR with L1A in the same crossing");
   endtask
@@ -693,6 +710,7 @@ module tb_fast_cmd;
     require(l1a_evt.size() == 4, "accepts around the reset");
     if (l1a_evt.size() == 4) begin
       require(l1a_evt[2] == 0 && l1a_evt[3] == 1, "event counter not 0 after reset");
+      require(l1a_restarts[2] == 0, "restart count not 0 after reset");
       require(l1a_bx[2] == 0, "crossing counter not 0 after reset");
     end
     finish_case("core reset in mid-traffic, commands ignored in reset");
