@@ -20,6 +20,7 @@ module tb_matcher;
   sey_row_if latency_row ();
   sey_ring_if ring ();
   sey_ebuf_if ebuf ();
+  sey_return_if ret ();
 
   logic       accept_pulse;
   logic       lost_pulse;
@@ -48,6 +49,7 @@ module tb_matcher;
       .cfg         (cfg),
       .ring        (ring),
       .ebuf        (ebuf),
+      .ret         (ret),
       .throttle_o  (throttle),
       .in_use_o    (in_use),
       .ecc_single_o(ecc_single),
@@ -90,6 +92,7 @@ module tb_matcher;
   bit shadow_armed = 0;
   int window_next = -1;
   int trunc_change_percent = 0;
+  int return_delay_max = 0;
 
   // crossing state
   cycle_e cycle_kind;
@@ -97,12 +100,14 @@ module tb_matcher;
   int crossing = -1;
   int crossings_total = 0;
   int evt_counter = 0;
+  int restart_counter = 0;
   int bx_counter = 0;
   int accepts_total = 0;
   int accepts_added = 0;
   bit command_l1a[int];
   bit command_reset[int];
   int command_evt[int];
+  int command_restarts[int];
   int command_bx[int];
   int trunc_in[int];
   bit credit_returned[int];
@@ -195,6 +200,8 @@ module tb_matcher;
       check(got.evt == EvtW'(want.evt), $sformatf("evt: got %0d want %0d", got.evt, want.evt));
       check(got.evt_restart == want.restart, $sformatf(
             "restart of evt %0d: got %0d want %0d", want.evt, got.evt_restart, want.restart));
+      check(got.restarts == RestartsW'(want.restarts), $sformatf(
+            "restart count of evt %0d: got %0d want %0d", want.evt, got.restarts, want.restarts));
       if (want.is_run) begin
         run_want = '{rows: WindowW'(want.rows), count: RunCountW'(want.count)};
         check(got.body == WindowDescW'(run_want), $sformatf(
@@ -231,14 +238,14 @@ module tb_matcher;
       check(want.evt == expected_next_evt, $sformatf(
             "event counter %0d follows %0d", want.evt, expected_next_evt));
     end
+    check(ebuf.desc_run == want.is_run, $sformatf("entry kind of evt %0d", want.evt));
     expected_next_evt = (want.evt + (want.is_run ? want.count : 1)) % (1 << EvtW);
     events_received += want.is_run ? want.count : 1;
-    if (want.is_run) begin
+    // the event buffer returns the entry of a run of no events itself
+    if (want.is_run && !want.both_copies_bad && want.count == 0) begin
       model.runs_used--;
-    end else if (want.both_copies_bad) begin
-      model.credits_used--;
-      credit_returned[crossing] = 1;
-    end else begin
+    end
+    if (!want.is_run && !want.both_copies_bad) begin
       current = want;
       model.window_items(want, ring_double_links, items);
       collecting = 1;
@@ -269,11 +276,63 @@ module tb_matcher;
         want.errored,
         want.link
         ));
-    if (want.last) begin
-      collecting = 0;
-      model.credits_used--;
-      credit_returned[crossing] = 1;
+    if (want.last) collecting = 0;
+  endtask
+
+  // Sink returns. A fragment returns its credit or run entry when its last word is taken, which
+  // is the last item of a window and the descriptor of a run or of an entry that failed to decode.
+  // With return_delay_max set, each return waits 1 to that many cycles, as behind a slow output.
+  typedef struct {
+    longint due;
+    bit     run;
+  } return_t;
+
+  return_t returns_waiting[$];
+  longint  cycle_count = 0;
+  logic [ReturnCreditsW-1:0] delayed_credits_q = '0;
+  logic [ReturnRunsW-1:0] delayed_runs_q = '0;
+  int return_delay_q = 0;
+  logic desc_take_now;
+  logic credit_now;
+  logic run_now;
+  logic [RunCountW-1:0] offered_count;
+
+  assign desc_take_now = ebuf.desc_valid && ebuf.desc_ready;
+  assign offered_count = ebuf.desc.body[RunCountW-1:0];
+  assign credit_now = (ebuf.item_valid && ebuf.item_ready && ebuf.item_last) ||
+      (desc_take_now && ebuf.desc_error && !ebuf.desc_run);
+  assign run_now = desc_take_now && ebuf.desc_run && (ebuf.desc_error || offered_count != '0);
+  assign ret.credits = delayed_credits_q +
+      ReturnCreditsW'(return_delay_q == 0 && credit_now === 1'b1);
+  assign ret.runs = delayed_runs_q + ReturnRunsW'(return_delay_q == 0 && run_now === 1'b1);
+
+  task automatic sink_returns();
+    int credits_due;
+    int runs_due;
+    model.credits_used -= int'(ret.credits);
+    model.runs_used -= int'(ret.runs);
+    if (ret.credits != '0) credit_returned[crossing] = 1;
+    if (return_delay_q != 0) begin
+      if (credit_now) begin
+        returns_waiting.push_back('{due: cycle_count + longint'($urandom_range(1, return_delay_q)), run: 0});
+      end
+      if (run_now) begin
+        returns_waiting.push_back('{due: cycle_count + longint'($urandom_range(1, return_delay_q)), run: 1});
+      end
     end
+    credits_due = 0;
+    runs_due = 0;
+    for (int index = 0; index < returns_waiting.size(); index++) begin
+      if (returns_waiting[index].due <= cycle_count + 1) begin
+        if (returns_waiting[index].run) runs_due++;
+        else credits_due++;
+        returns_waiting.delete(index);
+        index--;
+      end
+    end
+    delayed_credits_q <= ReturnCreditsW'(credits_due);
+    delayed_runs_q <= ReturnRunsW'(runs_due);
+    return_delay_q <= return_delay_max;
   endtask
 
   // clocked testbench: model step, sink, next cycle
@@ -290,6 +349,9 @@ module tb_matcher;
       item_ready_q <= 0;
       hold_last_q <= 0;
       check(!ebuf.desc_valid && !ebuf.item_valid && !throttle, "output valid in reset");
+      returns_waiting.delete();
+      delayed_credits_q <= '0;
+      delayed_runs_q <= '0;
     end else begin
       // the crossing before this phase-0 cycle is processed now
       if (cycle_kind == CycleXing && crossing >= 1) begin
@@ -297,8 +359,9 @@ module tb_matcher;
               "in use at crossing %0d: got %0d want %0d", crossing, in_use, model.in_use()));
         if (model.in_use() > max_in_use) max_in_use = model.in_use();
         model.step(crossing - 1, command_l1a[crossing-1], command_reset[crossing-1],
-                   command_evt[crossing-1], command_bx[crossing-1], clamp_window(int'(cfg.window)),
-                   trunc_in[crossing-1], credit_returned.exists(crossing - 1));
+                   command_evt[crossing-1], command_restarts[crossing-1], command_bx[crossing-1],
+                   clamp_window(int'(cfg.window)), trunc_in[crossing-1],
+                   credit_returned.exists(crossing - 1));
       end
 
       // throttle follows the entries in use of the cycle before, with hysteresis
@@ -317,6 +380,8 @@ module tb_matcher;
         if (ebuf.item_valid) item_beats++;
       end
       if (ebuf.item_valid && ebuf.item_ready) take_item();
+      sink_returns();
+      cycle_count++;
       if (accept_pulse) accept_pulses++;
       if (lost_pulse) lost_pulses++;
       if ((matcher_seu || buffer_seu) && !seu_before) seu_pulses++;
@@ -384,14 +449,17 @@ module tb_matcher;
           timing.resync <= pending_command == 2;
           if (pending_command == 2) shadow_armed = 1;
           evt_counter = 0;
+          restart_counter = (restart_counter + 1) % (1 << RestartsW);
           pending_command = 0;
         end
         command_l1a[crossing] = l1a;
         command_reset[crossing] = reset_command;
         command_bx[crossing] = bx_counter;
         command_evt[crossing] = evt_counter;
+        command_restarts[crossing] = restart_counter;
         timing.l1a <= l1a;
         timing.evt <= EvtW'(evt_counter);
+        timing.restarts <= RestartsW'(restart_counter);
         timing.bx  <= BxW'(bx_counter);
         if (l1a) begin
           evt_counter = (evt_counter + 1) % (1 << EvtW);

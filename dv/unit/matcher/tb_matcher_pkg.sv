@@ -8,6 +8,7 @@ package tb_matcher_pkg;
   typedef struct {
     bit is_run;
     bit restart;
+    int restarts;
     int evt;
     int count;
     int bx;
@@ -34,6 +35,7 @@ package tb_matcher_pkg;
     int accept;
     int rows;
     int evt;
+    int restarts;
     int bx;
     bit restart;
     int error_summary;
@@ -47,14 +49,15 @@ package tb_matcher_pkg;
     int first;
     int rows;
     int evt;
+    int restarts;
     bit restart;
     int count;
     int due;
   } run_t;
 
   // Transaction-level model of the matcher and event buffer, written from the readout rules of
-  // the specification. A credit or run entry returned by the builder in a cycle of crossing c is
-  // free for the accept and the run decision of crossing c.
+  // the specification. A credit or run entry returned through the return port in a cycle of
+  // crossing c is free for the accept and the run decision of crossing c.
   class readout_model;
     int credits;
     int runs;
@@ -127,6 +130,7 @@ package tb_matcher_pkg;
       desc = '{default: 0};
       desc.is_run = 1;
       desc.restart = done.restart;
+      desc.restarts = done.restarts;
       desc.evt = done.evt;
       desc.count = done.count;
       desc.first = done.first;
@@ -136,7 +140,7 @@ package tb_matcher_pkg;
     endfunction
 
     // one crossing: rows and closes, then the coded command, then the accept
-    function void step(int crossing, bit accept, bit reset_command, int evt, int bx,
+    function void step(int crossing, bit accept, bit reset_command, int evt, int restarts, int bx,
                        int window_rows, int trunc_limit, bit credit_returned);
       aligned_row_t row;
       bit stale;
@@ -177,6 +181,7 @@ package tb_matcher_pkg;
         done = open_windows.pop_front();
         desc = '{default: 0};
         desc.restart = done.restart;
+        desc.restarts = done.restarts;
         desc.evt = done.evt;
         desc.bx = done.bx;
         desc.rows = done.rows;
@@ -250,6 +255,7 @@ package tb_matcher_pkg;
           opened.accept = crossing;
           opened.rows = window_rows;
           opened.evt = evt;
+          opened.restarts = restarts;
           opened.bx = bx;
           opened.restart = restart;
           opened.trunc_limit = trunc_limit;
@@ -260,6 +266,7 @@ package tb_matcher_pkg;
           run.first = crossing;
           run.rows = window_rows;
           run.evt = evt;
+          run.restarts = restarts;
           run.restart = restart;
           run.count = 1;
           run_active = 1;

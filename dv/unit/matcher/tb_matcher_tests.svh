@@ -63,6 +63,13 @@ task automatic test_backpressure();
   desc_ready_percent = 30;
   item_ready_percent = 40;
   wait_crossings(1500);
+
+  // fragments held behind slow outputs keep their credits after the reads
+  return_delay_max = 120;
+  desc_ready_percent = 100;
+  item_ready_percent = 100;
+  wait_crossings(1500);
+  return_delay_max = 0;
   sink_stop = 1;
   stretch_percent = 10;
   wait_crossings(400);
@@ -286,6 +293,7 @@ endtask
 // everything at random, the knobs changing every few hundred crossings
 task automatic test_random();
   repeat (16) begin
+    return_delay_max = ($urandom_range(2) == 0) ? 0 : $urandom_range(1, 300);
     accept_percent = $urandom_range(2, 60);
     desc_ready_percent = $urandom_range(5, 100);
     item_ready_percent = $urandom_range(5, 100);
