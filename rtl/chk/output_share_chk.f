@@ -1,0 +1,2 @@
+rtl/chk/sey_output_share_chk.sv
+rtl/chk/sey_output_share_bind.sv
