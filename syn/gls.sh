@@ -13,7 +13,8 @@ reset_timeout=${SEY_GLS_RESET_TIMEOUT:-3600}
 smoke_timeout=${SEY_GLS_SMOKE_TIMEOUT:-14400}
 libs=$PDK_ROOT/ihp-sg13g2/libs.ref
 macros=(RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_1P_256x32_c2_bm_bist RM_IHPSG13_1P_256x48_c2_bm_bist
-  RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist)
+  RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist
+  RM_IHPSG13_2P_512x32_c2_bm_bist RM_IHPSG13_2P_512x16_c2_bm_bist)
 macro_models=("${macros[@]/#/$libs/sg13g2_sram/verilog/}")
 macro_models=("${macro_models[@]/%/.v}")
 macro_libs=("${macros[@]/#/$libs/sg13g2_sram/lib/}")

@@ -24,6 +24,7 @@ module sey_cfg_pack
   assign cfg_o.guard                 = cfg.guard;
   assign cfg_o.prbs_enable           = cfg.prbs_enable;
   assign cfg_o.coord_enable          = cfg.coord_enable;
+  assign cfg_o.output_enable         = cfg.output_enable;
   assign cfg_o.spy_link              = cfg.spy_link;
   assign cfg_o.spy_source            = cfg.spy_source;
   assign cfg_o.spy_pretrigger        = cfg.spy_pretrigger;
@@ -33,5 +34,6 @@ module sey_cfg_pack
   assign cfg_o.clear_counters        = cfg.clear_counters;
   assign cfg_o.spy_arm               = cfg.spy_arm;
   assign cfg_o.spy_trigger           = cfg.spy_trigger;
+  assign cfg_o.output_flush          = cfg.output_flush;
 
 endmodule

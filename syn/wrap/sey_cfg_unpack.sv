@@ -24,6 +24,7 @@ module sey_cfg_unpack
   assign cfg.guard                 = cfg_i.guard;
   assign cfg.prbs_enable           = cfg_i.prbs_enable;
   assign cfg.coord_enable          = cfg_i.coord_enable;
+  assign cfg.output_enable         = cfg_i.output_enable;
   assign cfg.spy_link              = cfg_i.spy_link;
   assign cfg.spy_source            = cfg_i.spy_source;
   assign cfg.spy_pretrigger        = cfg_i.spy_pretrigger;
@@ -33,5 +34,6 @@ module sey_cfg_unpack
   assign cfg.clear_counters        = cfg_i.clear_counters;
   assign cfg.spy_arm               = cfg_i.spy_arm;
   assign cfg.spy_trigger           = cfg_i.spy_trigger;
+  assign cfg.output_flush          = cfg_i.output_flush;
 
 endmodule

@@ -22,6 +22,7 @@ package sey_wrap_pkg;
     logic [AlignGuardW-1:0]   guard;
     logic [NumLinks-1:0]      prbs_enable;
     logic [NumLinks-1:0]      coord_enable;
+    logic [NumOutputs-1:0]    output_enable;
     logic [LinkIdxW-1:0]      spy_link;
     spy_source_e              spy_source;
     logic [SpyAddrW-1:0]      spy_pretrigger;
@@ -31,6 +32,7 @@ package sey_wrap_pkg;
     logic                     clear_counters;
     logic                     spy_arm;
     logic                     spy_trigger;
+    logic [NumOutputs-1:0]    output_flush;
   } cfg_t;
 
   // the sey_timing_if fields that a unit reads, in its order
