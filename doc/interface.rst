@@ -1157,8 +1157,9 @@ With ready held high an output sends one word in every cycle.
        fragments wait as for a stalled output.
    * - flush of output ``n`` (``COMMAND`` bit ``7 + n``), taking effect in crossing ``S``
      - Ignored if bit ``n`` of ``OUTPUT_ENABLE`` is set in the first cycle of ``S``. Otherwise it is
-       pending from that cycle, and acts in the first cycle in which the builder is not writing a
-       fragment to output ``n``. It is dropped if bit ``n`` is set again before it acts.
+       pending from the second cycle of ``S``, and acts in the first cycle from then on in which the
+       builder is not writing a fragment to output ``n``. It is dropped if bit ``n`` is set again
+       before it acts, including in the cycle in which it would act.
    * - flush acting in cycle ``f``
      - A word accepted at the port in cycle ``f`` leaves normally. Every other word of the output is
        dropped, ``m_axis_tvalid_o`` (or ``m1_axis_tvalid_o``) is low from cycle ``f + 1`` without a
@@ -1194,7 +1195,8 @@ Any two code words differ in six bits. A field within two bits of a code word is
 counted as corrected (monitor event 38). A field that is three or more bits from every code word is
 counted as uncorrectable (monitor event 39) and taken as the last word returning nothing, so the credit
 of its fragment stays held by the output until a flush or a core reset, and a credit is never returned
-twice. A data single error is corrected and counted (monitor event 36). A data double error is counted
+twice. Such a word also counts as a last word in the fragment counter of its output and in monitor
+event 19, so a later flush of that output can count one dropped fragment fewer. A data single error is corrected and counted (monitor event 36). A data double error is counted
 (monitor event 37) and the word is sent as read, so the fragment's CRC, computed before the FIFO, fails
 at the receiver. Each of these events is counted once in a cycle in which a word with that error is
 accepted at either port, and raises alarm bit 1 or 2. A word dropped by a flush is not counted.
