@@ -20,6 +20,8 @@ rtl/chk/sey_event_buffer_chk.sv
 rtl/chk/sey_event_buffer_bind.sv
 rtl/chk/sey_event_builder_chk.sv
 rtl/chk/sey_event_builder_bind.sv
+rtl/chk/sey_output_share_chk.sv
+rtl/chk/sey_output_share_bind.sv
 rtl/chk/sey_fast_cmd_chk.sv
 rtl/chk/sey_fast_cmd_copy_chk.sv
 rtl/chk/sey_fast_cmd_bind.sv

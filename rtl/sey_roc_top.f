@@ -25,6 +25,7 @@ rtl/prim/sey_tmr_reg.sv
 rtl/prim/sey_sync.sv
 rtl/prim/sey_reset_sync.sv
 rtl/prim/sey_ram_1p.sv
+rtl/prim/sey_ram_2p.sv
 rtl/prim/sey_crc32_step.sv
 rtl/link_rx/sey_async_fifo.sv
 rtl/link_rx/sey_link_rx_front.sv
@@ -45,6 +46,7 @@ rtl/readout/event_buffer/sey_ebuf_desc_queue.sv
 rtl/readout/event_buffer/sey_ebuf_ring.sv
 rtl/readout/event_buffer/sey_event_buffer.sv
 rtl/readout/event_builder/sey_event_builder.sv
+rtl/readout/output_share/sey_output_fifo.sv
 rtl/readout/output_share/sey_output_share.sv
 rtl/fast_cmd/sey_fast_cmd_decoder.sv
 rtl/fast_cmd/sey_fast_cmd_flywheel.sv
