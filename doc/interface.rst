@@ -1781,7 +1781,7 @@ ignored.
    * - 0x36 + n
      - OUTPUT_STATUS n
      - RO
-     - 0
+     - 0x01000000 (n = 0), 0 (n = 1)
      - 9:0 words held, 20:16 window credits held, 21 a run entry held, 22 a fragment is being written to
        the output, 23 flush pending, 24 ``OUTPUT_ENABLE`` bit n
    * - 0x40 + n

@@ -63,6 +63,9 @@ static const struct reg_entry reg_table[] = {
      SEY_COORD_ENTRY_MASK | SEY_COORD_TABLE_MASK | SEY_COORD_AUTO_INCREMENT},
     {SEY_REG_COORD_DATA, KIND_RW, SEY_COORD_DATA_RESET, SEY_COORD_ANGLE_MASK},
     {SEY_REG_COORD_STATUS, KIND_RO, SEY_COORD_STATUS_RESET, 0},
+    {SEY_REG_OUTPUT_ENABLE, KIND_RW, SEY_OUTPUT_ENABLE_RESET, SEY_OUTPUT_ENABLE_MASK},
+    {SEY_REG_OUTPUT_STATUS(0), KIND_RO, SEY_OUTPUT_STATUS_RESET(0), 0},
+    {SEY_REG_OUTPUT_STATUS(1), KIND_RO, SEY_OUTPUT_STATUS_RESET(1), 0},
 };
 
 static const struct reg_entry *find(uint32_t addr) {
@@ -229,7 +232,24 @@ int sey_counter_prbs_error(int link) { return (int)SEY_CNT_PRBS_ERROR((unsigned)
 
 int sey_counter_prbs_lock_loss(int link) { return (int)SEY_CNT_PRBS_LOCK_LOSS((unsigned)link); }
 
+int sey_counter_output_sent(int output) { return (int)SEY_CNT_OUTPUT_SENT((unsigned)output); }
+
+int sey_counter_output_dropped(int output) {
+  return (int)SEY_CNT_OUTPUT_DROPPED((unsigned)output);
+}
+
 int sey_num_counters(void) { return (int)SEY_NUM_COUNTERS; }
+
+/* OUTPUT_STATUS n */
+unsigned sey_pack_output_status(unsigned words, unsigned credits, unsigned run_held,
+                                unsigned receiving, unsigned flush_pending, unsigned enabled) {
+  return ((words << SEY_OUTPUT_WORDS_SHIFT) & SEY_OUTPUT_WORDS_MASK) |
+         ((credits << SEY_OUTPUT_CREDITS_SHIFT) & SEY_OUTPUT_CREDITS_MASK) |
+         (run_held ? SEY_OUTPUT_RUN_HELD : 0u) | (receiving ? SEY_OUTPUT_RECEIVING : 0u) |
+         (flush_pending ? SEY_OUTPUT_FLUSH_PENDING : 0u) | (enabled ? SEY_OUTPUT_ENABLED : 0u);
+}
+
+unsigned sey_flush_command(int output) { return SEY_COMMAND_FLUSH_OUTPUT((unsigned)output); }
 
 /* alarm bit raised by a monitor event, from the alarm table */
 unsigned sey_alarm_for_event(int event) {
@@ -260,6 +280,10 @@ unsigned sey_alarm_for_event(int event) {
     case SEY_MON_PRBS_LOCK_LOSS: return SEY_ALARM_PRBS;
     case SEY_MON_COORD_CORRECTED: return SEY_ALARM_ECC_CORRECTED;
     case SEY_MON_COORD_UNCORRECTABLE: return SEY_ALARM_ECC_UNCORRECTABLE;
+    case SEY_MON_OUTPUT_CORRECTED: return SEY_ALARM_ECC_CORRECTED;
+    case SEY_MON_OUTPUT_UNCORRECTABLE: return SEY_ALARM_ECC_UNCORRECTABLE;
+    case SEY_MON_FRAMING_CORRECTED: return SEY_ALARM_ECC_CORRECTED;
+    case SEY_MON_FRAMING_UNCORRECTABLE: return SEY_ALARM_ECC_UNCORRECTABLE;
     default: return 0u;
   }
 }
@@ -268,7 +292,7 @@ unsigned sey_alarm_for_event(int event) {
 unsigned sey_command_bits(void) {
   return SEY_COMMAND_REALIGN | SEY_COMMAND_PATTERN_START | SEY_COMMAND_PATTERN_STOP |
          SEY_COMMAND_CLEAR_COUNTERS | SEY_COMMAND_CLEAR_LATCHED | SEY_COMMAND_SPY_ARM |
-         SEY_COMMAND_SPY_TRIGGER;
+         SEY_COMMAND_SPY_TRIGGER | SEY_COMMAND_FLUSH_OUTPUT(0) | SEY_COMMAND_FLUSH_OUTPUT(1);
 }
 
 unsigned sey_alarm_mask(void) { return SEY_ALARM_MASK; }

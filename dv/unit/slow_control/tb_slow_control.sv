@@ -83,6 +83,17 @@ module tb_slow_control;
   import "DPI-C" function int unsigned sey_spy_pretrigger(input int unsigned value);
   import "DPI-C" function int unsigned sey_align_guard(input int unsigned value);
   import "DPI-C" function int sey_num_counters();
+  import "DPI-C" function int sey_counter_output_sent(input int output_index);
+  import "DPI-C" function int sey_counter_output_dropped(input int output_index);
+  import "DPI-C" function int unsigned sey_pack_output_status(
+    input int unsigned words,
+    input int unsigned credits,
+    input int unsigned run_held,
+    input int unsigned receiving,
+    input int unsigned flush_pending,
+    input int unsigned enabled
+  );
+  import "DPI-C" function int unsigned sey_flush_command(input int output_index);
   import "DPI-C" function int unsigned sey_alarm_for_event(input int event_index);
   import "DPI-C" function int unsigned sey_command_bits();
   import "DPI-C" function int unsigned sey_shadow_applied();
@@ -138,6 +149,7 @@ module tb_slow_control;
   sey_spy_if spy ();
   sey_mon_if mon ();
   sey_status_if status ();
+  sey_share_stat_if share_stat ();
 
   logic control_seu;
   logic irq;
@@ -159,6 +171,7 @@ module tb_slow_control;
       .spy           (spy),
       .mon           (mon),
       .status        (status),
+      .share_stat    (share_stat),
       .seu_o         (control_seu)
   );
 
@@ -213,11 +226,15 @@ module tb_slow_control;
   logic [NumMonEvents-1:0] tb_events;
   logic [NumLinks-1:0][CounterW-1:0] prbs_error_count;
   logic [NumLinks-1:0][CounterW-1:0] prbs_lock_loss_count;
+  logic [OutputCounters-1:0][CounterW-1:0] output_count;
 
   always @(posedge clk) begin
     for (int link = 0; link < NumLinks; link++) begin
       if (prbs.error_clear[link]) prbs_error_count[link] <= '0;
       if (prbs.lock_loss_clear[link]) prbs_lock_loss_count[link] <= '0;
+    end
+    for (int index = 0; index < OutputCounters; index++) begin
+      if (share_stat.counter_clear[index]) output_count[index] <= '0;
     end
   end
 
@@ -242,6 +259,7 @@ module tb_slow_control;
     align_stat.counter = align_counter;
     prbs.error_count = prbs_error_count;
     prbs.lock_loss_count = prbs_lock_loss_count;
+    share_stat.counter = output_count;
     mon.event_pulse = tb_events;
     mon.event_pulse[MonSeu] = tb_events[MonSeu] | control_seu;
   end
@@ -455,6 +473,12 @@ module tb_slow_control;
     align_counter = '0;
     prbs_error_count = '0;
     prbs_lock_loss_count = '0;
+    output_count = '0;
+    share_stat.level = '0;
+    share_stat.credits = '0;
+    share_stat.run_held = '0;
+    share_stat.receiving = '0;
+    share_stat.flush_pending = '0;
     prbs.locked = '0;
     spy.armed = 1'b0;
     spy.triggered = 1'b0;
@@ -502,7 +526,7 @@ module tb_slow_control;
   realtime change_time;
   int change_count;
   logic [NumLinks-1:0] link_enable_seen;
-  localparam int NumCommandBits = CmdBitSpyTrigger + 1;
+  localparam int NumCommandBits = CmdBitFlushBase + NumOutputs;
   localparam int CrossingCycles = 2;
 
   int pulse_count[NumCommandBits];
@@ -534,6 +558,8 @@ module tb_slow_control;
         change_count++;
       end
       pulses = {
+        cfg.output_flush[1],
+        cfg.output_flush[0],
         cfg.spy_trigger,
         cfg.spy_arm,
         &rx_mon.latched_clear,
@@ -550,7 +576,7 @@ module tb_slow_control;
         end
       end
       if ((&rx_mon.counter_clear) && (&align_stat.counter_clear) && (&mon.counter_clear) &&
-          (&prbs.error_clear) && (&prbs.lock_loss_clear)) begin
+          (&prbs.error_clear) && (&prbs.lock_loss_clear) && (&share_stat.counter_clear)) begin
         clear_all_count++;
       end
       if (&rx_mon.latched_clear) latched_all_count++;
@@ -594,6 +620,7 @@ module tb_slow_control;
       8'h19: check(32'(mon.irq_mask) == (value & sey_alarm_mask()), {what, ": irq_mask"});
       8'h28: check(cfg.prbs_enable == value[15:0], {what, ": prbs_enable"});
       8'h30: check(cfg.coord_enable == value[15:0], {what, ": coord_enable"});
+      8'h34: check(cfg.output_enable == value[1:0], {what, ": output_enable"});
       8'h2C: begin
         check(32'(cfg.spy_link) == sey_spy_link(value), {what, ": spy_link"});
         check(32'(cfg.spy_source) == sey_spy_source(value), {what, ": spy_source"});
@@ -631,16 +658,17 @@ module tb_slow_control;
   task automatic test_reset_values(input string what);
     words_t words;
     bit ok;
-    int ranges[7][2] = '{
+    int ranges[8][2] = '{
         '{8'h00, 8'h0E},
         '{8'h10, 8'h1A},
         '{8'h20, 8'h24},
         '{8'h28, 8'h29},
         '{8'h2C, 8'h2F},
-        '{8'h30, 8'h33},
+        '{8'h30, 8'h34},
+        '{8'h36, 8'h37},
         '{8'h40, 8'h4F}
     };
-    for (int range = 0; range < 7; range++) begin
+    for (int range = 0; range < 8; range++) begin
       int first = ranges[range][0];
       int count = ranges[range][1] - ranges[range][0] + 1;
       master.read_words(8'(first), count, words, ok);
@@ -667,7 +695,7 @@ module tb_slow_control;
 
   task automatic test_read_write(input string what);
     word_t value;
-    for (int addr = 0; addr < 8'h34; addr++) begin
+    for (int addr = 0; addr <= 8'h34; addr++) begin
       if (is_plain_rw(addr)) begin
         value = $urandom();
         if (addr == 8'h0A && value[0]) value[7:0] = 8'd129 + 8'($urandom_range(0, 126));
@@ -805,7 +833,7 @@ module tb_slow_control;
         8'h27,
         8'h2A,
         8'h2B,
-        8'h34,
+        8'h35,
         8'h3F,
         8'h60,
         8'hA5,
@@ -1276,7 +1304,7 @@ module tb_slow_control;
   endtask
 
   task automatic test_counters(input string what);
-    int indices  [18];
+    int indices  [22];
     int expected;
 
     // every counter from a known start
@@ -1291,20 +1319,32 @@ module tb_slow_control;
       prbs_error_count[link] = 16'(16'h3000 + 16'(sey_counter_prbs_error(link)));
       prbs_lock_loss_count[link] = 16'(16'h4000 + 16'(sey_counter_prbs_lock_loss(link)));
     end
+    for (int output_index = 0; output_index < NumOutputs; output_index++) begin
+      output_count[output_index] = 16'(16'h5000 + 16'(sey_counter_output_sent(output_index)));
+      output_count[NumOutputs+output_index] =
+          16'(16'h6000 + 16'(sey_counter_output_dropped(output_index)));
+    end
     for (int pulse = 0; pulse < 5; pulse++) pulse_event(MonAccept);
     for (int pulse = 0; pulse < 2; pulse++) pulse_event(MonAlignTimeout);
+    for (int pulse = 0; pulse < 3; pulse++) pulse_event(MonFramingUncorrectable);
 
-    indices = '{0, 5, 6, 95, 96, 99, 159, 160, 173, 189, 194, 199, 200, 215, 216, 231, 232, 255};
-    for (int slot = 0; slot < 18; slot++) begin
+    indices = '{0, 5, 6, 95, 96, 99, 159, 160, 173, 189, 194, 199, 200, 215, 216, 231, 232, 233,
+                234, 235, 236, 255};
+    for (int slot = 0; slot < 22; slot++) begin
       int index = indices[slot];
       expected = 0;
       if (index < 96) expected = 16'h1000 + index;
       else if (index < 160) expected = 16'h2000 + index;
       else if (index == sey_counter_mon(MonAccept)) expected = 5;
       else if (index == sey_counter_mon(MonAlignTimeout)) expected = 2;
+      else if (index == sey_counter_mon(MonFramingUncorrectable)) expected = 3;
       for (int link = 0; link < NumLinks; link++) begin
         if (index == sey_counter_prbs_error(link)) expected = 16'h3000 + index;
         if (index == sey_counter_prbs_lock_loss(link)) expected = 16'h4000 + index;
+      end
+      for (int output_index = 0; output_index < NumOutputs; output_index++) begin
+        if (index == sey_counter_output_sent(output_index)) expected = 16'h5000 + index;
+        if (index == sey_counter_output_dropped(output_index)) expected = 16'h6000 + index;
       end
       reg_write(8'h22, 32'(index));
       expect_reg(8'h22, 32'(index), {what, ": select reads back"});
@@ -1329,9 +1369,11 @@ module tb_slow_control;
     expect_reg(8'h23, 32'h2, {what, ": neighbouring monitor counter kept"});
     reg_write(8'h24, 32'(sey_counter_prbs_error(9)));
     reg_write(8'h24, 32'(sey_counter_prbs_lock_loss(2)));
-    reg_write(8'h24, 32'd197);
+    reg_write(8'h24, 32'(sey_counter_output_dropped(1)));
     reg_write(8'h24, 32'd240);
     settle();
+    check(output_count[NumOutputs+1] == '0 && output_count[NumOutputs] != '0 &&
+          output_count[1] != '0 && output_count[0] != '0, {what, ": one output counter cleared"});
     check(
         prbs_error_count[9] == '0 && prbs_error_count[8] != '0 && prbs_error_count[10] != '0 &&
               prbs_lock_loss_count[9] != '0,
@@ -1349,6 +1391,7 @@ module tb_slow_control;
     check(rx_counter == '0 && align_counter == '0, {what, ": command clears every counter"});
     check(prbs_error_count == '0 && prbs_lock_loss_count == '0, {
           what, ": command clears the PRBS counters"});
+    check(output_count == '0, {what, ": command clears the output counters"});
     expect_reg(8'h23, 32'h0, {what, ": command clears monitor counters"});
   endtask
 
@@ -1463,6 +1506,7 @@ module tb_slow_control;
   endtask
 
   task automatic test_status(input string what);
+    word_t enable_written;
     align_stat.state = 2'($urandom());
     align_stat.timeout = 1'($urandom());
     align_stat.done = 1'($urandom());
@@ -1495,6 +1539,26 @@ module tb_slow_control;
         8'h17, sey_pack_readout_status(
         32'(status.in_use), 32'(status.throttle), 32'(status.quiet), 32'(status.pattern_playing)), {
         what, ": READOUT_STATUS"});
+    for (int output_index = 0; output_index < NumOutputs; output_index++) begin
+      share_stat.level[output_index] = 10'($urandom());
+      share_stat.credits[output_index] = 5'($urandom());
+      share_stat.run_held[output_index] = 1'($urandom());
+      share_stat.receiving[output_index] = 1'($urandom());
+      share_stat.flush_pending[output_index] = 1'($urandom());
+    end
+    enable_written = $urandom();
+    reg_write(8'h34, enable_written);
+    settle();
+    for (int output_index = 0; output_index < NumOutputs; output_index++) begin
+      expect_reg(8'(8'h36 + output_index), sey_pack_output_status(
+                 32'(share_stat.level[output_index]),
+                 32'(share_stat.credits[output_index]),
+                 32'(share_stat.run_held[output_index]),
+                 32'(share_stat.receiving[output_index]),
+                 32'(share_stat.flush_pending[output_index]),
+                 32'(enable_written[output_index])
+                 ), $sformatf("%s: OUTPUT_STATUS %0d", what, output_index));
+    end
     for (int link = 0; link < NumLinks; link += 3) begin
       expect_reg(8'(8'h40 + link), sey_pack_link_status(
                  32'(align_stat.delay[link]),
