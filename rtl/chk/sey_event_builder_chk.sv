@@ -1,25 +1,25 @@
 module sey_event_builder_chk
   import sey_pkg::*;
 (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input logic                 desc_valid_i,
-    input logic                 desc_ready_i,
-    input desc_t                desc_i,
-    input logic                 desc_error_i,
-    input logic                 item_valid_i,
-    input logic                 item_ready_i,
-    input logic                 item_is_xing_i,
-    input logic                 item_last_i,
-    input logic  [ StreamW-1:0] item_data_i,
-    input logic                 item_errored_i,
-    input logic  [LinkIdxW-1:0] item_link_i,
-    input logic  [ StreamW-1:0] tdata_i,
-    input logic                 tvalid_i,
-    input logic                 tready_i,
-    input logic                 tlast_i,
-    input logic                 desc_run_i,
-    input return_e              kind_i
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   desc_valid_i,
+    input logic                   desc_ready_i,
+    input desc_t                  desc_i,
+    input logic                   desc_error_i,
+    input logic                   item_valid_i,
+    input logic                   item_ready_i,
+    input logic                   item_is_xing_i,
+    input logic                   item_last_i,
+    input logic    [ StreamW-1:0] item_data_i,
+    input logic                   item_errored_i,
+    input logic    [LinkIdxW-1:0] item_link_i,
+    input logic    [ StreamW-1:0] tdata_i,
+    input logic                   tvalid_i,
+    input logic                   tready_i,
+    input logic                   tlast_i,
+    input logic                   desc_run_i,
+    input return_e                kind_i
 );
 
   localparam int MaxWords = HeaderWords + WindowMax * (1 + NumLinks) + TrailerWords;

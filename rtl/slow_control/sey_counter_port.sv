@@ -1,25 +1,25 @@
 module sey_counter_port
   import sey_pkg::*;
 (
-    input  logic                                                            clk_i,
-    input  logic                                                            rst_ni,
-    input  logic [ CounterSelW-1:0]                                         select_i,
-    input  logic                                                            clear_all_i,
-    input  logic                                                            clear_one_i,
-    input  logic [ CounterSelW-1:0]                                         clear_index_i,
-    input  logic [    NumLinks-1:0][   RxCountersPerLink-1:0][CounterW-1:0] rx_counter_i,
-    output logic [    NumLinks-1:0][   RxCountersPerLink-1:0]               rx_clear_o,
-    input  logic [    NumLinks-1:0][AlignCountersPerLink-1:0][CounterW-1:0] align_counter_i,
-    output logic [    NumLinks-1:0][AlignCountersPerLink-1:0]               align_clear_o,
-    input  logic [NumMonEvents-1:0][            CounterW-1:0]               mon_counter_i,
-    output logic [NumMonEvents-1:0]                                         mon_clear_o,
-    input  logic [    NumLinks-1:0][            CounterW-1:0]               prbs_error_i,
-    output logic [    NumLinks-1:0]                                         prbs_error_clear_o,
-    input  logic [    NumLinks-1:0][            CounterW-1:0]               prbs_lock_loss_i,
-    output logic [    NumLinks-1:0]                                         prbs_lock_loss_clear_o,
-    input  logic [OutputCounters-1:0][            CounterW-1:0]             output_counter_i,
-    output logic [OutputCounters-1:0]                                       output_clear_o,
-    output logic [    CounterW-1:0]                                         data_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [CounterSelW-1:0] select_i,
+    input logic clear_all_i,
+    input logic clear_one_i,
+    input logic [CounterSelW-1:0] clear_index_i,
+    input logic [NumLinks-1:0][RxCountersPerLink-1:0][CounterW-1:0] rx_counter_i,
+    output logic [NumLinks-1:0][RxCountersPerLink-1:0] rx_clear_o,
+    input logic [NumLinks-1:0][AlignCountersPerLink-1:0][CounterW-1:0] align_counter_i,
+    output logic [NumLinks-1:0][AlignCountersPerLink-1:0] align_clear_o,
+    input logic [NumMonEvents-1:0][CounterW-1:0] mon_counter_i,
+    output logic [NumMonEvents-1:0] mon_clear_o,
+    input logic [NumLinks-1:0][CounterW-1:0] prbs_error_i,
+    output logic [NumLinks-1:0] prbs_error_clear_o,
+    input logic [NumLinks-1:0][CounterW-1:0] prbs_lock_loss_i,
+    output logic [NumLinks-1:0] prbs_lock_loss_clear_o,
+    input logic [OutputCounters-1:0][CounterW-1:0] output_counter_i,
+    output logic [OutputCounters-1:0] output_clear_o,
+    output logic [CounterW-1:0] data_o
 );
 
   localparam int NumRx = NumLinks * RxCountersPerLink;
@@ -34,12 +34,7 @@ module sey_counter_port
   logic [CounterW-1:0] data_q;
 
   assign counters = {
-    output_counter_i,
-    prbs_lock_loss_i,
-    prbs_error_i,
-    mon_counter_i,
-    align_counter_i,
-    rx_counter_i
+    output_counter_i, prbs_lock_loss_i, prbs_error_i, mon_counter_i, align_counter_i, rx_counter_i
   };
 
   always_ff @(posedge clk_i) begin

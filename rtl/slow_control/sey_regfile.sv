@@ -51,7 +51,7 @@ module sey_regfile
     input  logic              [       RegW-1:0]                        coord_addr_i,
     input  logic              [       RegW-1:0]                        coord_data_i,
     input  logic              [       RegW-1:0]                        coord_status_i,
-    input  logic              [ NumOutputs-1:0][                RegW-1:0] output_status_i,
+    input  logic              [ NumOutputs-1:0][             RegW-1:0] output_status_i,
     output logic                                                       seu_o
 );
 
@@ -190,8 +190,8 @@ module sey_regfile
         (addr inside {[RegPrbsEnable : RegPrbsStatus]}) ||
         (addr inside {[RegSpyControl : RegSpyData]}) ||
         (addr inside {[RegCoordEnable : RegOutputEnable]}) ||
-        is_output_page(addr) ||
-        is_link_page(addr, RegLinkStatusBase) || is_link_page(addr, RegLinkLatchedBase);
+        is_output_page(addr) || is_link_page(addr, RegLinkStatusBase) ||
+        is_link_page(addr, RegLinkLatchedBase);
   endfunction
 
   // write staging: a write lands at the end of the last cycle (phase 1) of the
@@ -651,7 +651,7 @@ module sey_regfile
         end else if (is_link_page(addr_i, RegLinkLatchedBase)) begin
           read_value[RxCountersPerLink-1:0] = latched_i[link_sel];
         end else if (is_output_page(addr_i)) begin
-          read_value = output_status_i[OutputIdxW'(addr_i - RegOutputStatusBase)];
+          read_value = output_status_i[OutputIdxW'(addr_i-RegOutputStatusBase)];
         end
       end
     endcase

@@ -10,17 +10,17 @@ module tb_event_builder;
     input int unsigned word
   );
 
-  logic               clk;
-  logic               rst_n;
-  logic [StreamW-1:0] tdata;
-  logic               tvalid;
-  logic               tready;
-  logic               tlast;
-  return_e            tkind;
-  logic               truncated;
-  logic               desc_error;
-  logic               evt_mismatch;
-  logic               seu;
+  logic                  clk;
+  logic                  rst_n;
+  logic    [StreamW-1:0] tdata;
+  logic                  tvalid;
+  logic                  tready;
+  logic                  tlast;
+  return_e               tkind;
+  logic                  truncated;
+  logic                  desc_error;
+  logic                  evt_mismatch;
+  logic                  seu;
 
   sey_cfg_if cfg ();
   sey_ebuf_if ebuf ();
@@ -32,9 +32,9 @@ module tb_event_builder;
   end
 
   sey_event_builder u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .cfg            (cfg),
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg           (cfg),
       .ebuf          (ebuf),
       .frag          (frag),
       .truncated_o   (truncated),
@@ -323,8 +323,8 @@ module tb_event_builder;
     logic [FlagsW-1:0] flags;
     logic [StreamW-1:0] words[$];
     entry.error = 1;
-    entry.run = $urandom_range(0, 3) == 0;
-    entry.desc = {$urandom(), $urandom(), $urandom(), $urandom()};
+    entry.run   = $urandom_range(0, 3) == 0;
+    entry.desc  = {$urandom(), $urandom(), $urandom(), $urandom()};
     desc_q.push_back(entry);
     flags = '0;
     flags[FlagRestartsLo+:RestartsW] = RestartsW'(model_restarts);
@@ -449,8 +449,15 @@ module tb_event_builder;
           beat_t want;
           want = expect_q.pop_front();
           if (tdata !== want.data || tlast !== want.last || tkind !== want.kind) begin
-            error($sformatf("word %h last %b kind %s, model %h last %b kind %s", tdata, tlast,
-                            tkind.name(), want.data, want.last, want.kind.name()));
+            error($sformatf(
+                  "word %h last %b kind %s, model %h last %b kind %s",
+                  tdata,
+                  tlast,
+                  tkind.name(),
+                  want.data,
+                  want.last,
+                  want.kind.name()
+                  ));
           end
           if (tlast) got_fragments++;
         end

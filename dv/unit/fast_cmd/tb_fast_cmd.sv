@@ -546,10 +546,11 @@ module tb_fast_cmd;
       require(l1a_evt[4] == 0 && l1a_evt[5] == 1, "Resync with L1A does not give event 0");
       require(l1a_evt[6] == 0 && l1a_evt[7] == 1, "ECR alone does not reset the count");
       require(l1a_bx[7] == 0 && l1a_bx[8] == 1, "BCR with L1A does not give crossing 0");
-      require(l1a_restarts[1] == l1a_restarts[0] && l1a_restarts[2] == (l1a_restarts[1] + 1) % 4 &&
+      require(
+          l1a_restarts[1] == l1a_restarts[0] && l1a_restarts[2] == (l1a_restarts[1] + 1) % 4 &&
               l1a_restarts[3] == l1a_restarts[2] && l1a_restarts[4] == (l1a_restarts[3] + 1) % 4 &&
               l1a_restarts[6] == (l1a_restarts[5] + 1) % 4 && l1a_restarts[8] == l1a_restarts[6],
-              "restart count does not step with the accept of an ECR or Resync crossing");
+          "restart count does not step with the accept of an ECR or Resync crossing");
     end
     finish_case("ECR, Resync and BCR with L1A in the same crossing");
   endtask

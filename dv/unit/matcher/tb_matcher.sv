@@ -288,7 +288,7 @@ module tb_matcher;
   } return_t;
 
   return_t returns_waiting[$];
-  longint  cycle_count = 0;
+  longint cycle_count = 0;
   logic [ReturnCreditsW-1:0] delayed_credits_q = '0;
   logic [ReturnRunsW-1:0] delayed_runs_q = '0;
   int return_delay_q = 0;
@@ -314,10 +314,12 @@ module tb_matcher;
     if (ret.credits != '0) credit_returned[crossing] = 1;
     if (return_delay_q != 0) begin
       if (credit_now) begin
-        returns_waiting.push_back('{due: cycle_count + longint'($urandom_range(1, return_delay_q)), run: 0});
+        returns_waiting.push_back('{due: cycle_count + longint'($urandom_range(1, return_delay_q)),
+                                  run: 0});
       end
       if (run_now) begin
-        returns_waiting.push_back('{due: cycle_count + longint'($urandom_range(1, return_delay_q)), run: 1});
+        returns_waiting.push_back('{due: cycle_count + longint'($urandom_range(1, return_delay_q)),
+                                  run: 1});
       end
     end
     credits_due = 0;
@@ -360,8 +362,8 @@ module tb_matcher;
         if (model.in_use() > max_in_use) max_in_use = model.in_use();
         model.step(crossing - 1, command_l1a[crossing-1], command_reset[crossing-1],
                    command_evt[crossing-1], command_restarts[crossing-1], command_bx[crossing-1],
-                   clamp_window(int'(cfg.window)), trunc_in[crossing-1],
-                   credit_returned.exists(crossing - 1));
+                   clamp_window(int'(cfg.window)), trunc_in[crossing-1], credit_returned.exists(
+                   crossing - 1));
       end
 
       // throttle follows the entries in use of the cycle before, with hysteresis
@@ -460,7 +462,7 @@ module tb_matcher;
         timing.l1a <= l1a;
         timing.evt <= EvtW'(evt_counter);
         timing.restarts <= RestartsW'(restart_counter);
-        timing.bx  <= BxW'(bx_counter);
+        timing.bx <= BxW'(bx_counter);
         if (l1a) begin
           evt_counter = (evt_counter + 1) % (1 << EvtW);
           accepts_total++;

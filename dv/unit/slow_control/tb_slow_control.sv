@@ -1328,8 +1328,30 @@ module tb_slow_control;
     for (int pulse = 0; pulse < 2; pulse++) pulse_event(MonAlignTimeout);
     for (int pulse = 0; pulse < 3; pulse++) pulse_event(MonFramingUncorrectable);
 
-    indices = '{0, 5, 6, 95, 96, 99, 159, 160, 173, 189, 194, 199, 200, 215, 216, 231, 232, 233,
-                234, 235, 236, 255};
+    indices = '{
+        0,
+        5,
+        6,
+        95,
+        96,
+        99,
+        159,
+        160,
+        173,
+        189,
+        194,
+        199,
+        200,
+        215,
+        216,
+        231,
+        232,
+        233,
+        234,
+        235,
+        236,
+        255
+    };
     for (int slot = 0; slot < 22; slot++) begin
       int index = indices[slot];
       expected = 0;
@@ -1372,8 +1394,10 @@ module tb_slow_control;
     reg_write(8'h24, 32'(sey_counter_output_dropped(1)));
     reg_write(8'h24, 32'd240);
     settle();
-    check(output_count[NumOutputs+1] == '0 && output_count[NumOutputs] != '0 &&
-          output_count[1] != '0 && output_count[0] != '0, {what, ": one output counter cleared"});
+    check(
+        output_count[NumOutputs+1] == '0 && output_count[NumOutputs] != '0 &&
+          output_count[1] != '0 && output_count[0] != '0,
+        {what, ": one output counter cleared"});
     check(
         prbs_error_count[9] == '0 && prbs_error_count[8] != '0 && prbs_error_count[10] != '0 &&
               prbs_lock_loss_count[9] != '0,

@@ -6,17 +6,17 @@ module sey_event_buffer
     parameter int Runs = RunEntries,
     parameter int RingRows = RingDepth
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-           sey_cfg_if.unit                     cfg,
-           sey_ring_if.buffer                  ring,
-           sey_ebuf_if.buffer                  ebuf,
-           sey_return_if.buffer                ret,
-    output logic                               throttle_o,
-    output logic              [    InUseW-1:0] in_use_o,
-    output logic              [BufferMems-1:0] ecc_single_o,
-    output logic              [BufferMems-1:0] ecc_double_o,
-    output logic                               seu_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+           sey_cfg_if.unit                       cfg,
+           sey_ring_if.buffer                    ring,
+           sey_ebuf_if.buffer                    ebuf,
+           sey_return_if.buffer                  ret,
+    output logic                                 throttle_o,
+    output logic                [    InUseW-1:0] in_use_o,
+    output logic                [BufferMems-1:0] ecc_single_o,
+    output logic                [BufferMems-1:0] ecc_double_o,
+    output logic                                 seu_o
 );
 
   localparam int CountW = InUseW;

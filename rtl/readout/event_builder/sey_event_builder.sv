@@ -1,15 +1,15 @@
 module sey_event_builder
   import sey_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-           sey_cfg_if.unit                   cfg,
-           sey_ebuf_if.builder               ebuf,
-           sey_frag_if.builder               frag,
-    output logic                             truncated_o,
-    output logic                             desc_error_o,
-    output logic                             evt_mismatch_o,
-    output logic                             seu_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+           sey_cfg_if.unit     cfg,
+           sey_ebuf_if.builder ebuf,
+           sey_frag_if.builder frag,
+    output logic               truncated_o,
+    output logic               desc_error_o,
+    output logic               evt_mismatch_o,
+    output logic               seu_o
 );
 
   localparam int CrcW = 32;
