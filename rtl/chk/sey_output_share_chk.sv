@@ -211,7 +211,8 @@ module sey_output_share_chk
       &eligible && started != '0 && level_i[0] == level_i[1]);
 
   c_none_eligible :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) frag_valid_i && !inside_q && eligible == '0);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      frag_valid_i && !inside_q && eligible == '0);
 
   c_flush :
   cover property (@(posedge clk_i) disable iff (!rst_ni) flush_i != '0);

@@ -247,6 +247,8 @@ module sey_output_share
 
   // fragment and dropped counters, a clear wins over a count
   logic [OutputCounters-1:0][  CounterW-1:0] counter_q;
+  logic [OutputCounters-1:0][  CounterW-1:0] counter_d;
+  logic [OutputCounters-1:0][    CounterW:0] counter_sum;
   logic [OutputCounters-1:0][FragmentsW-1:0] counter_step;
 
   always_comb begin
@@ -256,21 +258,24 @@ module sey_output_share
     end
   end
 
+  always_comb begin
+    for (int index = 0; index < OutputCounters; index++) begin
+      counter_sum[index] = {1'b0, counter_q[index]} + (CounterW + 1)'(counter_step[index]);
+      if (stat.counter_clear[index]) begin
+        counter_d[index] = '0;
+      end else if (counter_sum[index][CounterW]) begin
+        counter_d[index] = '1;
+      end else begin
+        counter_d[index] = counter_sum[index][CounterW-1:0];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       counter_q <= '0;
     end else begin
-      for (int index = 0; index < OutputCounters; index++) begin
-        logic [CounterW:0] sum;
-        sum = {1'b0, counter_q[index]} + (CounterW + 1)'(counter_step[index]);
-        if (stat.counter_clear[index]) begin
-          counter_q[index] <= '0;
-        end else if (sum[CounterW]) begin
-          counter_q[index] <= '1;
-        end else begin
-          counter_q[index] <= sum[CounterW-1:0];
-        end
-      end
+      counter_q <= counter_d;
     end
   end
 
