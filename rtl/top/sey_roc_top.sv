@@ -376,15 +376,14 @@ module sey_roc_top
       .seu_o           (share_seu)
   );
 
-  // Port words are gated with valid so that data and last are 0 whenever valid is low, a reset
-  // included, whatever the output registers hold.
+  // output 0 keeps the release 1.0 port names
   assign out_ready = {m1_axis_tready_i, m_axis_tready_i};
   assign m_axis_tvalid_o = out_valid[0];
-  assign m_axis_tdata_o = out_data[0] & {StreamW{out_valid[0]}};
-  assign m_axis_tlast_o = out_last[0] & out_valid[0];
+  assign m_axis_tdata_o = out_data[0];
+  assign m_axis_tlast_o = out_last[0];
   assign m1_axis_tvalid_o = out_valid[1];
-  assign m1_axis_tdata_o = out_data[1] & {StreamW{out_valid[1]}};
-  assign m1_axis_tlast_o = out_last[1] & out_valid[1];
+  assign m1_axis_tdata_o = out_data[1];
+  assign m1_axis_tlast_o = out_last[1];
 
   // control
   logic control_seu;
