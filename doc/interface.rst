@@ -1332,7 +1332,8 @@ Triplicated state
 ~~~~~~~~~~~~~~~~~
 
 All state machines and all control state are triplicated with majority voters: FSM states, RAM and FIFO
-pointers, credits and run entries, the crossing phase, the crossing and event counters, the aligner's
+pointers, credits and run entries, the crossing phase, the crossing and event counters, the restart
+counts of the timing unit and the builder, the aligner's
 delays, delay selects, arrivals, reference and row discontinuity flag, the playback row stage of the
 pattern injector, every configuration register, the register file's staging and command
 pulses, the address and pending accesses of the pattern and coordinate access ports, the position, state
