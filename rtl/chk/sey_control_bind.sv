@@ -26,6 +26,7 @@ bind sey_regfile sey_regfile_chk #(
           guard_q,
           prbs_enable_q,
           coord_enable_q,
+          output_enable_q,
           spy_control_q,
           irq_mask_q,
           counter_select_q
@@ -54,6 +55,7 @@ bind sey_regfile sey_regfile_chk #(
       guard_q,
       prbs_enable_q,
       coord_enable_q,
+      output_enable_q,
       spy_control_q,
       irq_mask_q,
       counter_select_q
