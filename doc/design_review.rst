@@ -4,7 +4,8 @@ Design review record
 The architecture plan was reviewed before design work by reviewers who had only the requirements and the
 plan, a second time later by reading the plan against the requirements, a third time when the trigger
 latency, the receiver FIFO start, PRBS mode, the spy and the timing copies changed, and a fourth time for
-the latency margin and the coordinate conversion. Each finding below was worked through the plan as a concrete case. The table gives
+the latency margin and the coordinate conversion, and a fifth time for the second readout output, with
+the specification's readout sections. Each finding below was worked through the plan as a concrete case. The table gives
 the case, its severity, the fix that the design carries, and the test or run that covers it. A test named
 here is a make target of ``make test`` or ``make regress`` unless the row says otherwise.
 
@@ -303,3 +304,47 @@ of each selected stub into a global angle.
      - low
      - The physical plan counts 69 macros, 16 of them the 256 x 32 tables.
      - ``make synth`` (macro count 69)
+
+Review of the second readout output
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - DR-23
+     - With credits returned at the port, an output whose ready stayed low kept the credit of every
+       fragment in its FIFO. Choosing the output with fewer words filled both FIFOs in turn during a pause
+       of the other output, 30 or more credits were stranded, ``throttle_o`` never fell to its low mark,
+       and stranded run entries kept runs from ending on a freed credit. A disabled output still had to
+       send what it held.
+     - high
+     - An output takes a new fragment only while it holds fewer than 16 window credits and no fragment
+       that returns a run entry. A flush command empties a disabled output's FIFO, returns its credits and
+       run entries and counts the dropped fragments.
+     - ``top_share_stall`` (output 1 stalled for good while output 0 pauses and resumes, then disabled and
+       flushed); ``output_share`` (eligibility, flush)
+   * - DR-24
+     - The last flag and return kind, stored as three copies, were outvoted by two flips in one word (a
+       multi-cell upset, or two upsets while the word waits behind a paused output). A fragment split with
+       an extra credit return, or two fragments joined with one credit lost, with nothing detected.
+     - medium
+     - The framing field is one of four code words at distance 6 in 9 bits, so two flips are corrected and
+       three detected, and it stays encoded up to the port register. A field that does not decode never
+       returns a credit.
+     - ``output_share`` (one, two and three flips in the framing field of first, middle and last words);
+       ``top_seu_fifo`` (one- and two-bit upsets of FIFO words at the top)
+   * - DR-25
+     - At low load fragments alternate between the outputs. After a Resync and then an event-counter
+       reset both outputs showed a fragment with event counter 0 at their heads, and the receiver could
+       not tell their order from the event counter.
+     - medium
+     - Header 2 and trailer 0 carry a 2-bit count of event-counter restarts in flag bits 7:6, and the
+       specification gives the merge rule on that count and the event counter, with its limit.
+     - ``top_share_restarts`` (back-to-back Resyncs and event-counter resets while both outputs carry
+       fragments, the two streams merged by the stated rule against the model's single sequence)
