@@ -18,4 +18,4 @@ $(foreach seed,2 3,$(eval output_share_seed$(seed)_TOP := tb_output_share) \
   $(eval output_share_seed$(seed)_SOURCES := $(OUTPUT_SHARE_SOURCES)) \
   $(eval output_share_seed$(seed)_VFLAGS := $(OUTPUT_SHARE_VFLAGS)) \
   $(eval output_share_seed$(seed)_PLUSARGS := +verilator+seed+$(seed) +verilator+rand+reset+2 \
-    +seed=$(seed) +fragments=10000))
+    +seed=$(seed) +fragments=60000 +saturate))

@@ -8,7 +8,8 @@ module tb_output_share;
   localparam int SideW = OutDataCheckW + FramingW;
   localparam int CounterMax = (1 << CounterW) - 1;
   localparam int ReportLimit = 40;
-  localparam int WatchdogCycles = 4_000_000;
+  localparam longint WatchdogBase = 3_000_000;
+  localparam longint WatchdogPerFragment = 200;
   localparam int DrainCycles = 20_000;
   localparam int ResetCycles = 32;
 
@@ -94,6 +95,7 @@ module tb_output_share;
   int mismatches;
   int case_mismatches;
   longint cycle;
+  longint watchdog_cycles = WatchdogBase;
   bit trace;
 
   function automatic void error(string message);
@@ -747,7 +749,7 @@ module tb_output_share;
   always @(posedge clk) begin
     cycle++;
     model_cycle();
-    if (cycle > WatchdogCycles) begin
+    if (cycle > watchdog_cycles) begin
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "watchdog expired");
     end
@@ -928,7 +930,9 @@ module tb_output_share;
 
   task automatic wait_sent();
     int waited = 0;
-    while ((send_q.size() > 0 || builder_active) && waited < DrainCycles) begin
+    int limit = DrainCycles;
+    foreach (send_q[index]) limit += 4 * send_q[index].length;
+    while ((send_q.size() > 0 || builder_active) && waited < limit) begin
       step();
       waited++;
     end

@@ -324,8 +324,25 @@
     pulse_flush(1);
     wait_cycles(4);
     drain("last word and flush");
+
+    // both outputs flushed in one cycle
     cfg.output_enable = 2'b11;
-    end_case("two returns in one cycle", seen_two_returns - earlier >= 4);
+    ready_mode[0] = ReadyLow;
+    ready_mode[1] = ReadyLow;
+    send(ReturnCredit, 30);
+    send(ReturnCredit, 30);
+    send_run(1);
+    send(ReturnCredit, 30);
+    wait_sent();
+    cfg.output_enable = 2'b00;
+    step();
+    pulse_flush(0);
+    pulse_flush(1);
+    wait_cycles(4);
+    check(idle_ports() && credits[0] == 0 && credits[1] == 0, "both outputs flushed in one cycle");
+    cfg.output_enable = 2'b11;
+    drain("two flushes");
+    end_case("two returns in one cycle", seen_two_returns - earlier >= 5);
   endtask
 
   // one, two and three flips in the framing field of the first, middle and last words, and
@@ -493,9 +510,31 @@
              seen_take[0] > 0 && seen_take[1] > 0);
   endtask
 
+  // the fragment counters of both outputs run into saturation
+  task automatic case_saturation();
+    begin_case();
+    ready_mode[0] = ReadyHigh;
+    ready_mode[1] = ReadyHigh;
+    builder_gap_percent = 0;
+    step();
+    stat.counter_clear = '1;
+    step();
+    stat.counter_clear = '1;
+    for (int n = 0; n < Outputs; n++) begin
+      cfg.output_enable = 2'(1 << n);
+      for (int index = 0; index < CounterMax + 4; index++) send(ReturnCredit, FragmentMin);
+      wait_sent();
+      drain("saturation");
+    end
+    cfg.output_enable = 2'b11;
+    end_case("fragment counters saturate at 65535", counter[0] == CounterMax && counter[1] == CounterMax);
+  endtask
+
   task automatic run_cases();
     int random_fragments;
-    if (!$value$plusargs("fragments=%d", random_fragments)) random_fragments = 3000;
+    if (!$value$plusargs("fragments=%d", random_fragments)) random_fragments = 20000;
+    watchdog_cycles += WatchdogPerFragment * random_fragments;
+    if ($test$plusargs("saturate")) watchdog_cycles += 8 * FragmentMin * (CounterMax + 4);
     case_first_after_reset();
     case_ready("ready high on both", ReadyHigh, 100, ReadyHigh, 100, 0);
     case_ready("ready low, then high", ReadyLow, 0, ReadyLow, 0, 0);
@@ -523,6 +562,7 @@
     case_counters();
     case_reset_traffic();
     case_random(random_fragments);
+    if ($test$plusargs("saturate")) case_saturation();
     check(mismatches == 0, $sformatf("%0d mismatches against the reference in all", mismatches));
     $display("cover: takes %0d %0d, ties %0d, fewer words %0d, waits level %0d credits %0d run %0d disabled %0d",
              seen_take[0], seen_take[1], seen_tie, seen_fewer, seen_wait_level, seen_wait_credits,
