@@ -19,7 +19,8 @@ module tb_output_share;
     ReadyRandom,
     ReadyAlternate,
     ReadyBursts,
-    ReadyStopAtLast
+    ReadyStopAtLast,
+    ReadyHeld
   } ready_mode_e;
 
   typedef enum int {
@@ -214,6 +215,7 @@ module tb_output_share;
   int credits[Outputs];
   bit run_held[Outputs];
   bit flush_pending[Outputs];
+  int open_fragments[Outputs];
   int counter[OutputCounters];
   int last_chosen;
   int writing_to;
@@ -298,6 +300,7 @@ module tb_output_share;
       credits[output_index] = 0;
       run_held[output_index] = 1'b0;
       flush_pending[output_index] = 1'b0;
+      open_fragments[output_index] = 0;
       flushed_prev[output_index] = 1'b0;
     end
     foreach (counter[index]) counter[index] = 0;
@@ -313,16 +316,6 @@ module tb_output_share;
 
   function automatic bit fragment_done(int serial);
     return sent.exists(serial) && delivered_words[serial] == sent[serial].length;
-  endfunction
-
-  function automatic int held_fragments(int output_index);
-    int count = 0;
-    int previous = -1;
-    foreach (held[output_index][position]) begin
-      if (held[output_index][position].fragment != previous) count++;
-      previous = held[output_index][position].fragment;
-    end
-    return count;
   endfunction
 
   function automatic void check_reset_outputs();
@@ -500,6 +493,7 @@ module tb_output_share;
           if (last) begin
             next_fragment = 1;
             increment[n] = 1;
+            if (open_fragments[n] > 0) open_fragments[n]--;
             if (kind == ReturnCredit) begin
               credits_back++;
               credits[n]--;
@@ -529,11 +523,10 @@ module tb_output_share;
         end
         flush_pending[n] = 1'b0;
       end else begin
-        if (cfg.output_flush[n] && !flush_pending[n] && writing_to == n) begin
+        if (flush_pending[n] && writing_to == n) begin
           seen_flush_waited++;
           cover_flush_waited = 1;
         end
-        flush_pending[n] = flush_pending[n] || cfg.output_flush[n];
         if (flush_pending[n] && writing_to != n) begin
           flush_acts[n] = 1'b1;
           flush_pending[n] = 1'b0;
@@ -547,12 +540,16 @@ module tb_output_share;
           credits_back += credits[n];
           runs_back += int'(run_held[n]);
           if (credits[n] > 0 || run_held[n]) returning[n] = 1'b1;
-          increment[2+n] = held_fragments(n);
+          increment[2+n] = open_fragments[n];
           foreach (held[n][position]) dropped[held[n][position].fragment] = 1'b1;
           held[n].delete();
           credits[n] = 0;
           run_held[n] = 1'b0;
+          open_fragments[n] = 0;
         end
+
+        // a flush command is pending from the cycle after it
+        if (cfg.output_flush[n]) flush_pending[n] = 1'b1;
       end
     end
 
@@ -627,6 +624,7 @@ module tb_output_share;
             seen_first_cycle_take++;
             cover_first_cycle_take = 1;
           end
+          open_fragments[choice]++;
           if (frag.kind == ReturnCredit) credits[choice]++;
           if (frag.kind == ReturnRun) run_held[choice] = 1'b1;
           writing_to = choice;
@@ -825,6 +823,7 @@ module tb_output_share;
             ready_burst[n] = ~ready_burst[n];
           tready[n] = ready_burst[n];
         end
+        ReadyHeld: ;
         default: begin
           tready[n] = !(held[n].size() > 0 && held[n][0].last && cycle + 1 - held[n][0].taken >=
                         PortLatency);

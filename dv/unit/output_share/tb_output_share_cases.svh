@@ -319,9 +319,9 @@
     ready_mode[0] = ReadyLow;
     cfg.output_enable = 2'b01;
     step();
+    pulse_flush(1);
     ready_mode[0] = ReadyHigh;
     step();
-    pulse_flush(1);
     wait_cycles(4);
     drain("last word and flush");
 
@@ -403,6 +403,36 @@
              seen_framing_corrected - framing_before >= 6 &&
              seen_framing_uncorrectable - uncorrectable_before >= 4 &&
              seen_data_single - single_before >= 2 && seen_data_double - double_before >= 3);
+  endtask
+
+  // a middle word taken as a last word, then a flush with the rest of its fragment held
+  task automatic case_flush_after_undecodable();
+    int target;
+    int dropped_before;
+    begin_case();
+    cfg.output_enable = 2'b01;
+    ready_mode[0] = ReadyLow;
+    send(ReturnCredit, 14);
+    target = next_serial;
+    send(ReturnCredit, 12);
+    send(ReturnCredit, 10);
+    wait_sent();
+    upset(0, position_of(0, target, 5), '0, '0, FramingW'(random_bits(FramingW, 3)));
+    ready_mode[0] = ReadyHeld;
+    for (int waited = 0; waited < 200; waited++) begin
+      tready[0] = !(held[0].size() > 0 && held[0][0].fragment == target && held[0][0].index == 6);
+      step();
+      if (!tready[0]) break;
+    end
+    dropped_before = counter[2];
+    cfg.output_enable = 2'b00;
+    pulse_flush(0);
+    wait_cycles(4);
+    check(counter[2] == dropped_before + 1 && credits[0] == 0 && idle_ports(),
+          "flush after a middle word taken as last counts one fragment fewer");
+    cfg.output_enable = 2'b11;
+    drain("flush after an undecodable middle word");
+    end_case("flush after an undecodable framing field", 1'b1);
   endtask
 
   task automatic case_counters();
@@ -559,6 +589,7 @@
     case_two_returns();
     case_upsets(0);
     case_upsets(1);
+    case_flush_after_undecodable();
     case_counters();
     case_reset_traffic();
     case_random(random_fragments);
