@@ -1196,9 +1196,12 @@ counted as corrected (monitor event 38). A field that is three or more bits from
 counted as uncorrectable (monitor event 39) and taken as the last word returning nothing, so the credit
 of its fragment stays held by the output until a flush or a core reset, and a credit is never returned
 twice. Such a word also counts as a last word in the fragment counter of its output and in monitor
-event 19, so a later flush of that output can count one dropped fragment fewer. A data single error is corrected and counted (monitor event 36). A data double error is counted
-(monitor event 37) and the word is sent as read, so the fragment's CRC, computed before the FIFO, fails
-at the receiver. Each of these events is counted once in a cycle in which a word with that error is
+event 19. The fragments that a flush adds to the dropped counter are counted as those the output has
+taken, less the words accepted at its port as last words, where the count steps down no further than 0
+and a flush or a core reset sets it to 0. A flush after such a word, with the rest of its fragment
+still held, therefore counts one dropped fragment fewer. A data single error is corrected and counted
+(monitor event 36). A data double error is counted (monitor event 37) and the word is sent as read, so
+the fragment's CRC, computed before the FIFO, fails at the receiver. Each of these events is counted once in a cycle in which a word with that error is
 accepted at either port, and raises alarm bit 1 or 2. A word dropped by a flush is not counted.
 
 Because the two outputs carry alternate fragments, the receiver merges them by the restart count and the

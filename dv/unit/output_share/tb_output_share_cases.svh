@@ -430,6 +430,25 @@
     wait_cycles(4);
     check(counter[2] == dropped_before + 1 && credits[0] == 0 && idle_ports(),
           "flush after a middle word taken as last counts one fragment fewer");
+
+    // the count stops at 0 when a fragment with such a word ends, so a later fragment still counts
+    cfg.output_enable = 2'b01;
+    ready_mode[0] = ReadyLow;
+    target = next_serial;
+    send(ReturnCredit, 12);
+    wait_sent();
+    upset(0, position_of(0, target, 5), '0, '0, FramingW'(random_bits(FramingW, 3)));
+    ready_mode[0] = ReadyHigh;
+    while (held[0].size() > 0) step();
+    ready_mode[0] = ReadyLow;
+    send(ReturnCredit, 10);
+    wait_sent();
+    dropped_before = counter[2];
+    cfg.output_enable = 2'b00;
+    pulse_flush(0);
+    wait_cycles(4);
+    check(counter[2] == dropped_before + 1 && idle_ports(),
+          "the dropped count steps down no further than 0");
     cfg.output_enable = 2'b11;
     drain("flush after an undecodable middle word");
     end_case("flush after an undecodable framing field", 1'b1);
