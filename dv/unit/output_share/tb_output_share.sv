@@ -149,7 +149,8 @@ module tb_output_share;
     endcase
   endfunction
 
-  function automatic void decode_data(word_t word, output logic [StreamW-1:0] data, output ecc_e ecc);
+  function automatic void decode_data(word_t word, output logic [StreamW-1:0] data,
+                                      output ecc_e ecc);
     logic [StreamW-1:0] read;
     logic [OutDataCheckW-1:0] syndrome;
     read = word.data ^ word.data_flips;
@@ -175,19 +176,19 @@ module tb_output_share;
     int best;
     int distance;
     field = framing_of(word.last, word.kind) ^ word.framing_flips;
-    best = 0;
+    best  = 0;
     for (int code = 1; code < 4; code++) begin
       if ($countones(field ^ framing_codes[code]) < $countones(field ^ framing_codes[best]))
         best = code;
     end
     distance = $countones(field ^ framing_codes[best]);
     if (distance > 2) begin
-      last = 1'b1;
-      kind = ReturnNone;
+      last   = 1'b1;
+      kind   = ReturnNone;
       status = 2;
     end else begin
-      last = best != 0;
-      kind = best == 1 ? ReturnCredit : best == 2 ? ReturnRun : ReturnNone;
+      last   = best != 0;
+      kind   = best == 1 ? ReturnCredit : best == 2 ? ReturnRun : ReturnNone;
       status = distance == 0 ? 0 : 1;
     end
   endfunction
@@ -428,12 +429,19 @@ module tb_output_share;
     foreach (increment[index]) increment[index] = 0;
     for (int n = 0; n < Outputs; n++) begin
       want_valid[n] = held[n].size() > 0 && cycle - held[n][0].taken >= PortLatency;
-      accepted[n] = 1'b0;
+      accepted[n]   = 1'b0;
       // a valid may fall in the cycle in which the reset is asserted
       if (tvalid[n] !== want_valid[n] && !(entering_reset && tvalid[n] === 1'b0)) begin
-        error($sformatf("output %0d valid %b, want %b (%0d words held%s)", n, tvalid[n], want_valid[n],
-                        held[n].size(), held[n].size() > 0 ? $sformatf(", head taken in cycle %0d",
-                        held[n][0].taken) : ""));
+        error($sformatf(
+              "output %0d valid %b, want %b (%0d words held%s)",
+              n,
+              tvalid[n],
+              want_valid[n],
+              held[n].size(),
+              held[n].size() > 0 ? $sformatf(
+                  ", head taken in cycle %0d", held[n][0].taken
+              ) : ""
+              ));
       end
       if (tvalid[n] !== 1'b1 && (tdata[n] !== '0 || tlast[n] !== 1'b0))
         error($sformatf("output %0d data %h last %b while valid low", n, tdata[n], tlast[n]));
@@ -466,8 +474,15 @@ module tb_output_share;
           decode_framing(word, last, kind, framing_status);
           if (tdata[n] !== data || tlast[n] !== last) begin
             error($sformatf(
-                  "output %0d fragment %0d word %0d: data %h last %b, want %h last %b", n,
-                  word.fragment, word.index, tdata[n], tlast[n], data, last));
+                  "output %0d fragment %0d word %0d: data %h last %b, want %h last %b",
+                  n,
+                  word.fragment,
+                  word.index,
+                  tdata[n],
+                  tlast[n],
+                  data,
+                  last
+                  ));
           end
           score_word(n, word, ecc == EccDouble);
           if (ecc == EccSingle) begin
@@ -492,7 +507,7 @@ module tb_output_share;
           end
           if (last) begin
             next_fragment = 1;
-            increment[n] = 1;
+            increment[n]  = 1;
             if (open_fragments[n] > 0) open_fragments[n]--;
             if (kind == ReturnCredit) begin
               credits_back++;
@@ -501,7 +516,7 @@ module tb_output_share;
             end
             if (kind == ReturnRun) begin
               runs_back++;
-              run_held[n] = 1'b0;
+              run_held[n]  = 1'b0;
               returning[n] = 1'b1;
             end
           end
@@ -560,8 +575,13 @@ module tb_output_share;
     end
     if (!entering_reset) begin
       if (ret.credits !== ReturnCreditsW'(credits_back) || ret.runs !== ReturnRunsW'(runs_back)) begin
-        error($sformatf("returns %0d credits %0d runs, want %0d and %0d", ret.credits, ret.runs,
-                        credits_back, runs_back));
+        error($sformatf(
+              "returns %0d credits %0d runs, want %0d and %0d",
+              ret.credits,
+              ret.runs,
+              credits_back,
+              runs_back
+              ));
       end
     end
 
@@ -575,9 +595,18 @@ module tb_output_share;
         int choice;
         any_eligible = eligible[0] || eligible[1];
         if (!entering_reset && frag.ready !== any_eligible) begin
-          error($sformatf("first word ready %b, want %b (enable %b, levels %0d %0d, credits %0d %0d, runs %b %b)",
-                          frag.ready, any_eligible, cfg.output_enable, level[0], level[1], credits[0],
-                          credits[1], run_held[0], run_held[1]));
+          error($sformatf(
+                "first word ready %b, want %b (enable %b, levels %0d %0d, credits %0d %0d, runs %b %b)",
+                frag.ready,
+                any_eligible,
+                cfg.output_enable,
+                level[0],
+                level[1],
+                credits[0],
+                credits[1],
+                run_held[0],
+                run_held[1]
+                ));
         end
         if (!any_eligible) begin
           for (int n = 0; n < Outputs; n++) begin
@@ -612,9 +641,10 @@ module tb_output_share;
           end
           if (!any_eligible) choice = last_chosen;
           if (trace) begin
-            $display("trace %0d: fragment %0d to output %0d, eligible %b %b, levels %0d %0d, last %0d",
-                     cycle, current_serial, choice, eligible[0], eligible[1], level[0], level[1],
-                     last_chosen);
+            $display(
+                "trace %0d: fragment %0d to output %0d, eligible %b %b, levels %0d %0d, last %0d",
+                cycle, current_serial, choice, eligible[0], eligible[1], level[0], level[1],
+                last_chosen);
           end
           last_chosen = choice;
           seen_take[choice]++;
@@ -702,22 +732,27 @@ module tb_output_share;
     int index;
     if (double_error) begin
       serial = word.fragment;
-      index = word.index;
+      index  = word.index;
     end else if (!word_owner.exists(tdata[output_index])) begin
-      error($sformatf("output %0d word %h belongs to no fragment", output_index, tdata[output_index]));
+      error($sformatf("output %0d word %h belongs to no fragment", output_index, tdata[output_index]
+            ));
       return;
     end else begin
-      owner = word_owner[tdata[output_index]];
+      owner  = word_owner[tdata[output_index]];
       serial = int'(owner >> 16);
-      index = int'(owner & 16'hFFFF);
+      index  = int'(owner & 16'hFFFF);
       if (serial != word.fragment || index != word.index) return;
     end
     if (delivered_words[serial] != index)
-      error($sformatf("fragment %0d word %0d sent after %0d words", serial, index,
-                      delivered_words[serial]));
+      error($sformatf(
+            "fragment %0d word %0d sent after %0d words", serial, index, delivered_words[serial]));
     if (index == 0 && serial <= last_on_output[output_index])
-      error($sformatf("output %0d fragment %0d after fragment %0d", output_index, serial,
-                      last_on_output[output_index]));
+      error($sformatf(
+            "output %0d fragment %0d after fragment %0d",
+            output_index,
+            serial,
+            last_on_output[output_index]
+            ));
     if (index == 0) last_on_output[output_index] = serial;
     delivered_words[serial] = index + 1;
     word_owner.delete(word_data(first_word_of[serial] + index));
@@ -734,13 +769,17 @@ module tb_output_share;
       if (stat.receiving[n] !== (writing_to == n))
         error($sformatf("output %0d receiving %b, want %b", n, stat.receiving[n], writing_to == n));
       if (stat.flush_pending[n] !== flush_pending[n])
-        error($sformatf("output %0d flush pending %b, want %b", n, stat.flush_pending[n],
-                        flush_pending[n]));
+        error($sformatf(
+              "output %0d flush pending %b, want %b", n, stat.flush_pending[n], flush_pending[n]));
     end
     for (int index = 0; index < OutputCounters; index++) begin
       if (stat.counter[index] !== CounterW'(counter[index]))
-        error($sformatf("counter %0d is %0d, want %0d", CounterBaseOutput + index, stat.counter[index],
-                        counter[index]));
+        error($sformatf(
+              "counter %0d is %0d, want %0d",
+              CounterBaseOutput + index,
+              stat.counter[index],
+              counter[index]
+              ));
     end
   endfunction
 
@@ -852,8 +891,8 @@ module tb_output_share;
     if (frag.valid && !builder_took && builder_active) return;
 
     frag.valid = 1'b0;
-    frag.last = 1'b0;
-    frag.data = '0;
+    frag.last  = 1'b0;
+    frag.data  = '0;
     if (!builder_active && send_q.size() > 0 && !chance(builder_gap_percent)) begin
       builder_current = send_q.pop_front();
       builder_active = 1'b1;
@@ -870,15 +909,15 @@ module tb_output_share;
     end
     if (builder_active && (started || !chance(builder_gap_percent))) begin
       frag.valid = 1'b1;
-      frag.data = word_data(first_word_of[current_serial] + builder_index);
-      frag.last = builder_index == builder_current.length - 1;
-      frag.kind = builder_current.kind;
+      frag.data  = word_data(first_word_of[current_serial] + builder_index);
+      frag.last  = builder_index == builder_current.length - 1;
+      frag.kind  = builder_current.kind;
     end
   endfunction
 
   task automatic step();
     @(negedge clk);
-    cfg.output_flush = '0;
+    cfg.output_flush   = '0;
     stat.counter_clear = '0;
     drive_ready();
     drive_builder();
@@ -892,7 +931,7 @@ module tb_output_share;
     fragment_t fragment;
     fragment.serial = next_serial++;
     fragment.length = length;
-    fragment.kind = kind;
+    fragment.kind   = kind;
     send_q.push_back(fragment);
   endfunction
 
@@ -906,7 +945,8 @@ module tb_output_share;
   // a run of count events: every fragment but the last returns nothing
   function automatic void send_run(int count);
     for (int index = 0; index < count; index++) begin
-      send(index == count - 1 ? ReturnRun : ReturnNone, $urandom_range(FragmentMin + 4, FragmentMin));
+      send(index == count - 1 ? ReturnRun : ReturnNone, $urandom_range(FragmentMin + 4, FragmentMin
+           ));
     end
   endfunction
 
@@ -970,7 +1010,8 @@ module tb_output_share;
       if (!fragment_done(serial) && !dropped[serial] && !abandoned[serial]) lost++;
       if (fragment_done(serial) && dropped[serial]) lost++;
     end
-    if (lost != 0) error($sformatf("%s: %0d fragments neither delivered once nor dropped", what, lost));
+    if (lost != 0)
+      error($sformatf("%s: %0d fragments neither delivered once nor dropped", what, lost));
   endfunction
 
   task automatic begin_case();
@@ -979,7 +1020,8 @@ module tb_output_share;
 
   task automatic end_case(string what, bit covered);
     account(what);
-    check(case_mismatches == 0 && covered, $sformatf("%s%s", what, covered ? "" : " (case not reached)"));
+    check(case_mismatches == 0 && covered, $sformatf(
+          "%s%s", what, covered ? "" : " (case not reached)"));
   endtask
 
   // memory upsets
@@ -1005,8 +1047,10 @@ module tb_output_share;
       int best = -1;
       int best_length = -1;
       foreach (side_macros[other]) begin
-        int length = common_prefix(sey_sram_model_pkg::paths[data_macros[index]],
-                                   sey_sram_model_pkg::paths[side_macros[other]]);
+        int length = common_prefix(
+            sey_sram_model_pkg::paths[data_macros[index]],
+            sey_sram_model_pkg::paths[side_macros[other]]
+        );
         if (length > best_length) begin
           best = side_macros[other];
           best_length = length;
@@ -1033,8 +1077,11 @@ module tb_output_share;
       sey_sram_model_pkg::dump(side_of[data_macros[index]], side);
       for (int entry = 0; entry < OutFifoDepth; entry++) begin
         if (contents[entry][StreamW-1:0] == (word.data ^ word.data_flips) &&
-            side[entry][SideW-1:0] == {framing_of(word.last, word.kind) ^ word.framing_flips,
-                                       check_bits(word.data) ^ word.check_flips}) begin
+            side[entry][SideW-1:0] == {framing_of(
+                word.last, word.kind
+            ) ^ word.framing_flips, check_bits(
+                word.data
+            ) ^ word.check_flips}) begin
           found++;
           data_id = data_macros[index];
           side_id = side_of[data_id];
@@ -1043,14 +1090,22 @@ module tb_output_share;
       end
     end
     if (found != 1) begin
-      error($sformatf("output %0d fragment %0d word %0d found %0d times in the FIFO macros",
-                      output_index, word.fragment, word.index, found));
+      error($sformatf(
+            "output %0d fragment %0d word %0d found %0d times in the FIFO macros",
+            output_index,
+            word.fragment,
+            word.index,
+            found
+            ));
       data_id = -1;
       return;
     end
     if (macro_output.exists(data_id) && macro_output[data_id] != output_index)
-      error($sformatf("a word of output %0d found in the macro of output %0d", output_index,
-                      macro_output[data_id]));
+      error($sformatf(
+            "a word of output %0d found in the macro of output %0d",
+            output_index,
+            macro_output[data_id]
+            ));
     macro_output[data_id] = output_index;
   endtask
 
@@ -1082,7 +1137,7 @@ module tb_output_share;
 
   function automatic logic [31:0] random_bits(int width, int count);
     logic [31:0] bits = '0;
-    while ($countones(bits) < count) bits[$urandom_range(width - 1, 0)] = 1'b1;
+    while ($countones(bits) < count) bits[$urandom_range(width-1, 0)] = 1'b1;
     return bits;
   endfunction
 
@@ -1095,7 +1150,7 @@ module tb_output_share;
     return -1;
   endfunction
 
-`include "tb_output_share_cases.svh"
+  `include "tb_output_share_cases.svh"
 
   initial begin
     int seed;
