@@ -1494,8 +1494,8 @@ stops the block.
    * - code word held by the coordinate scrubber for a write-back
      - the entry written back with a single or double error, which a later scrubber read corrects, or
        counts and replaces with the reserved angle
-   * - angle of a ``COORD_DATA`` write, held by the access port until the free edge that writes it
-     - that entry written with a valid wrong angle, until software writes it again
+   * - code word of a ``COORD_DATA`` write, held by the access port until the free edge that writes it
+     - the entry written with a single error, as given in `Coordinate access`_
    * - uncorrectable event register of the coordinate scrubber
      - monitor event 35 and alarm bit 2 raised or missed once, and the last entry read latched in
        ``COORD_STATUS`` or not latched
@@ -2041,6 +2041,14 @@ made at the free edge of the next crossing (see `Configuration timing`_). An ent
 in ``COORD_DATA``, with ``COORD_ADDR`` bit 30, from the third core cycle after that edge. A read of
 ``COORD_DATA`` moves the address at the end of the cycle in which its value is captured for the first
 byte (see `I2C`_). With bit 31 set, the next entry is then read at the first free edge after that edge.
+
+The access port encodes a ``COORD_DATA`` write as the register write commits, and holds the code word
+until the free edge that writes it into the table. An upset of one held bit in that time leaves the
+entry with a single error, which the trigger path and a read-back correct. An upset of two held bits
+leaves a double error, which the trigger path gives as the reserved angle and a read-back returns with
+bit 30 set. The scrubber then handles the entry as any other with that error
+(see `Coordinate tables`_), so no upset of the held word leaves a valid wrong angle. The written value
+shown in ``COORD_DATA`` is held apart from the code word.
 
 Triplicated registers
 ~~~~~~~~~~~~~~~~~~~~~

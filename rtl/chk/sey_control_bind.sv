@@ -107,6 +107,8 @@ bind sey_coord_port sey_coord_port_chk u_coord_port_chk (
     .rst_ni       (rst_ni),
     .addr_write_i (addr_write_i),
     .data_write_i (data_write_i),
+    .write_angle_i(wdata_i[AngleW-1:0]),
+    .write_code_i (write_code),
     .req_i        (access.req),
     .we_i         (access.we),
     .table_index_i(access.table_index),

@@ -14,7 +14,7 @@ module sey_coord_lut_chk
     input logic                                     we_i,
     input logic [  LinkIdxW-1:0]                    table_index_i,
     input logic [CoordAddrW-1:0]                    entry_i,
-    input logic [    AngleW-1:0]                    wdata_i,
+    input logic [CoordWordW-1:0]                    wdata_i,
     input logic                                     ack_i,
     input logic                                     status_clear_i,
     input logic                                     status_latched_i,
@@ -204,6 +204,9 @@ module sey_coord_lut_chk
                    (access_serve_i && we_i) || writeback_serve_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) ram_we_i != '0 |->
                    ram_wdata_i[31:CoordWordW] == '0);
+  // a slow-control write stores the code word as the port holds it, never encoded afresh
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access_serve_i && we_i |->
+                   ram_wdata_i[CoordWordW-1:0] == wdata_i);
 
   // scrubber visits follow table order over the enabled set
   assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_read_i |->

@@ -68,7 +68,6 @@ module sey_coord_lut
   logic                                            op_valid;
   logic                                            op_write;
   logic          [ CoordWordW-1:0]                 op_code;
-  logic          [ CoordWordW-1:0]                 access_code;
   logic          [ CoordWordW-1:0]                 reserved_code;
 
   logic          [      Links-1:0]                 ram_req;
@@ -199,12 +198,13 @@ module sey_coord_lut
       .mismatch_o(mismatch[1])
   );
 
-  // free-edge operation
+  // A slow-control write is stored as the code word that the access port holds, never encoded
+  // again, so an upset of the held word leaves an entry with an error and not a wrong angle.
   always_comb begin
     if (access_serve) begin
       op_table = access.table_index;
       op_entry = access.entry;
-      op_code  = access_code;
+      op_code  = access.wdata;
     end else if (writeback_serve) begin
       op_table = scrub.table_index;
       op_entry = scrub.entry;
@@ -212,21 +212,13 @@ module sey_coord_lut
     end else begin
       op_table = read_table;
       op_entry = read_entry;
-      op_code  = access_code;
+      op_code  = access.wdata;
     end
   end
 
-  assign op_valid = access_serve | writeback_serve | scrub_read;
-  assign op_write = access_write | writeback_serve;
+  assign op_valid  = access_serve | writeback_serve | scrub_read;
+  assign op_write  = access_write | writeback_serve;
   assign ram_wdata = MacroWordW'(op_code);
-
-  sey_secded_enc #(
-      .DataW (AngleW),
-      .CheckW(CoordCheckW)
-  ) u_access_enc (
-      .data_i(access.wdata),
-      .code_o(access_code)
-  );
 
   sey_secded_enc #(
       .DataW (AngleW),

@@ -1,12 +1,12 @@
 interface sey_coord_access_if;
   import sey_pkg::*;
 
-  // indirect access to one entry
+  // indirect access to one entry, written as its code word
   logic                  req;
   logic                  we;
   logic [  LinkIdxW-1:0] table_index;
   logic [CoordAddrW-1:0] entry;
-  logic [    AngleW-1:0] wdata;
+  logic [CoordWordW-1:0] wdata;
   logic                  ack;
   logic [    AngleW-1:0] rdata;
   logic                  rdata_error;

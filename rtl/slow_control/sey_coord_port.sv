@@ -35,7 +35,8 @@ module sey_coord_port
   port_t                   port_d;
   logic                    done;
   logic  [EntryIndexW-1:0] next_entry;
-  logic  [     AngleW-1:0] write_angle_q;
+  logic  [ CoordWordW-1:0] write_code;
+  logic  [ CoordWordW-1:0] write_code_q;
   logic  [     AngleW-1:0] data_q;
   logic                    read_error_q;
 
@@ -92,12 +93,22 @@ module sey_coord_port
       .mismatch_o(seu_o)
   );
 
-  // write data held apart from the read-back, so a read that ends late cannot replace it
+  // The write is held as its code word until the free edge that stores it, so an upset in
+  // that time leaves a correctable entry and never a valid wrong angle. It is held apart from the
+  // read-back, so a read that ends late cannot replace it.
+  sey_secded_enc #(
+      .DataW (AngleW),
+      .CheckW(CoordCheckW)
+  ) u_write_enc (
+      .data_i(wdata_i[AngleW-1:0]),
+      .code_o(write_code)
+  );
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      write_angle_q <= '0;
+      write_code_q <= '0;
     end else if (data_write_i) begin
-      write_angle_q <= wdata_i[AngleW-1:0];
+      write_code_q <= write_code;
     end
   end
 
@@ -118,7 +129,7 @@ module sey_coord_port
   assign access.we = port_q.busy_write;
   assign access.table_index = port_q.busy_entry[CoordAddrW+:LinkIdxW];
   assign access.entry = port_q.busy_entry[CoordAddrW-1:0];
-  assign access.wdata = write_angle_q;
+  assign access.wdata = write_code_q;
   assign access.status_clear = status_clear_i;
 
   // register views

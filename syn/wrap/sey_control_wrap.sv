@@ -46,7 +46,7 @@ module sey_control_wrap
     output logic coord_we_o,
     output logic [LinkIdxW-1:0] coord_table_o,
     output logic [CoordAddrW-1:0] coord_entry_o,
-    output logic [AngleW-1:0] coord_wdata_o,
+    output logic [CoordWordW-1:0] coord_wdata_o,
     input logic coord_ack_i,
     input logic [AngleW-1:0] coord_rdata_i,
     input logic coord_rdata_error_i,

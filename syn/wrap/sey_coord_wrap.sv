@@ -22,7 +22,7 @@ module sey_coord_wrap
     input  logic                                             access_we_i,
     input  logic         [  LinkIdxW-1:0]                    access_table_i,
     input  logic         [CoordAddrW-1:0]                    access_entry_i,
-    input  logic         [    AngleW-1:0]                    access_wdata_i,
+    input  logic         [CoordWordW-1:0]                    access_wdata_i,
     output logic                                             access_ack_o,
     output logic         [    AngleW-1:0]                    access_rdata_o,
     output logic                                             access_rdata_error_o,

@@ -45,11 +45,12 @@ module tb_coord;
   } race_e;
 
   typedef struct {
-    bit                we;
-    int                table_index;
-    int                entry;
-    logic [AngleW-1:0] wdata;
-    raise_e            raise;
+    bit                    we;
+    int                    table_index;
+    int                    entry;
+    logic [AngleW-1:0]     wdata;
+    logic [CoordWordW-1:0] flips;
+    raise_e                raise;
   } request_t;
 
   typedef struct {
@@ -594,7 +595,7 @@ module tb_coord;
       extra_total++;
       if (access.we) begin
         op.op   = OpWrite;
-        op.word = encode(access.wdata);
+        op.word = MacroW'(access.wdata);
         writes_served++;
         if (writeback_valid && writeback_table == op.table_index &&
             writeback_entry == op.entry) begin
@@ -915,6 +916,7 @@ module tb_coord;
       request.table_index = found_table;
       request.entry = race_on_find == RaceSameEntry ? found_entry : race_other_entry;
       request.wdata = AngleW'($urandom());
+      request.flips = '0;
       request.raise = RaiseAny;
       requests.push_front(request);
       race_on_find = RaceOff;
@@ -974,10 +976,10 @@ module tb_coord;
       access.we <= active.we;
       access.table_index <= LinkIdxW'(active.table_index);
       access.entry <= CoordAddrW'(active.entry);
-      access.wdata <= active.wdata;
+      access.wdata <= CoordWordW'(encode(active.wdata)) ^ active.flips;
     end else begin
       access.we <= $urandom_range(1);
-      access.wdata <= AngleW'($urandom());
+      access.wdata <= CoordWordW'($urandom());
     end
     @(posedge clk);
     access.status_clear <= 1'b0;
@@ -1035,6 +1037,7 @@ module tb_coord;
       request.table_index = link;
       request.entry = int'(coord_position_of_crossing[link]);
       request.wdata = AngleW'($urandom());
+      request.flips = '0;
       request.raise = race == RaceWriteInMiddle ? RaiseMiddle :
           race == RaceWriteInLast ? RaiseLast : RaiseXing;
       if (race == RaceWriteInMiddle) cycles = 3;
@@ -1067,12 +1070,15 @@ module tb_coord;
     run(2);
   endtask
 
-  task automatic write_entry(int link, int entry, logic [AngleW-1:0] angle);
+  // flips upsets the code word that the access port holds for the write
+  task automatic write_entry(int link, int entry, logic [AngleW-1:0] angle,
+                             logic [CoordWordW-1:0] flips = '0);
     request_t request;
     request.we = 1'b1;
     request.table_index = link;
     request.entry = entry;
     request.wdata = angle;
+    request.flips = flips;
     request.raise = RaiseAny;
     requests.push_back(request);
   endtask
@@ -1083,6 +1089,7 @@ module tb_coord;
     request.table_index = link;
     request.entry = entry;
     request.wdata = '0;
+    request.flips = '0;
     request.raise = RaiseAny;
     requests.push_back(request);
   endtask

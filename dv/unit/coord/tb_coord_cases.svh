@@ -245,6 +245,76 @@
 `endif
   endtask
 
+  int held_write_trials;
+
+  // Writes whose code word is upset in the access port before its free edge. The entry must
+  // decode as the written angle with a single error, or with a double error, and the scrubber
+  // then repairs it or replaces it with the reserved angle.
+  task automatic upset_held_write(int trials);
+    int where[$];
+    logic [AngleW-1:0] angle[$];
+    int flipped[$];
+    int singles;
+    int doubles;
+    logic [NumLinks-1:0] tables;
+    tables = cfg.coord_enable;
+    singles = 0;
+    doubles = 0;
+    mark_counts();
+    for (int trial = 0; trial < trials; trial++) begin
+      int chosen;
+      int first;
+      int second;
+      logic [CoordWordW-1:0] flips;
+      do chosen = pick_clean(tables); while (chosen inside {where});
+      first = $urandom_range(CoordWordW - 1);
+      do second = $urandom_range(CoordWordW - 1); while (second == first);
+      flips = CoordWordW'(1) << first;
+      if (trial % 2 == 1) flips |= CoordWordW'(1) << second;
+      where.push_back(chosen);
+      angle.push_back(AngleW'($urandom()));
+      flipped.push_back($countones(flips));
+      write_entry(chosen / CoordDepth, chosen % CoordDepth, angle[trial], flips);
+      if (trial % 2 == 1) doubles++;
+      else singles++;
+      drain();
+    end
+
+    // as stored, before the scrubber has visited every entry
+    foreach (where[index]) begin
+      logic [63:0] contents[];
+      decoded_t decoded;
+      int link;
+      int entry;
+      link  = where[index] / CoordDepth;
+      entry = where[index] % CoordDepth;
+      sey_sram_model_pkg::dump(sram_of_table[link], contents);
+      decoded = decode(contents[entry][MacroW-1:0]);
+      check(decoded.errors == 2 ? flipped[index] == 2 :
+            decoded.angle == (flipped[index] == 2 ? AngleReserved : angle[index]), $sformatf(
+            "write of %h to table %0d entry %0d with %0d held bits upset decodes as %h, %0d errors",
+            angle[index], link, entry, flipped[index], decoded.angle, decoded.errors));
+      read_entry(link, entry);
+    end
+    drain();
+
+    settle();
+    expect_new("held write upsets", singles, doubles);
+    foreach (where[index]) begin
+      logic [63:0] contents[];
+      int link;
+      int entry;
+      link  = where[index] / CoordDepth;
+      entry = where[index] % CoordDepth;
+      sey_sram_model_pkg::dump(sram_of_table[link], contents);
+      check(contents[entry][MacroW-1:0] ==
+            encode(flipped[index] == 2 ? AngleReserved : angle[index]), $sformatf(
+            "table %0d entry %0d after the scrubber holds %h, written %h with %0d bits upset",
+            link, entry, contents[entry][MacroW-1:0], angle[index], flipped[index]));
+      held_write_trials++;
+    end
+  endtask
+
   initial begin
     trace = $test$plusargs("trace");
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 0;
@@ -254,6 +324,7 @@
     crossing = 0;
     reset_q = 1'b1;
     held_word_trials = 0;
+    held_write_trials = 0;
     idle_edges = 0;
     row_kind = KindLast;
     middle_loads = 0;
@@ -450,6 +521,12 @@
     settle();
     clear_status();
 
+    // upset of the code word of a slow-control write, held until its free edge
+    set_enable(16'h0420);
+    run(4);
+    upset_held_write(16);
+    clear_status();
+
     // upsets of one copy of the voted registers
     set_enable(16'hFFFF);
     upset_voted(60);
@@ -542,6 +619,8 @@
              scrub_reads, writebacks, writebacks_cancelled, singles_seen, doubles_seen);
     $display("accesses meeting their row %0d, races placed %0d, held word upsets %0d", path_meetings,
              races_placed, held_word_trials);
+    $display("held write upsets %0d", held_write_trials);
+    check(held_write_trials == 16, $sformatf("%0d of 16 held write upsets", held_write_trials));
     $display("smallest visit margin %0d crossings, voter reports %0d cycles", worst_margin,
              seu_seen);
     $display("converted row reads of entries with a single error %0d, a double error %0d",

@@ -62,6 +62,23 @@ module tb_coord_path;
     end
   endtask
 
+  // reference code word: Hsiao columns of weight 3, then 5, in ascending order
+  function automatic logic [CoordWordW-1:0] encode(logic [AngleW-1:0] angle);
+    logic [CoordCheckW-1:0] check_bits;
+    int found;
+    check_bits = '0;
+    found = 0;
+    for (int weight = 3; weight <= CoordCheckW; weight += 2) begin
+      for (int value = 0; value < (1 << CoordCheckW); value++) begin
+        if ($countones(value) == weight && found < AngleW) begin
+          if (angle[found]) check_bits ^= CoordCheckW'(value);
+          found++;
+        end
+      end
+    end
+    return {check_bits, angle};
+  endfunction
+
   // table contents as this testbench wrote them
   logic [AngleW-1:0] table_angle[NumLinks][CoordDepth];
 
@@ -113,7 +130,7 @@ module tb_coord_path;
     access.we = 1'b1;
     access.table_index = LinkIdxW'(link);
     access.entry = CoordAddrW'(entry);
-    access.wdata = angle;
+    access.wdata = encode(angle);
     @(posedge clk iff (!timing.phase && !tick));
     table_angle[link][entry] = angle;
     @(posedge clk iff access.ack);

@@ -46,6 +46,23 @@ module tb_coord_smoke;
     end
   endtask
 
+  // reference code word: Hsiao columns of weight 3, then 5, in ascending order
+  function automatic logic [CoordWordW-1:0] encode(logic [AngleW-1:0] angle);
+    logic [CoordCheckW-1:0] check_bits;
+    int found;
+    check_bits = '0;
+    found = 0;
+    for (int weight = 3; weight <= CoordCheckW; weight += 2) begin
+      for (int value = 0; value < (1 << CoordCheckW); value++) begin
+        if ($countones(value) == weight && found < AngleW) begin
+          if (angle[found]) check_bits ^= CoordCheckW'(value);
+          found++;
+        end
+      end
+    end
+    return {check_bits, angle};
+  endfunction
+
   // what the tables hold, as written by this testbench
   logic [AngleW-1:0] angle_of[NumLinks][CoordDepth];
   bit known[NumLinks][CoordDepth];
@@ -179,7 +196,7 @@ module tb_coord_smoke;
     access.we = write;
     access.table_index = LinkIdxW'(table_index);
     access.entry = CoordAddrW'(entry);
-    access.wdata = value;
+    access.wdata = encode(value);
     // a write is acknowledged in the cycle of its free edge, so the acknowledge is sampled late
     waited = 1;
     forever begin

@@ -280,6 +280,7 @@ module tb_slow_control;
   // coordinate table stand-in, acknowledges after a random wait, with a double error flag per
   // entry for the read-back and a status latch that the clear pulse empties
   logic [AngleW-1:0] coord_memory[NumLinks][CoordDepth];
+  logic [CoordWordW-1:0] coord_word[NumLinks][CoordDepth];
   bit coord_memory_error[NumLinks][CoordDepth];
   int coord_wait;
   int coord_clears;
@@ -306,7 +307,9 @@ module tb_slow_control;
       if (coord_wait == 0) begin
         coord_access.ack <= 1'b1;
         if (coord_access.we) begin
-          coord_memory[coord_access.table_index][coord_access.entry] <= coord_access.wdata;
+          coord_memory[coord_access.table_index][coord_access.entry] <=
+              coord_access.wdata[AngleW-1:0];
+          coord_word[coord_access.table_index][coord_access.entry] <= coord_access.wdata;
         end else begin
           coord_access.rdata <= coord_memory[coord_access.table_index][coord_access.entry];
           coord_access.rdata_error <=
@@ -1209,6 +1212,23 @@ module tb_slow_control;
     expect_reg(8'h21, value, {what, ": data register holds the write"});
   endtask
 
+  // reference code word: Hsiao columns of weight 3, then 5, in ascending order
+  function automatic logic [CoordWordW-1:0] coord_code(logic [AngleW-1:0] angle);
+    logic [CoordCheckW-1:0] check_bits;
+    int found;
+    check_bits = '0;
+    found = 0;
+    for (int weight = 3; weight <= CoordCheckW; weight += 2) begin
+      for (int value = 0; value < (1 << CoordCheckW); value++) begin
+        if ($countones(value) == weight && found < AngleW) begin
+          if (angle[found]) check_bits ^= CoordCheckW'(value);
+          found++;
+        end
+      end
+    end
+    return {check_bits, angle};
+  endfunction
+
   task automatic test_coord(input string what);
     word_t values[6];
     word_t value;
@@ -1226,6 +1246,9 @@ module tb_slow_control;
     for (int index = 0; index < 6; index++) begin
       check(coord_memory[table_index+(253+index)/256][(253+index)%256] == values[index][11:0],
             $sformatf("%s: entry %0d written", what, index));
+      check(coord_word[table_index+(253+index)/256][(253+index)%256] == coord_code(
+            values[index][11:0]), $sformatf(
+            "%s: entry %0d written as the code word of its angle", what, index));
     end
     expect_reg(8'h31, sey_pack_coord_addr(table_index + 1, 3, 1), {
                what, ": address carried into the next table"});
@@ -1258,6 +1281,33 @@ module tb_slow_control;
     expect_reg(8'h31, sey_pack_coord_addr(table_index, entry, 0), {
                what, ": data write clears the error flag"});
     expect_reg(8'h32, value & 32'hFFF, {what, ": data register holds the write"});
+
+    // An upset of the held code word in the cycle after the register write reaches the table as
+    // held, and the data register still shows the written value.
+    begin
+      int flip;
+      flip  = $urandom_range(0, CoordWordW - 1);
+      value = $urandom();
+      fork
+        begin
+          wait (coord_access.req && coord_access.we);
+          #1;
+          u_slow_control.u_coord_port.write_code_q[flip] =
+              ~u_slow_control.u_coord_port.write_code_q[flip];
+        end
+      join_none
+      reg_write(8'h32, value);
+      settle();
+      check(coord_word[table_index][entry] == (coord_code(value[11:0]) ^ (CoordWordW'(1) << flip)),
+            $sformatf(
+            "%s: held word upset at bit %0d stored as %h, written %h",
+            what,
+            flip,
+            coord_word[table_index][entry],
+            value[11:0]
+            ));
+      expect_reg(8'h32, value & 32'hFFF, {what, ": data register holds the write after an upset"});
+    end
 
     // first uncorrectable entry, cleared only by a one in bit 31
     coord_access.status_table   = 4'(table_index);

@@ -181,7 +181,7 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The full 16-link aligner and pattern unit are laid out only at 4 links, because of their port and cell counts.
 - The coordinate tables with the selector are laid out clean only at 8 of 16 tables. With all 16, global routing overflowed in both attempts: 1,296 overflows in four columns and two channels, where only the column gaps joined the channels, and 10 in two columns either side of a 400 um gap, near the port edge (`SEY_COORD_LINKS=16 make pnr UNIT=coord`).
 - The top-level coordinate tests load one table whole over I2C and fill the others through the macro models, telling the model each write, and the full load of two tables over I2C runs only in `make regress` (`top_coord_long_seed4`). The data-ready bounds after a `COORD_DATA` or `COORD_ADDR` access are checked in the unit test, not at the top.
-- The coordinate port holds the angle of a `COORD_DATA` write in a plain register until the free edge that writes it, so an upset in those few cycles writes a valid wrong angle. The scrubber's held code word is plain too, but an upset of it can only leave a detectable error.
+- The code words held for a table write, by the coordinate port for a `COORD_DATA` write and by the scrubber for a write-back, are plain registers and not triplicated. An upset of either leaves an entry with a single or double error, which the scrubber handles once its table is enabled, and never a valid wrong angle.
 - The fast-command driver of the top-level testbench seeds its own random generator with a constant, so the accepts do not change with the seed of a top-level test.
 - Paths between units are timed only in the synthesis estimate, which has no wires and repairs no hold; its worst hold paths end on SRAM macro inputs.
 - The stub position that addresses the coordinate tables leaves the aligner's output mux combinationally, so the path from the aligner's delay-line decode to the 16 table macros is one of those paths between units. The layout of the tables allows the aligner side 4 ns of that path (the port input delay).
