@@ -123,7 +123,7 @@ row. The targets are the specification's.
 | trigger latency with conversion on for every link, each step of `top_latency` again | the same as with conversion off | equal for every link at every step, latest link 3.0012 to 3.4972 crossings | `make top_latency_coord` |
 | coordinate table access over I2C: auto-increment runs with the carry into the next table and from table 15 to 0, read-back of single and double upsets, the scrubber's count and latch, writes seen by the trigger path, core and receive resets | as the specification and the model | 333,682 passed, 0 failed; seeds 2 and 3 pass | `make top_coord_access` |
 | coordinate tables across re-phases: a write-back, a double-error read and a slow-control write at the free edge of stretched crossings | every frame and the table counters as the model, each table access at its free edge | 336,246 passed, 0 failed; seeds 2 and 3 pass | `make top_coord_stretch` |
-| coordinate tables with the selector: random tables and rows, every enable pattern, writes in the crossing of their use, write-backs racing slow-control writes, single and double upsets, upsets of the scrubber's held word and of every voted register, wrong phases | as the testbench's reference, never a valid wrong angle | 2,713,909 passed, 0 failed; 2,738,593 and 2,704,072 at seeds 2 and 3 | `make coord` |
+| coordinate tables with the selector: random tables and rows, every enable pattern, writes in the crossing of their use, write-backs racing slow-control writes, single and double upsets, upsets of the scrubber's held word, of the held code word of a slow-control write and of every voted register, wrong phases | as the testbench's reference, never a valid wrong angle | 2,726,544 passed, 0 failed; 2,752,894 and 2,713,089 at seeds 2 and 3 | `make coord` |
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met for slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
 | readmission after a receiver FIFO overflow and an underflow (rx clocks 2 to 4% off, then back) | within two orbits of clean data, other links exact | 3,579 to 3,580 crossings (1.004 orbits) from the slip at seeds 1 to 3, one slip counted each, other links exact | `make top_rx_overflow` |
