@@ -123,7 +123,7 @@ row. The targets are the specification's.
 | trigger latency with conversion on for every link, each step of `top_latency` again | the same as with conversion off | equal for every link at every step, latest link 3.0012 to 3.4972 crossings | `make top_latency_coord` |
 | coordinate table access over I2C: auto-increment runs with the carry into the next table and from table 15 to 0, read-back of single and double upsets, the scrubber's count and latch, writes seen by the trigger path, core and receive resets | as the specification and the model | 333,682 passed, 0 failed; seeds 2 and 3 pass | `make top_coord_access` |
 | coordinate tables across re-phases: a write-back, a double-error read and a slow-control write at the free edge of stretched crossings | every frame and the table counters as the model, each table access at its free edge | 336,246 passed, 0 failed; seeds 2 and 3 pass | `make top_coord_stretch` |
-| coordinate tables with the selector: random tables and rows, every enable pattern, writes in the crossing of their use, write-backs racing slow-control writes, single and double upsets, upsets of the scrubber's held word and of every voted register, wrong phases | as the testbench's reference, never a valid wrong angle | 2,713,909 passed, 0 failed; 2,738,593 and 2,704,072 at seeds 2 and 3 | `make coord` |
+| coordinate tables with the selector: random tables and rows, every enable pattern, writes in the crossing of their use, write-backs racing slow-control writes, single and double upsets, upsets of the scrubber's held word, of the held code word of a slow-control write and of every voted register, wrong phases | as the testbench's reference, never a valid wrong angle | 2,726,544 passed, 0 failed; 2,752,894 and 2,713,089 at seeds 2 and 3 | `make coord` |
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met for slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
 | readmission after a receiver FIFO overflow and an underflow (rx clocks 2 to 4% off, then back) | within two orbits of clean data, other links exact | 3,579 to 3,580 crossings (1.004 orbits) from the slip at seeds 1 to 3, one slip counted each, other links exact | `make top_rx_overflow` |
@@ -181,7 +181,7 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The full 16-link aligner and pattern unit are laid out only at 4 links, because of their port and cell counts.
 - The coordinate tables with the selector are laid out clean only at 8 of 16 tables. With all 16, global routing overflowed in both attempts: 1,296 overflows in four columns and two channels, where only the column gaps joined the channels, and 10 in two columns either side of a 400 um gap, near the port edge (`SEY_COORD_LINKS=16 make pnr UNIT=coord`).
 - The top-level coordinate tests load one table whole over I2C and fill the others through the macro models, telling the model each write, and the full load of two tables over I2C runs only in `make regress` (`top_coord_long_seed4`). The data-ready bounds after a `COORD_DATA` or `COORD_ADDR` access are checked in the unit test, not at the top.
-- The coordinate port holds the angle of a `COORD_DATA` write in a plain register until the free edge that writes it, so an upset in those few cycles writes a valid wrong angle. The scrubber's held code word is plain too, but an upset of it can only leave a detectable error.
+- The code words held for a table write, by the coordinate port for a `COORD_DATA` write and by the scrubber for a write-back, are plain registers and not triplicated. An upset of either leaves an entry with a single or double error, which the scrubber handles once its table is enabled, and never a valid wrong angle.
 - The fast-command driver of the top-level testbench seeds its own random generator with a constant, so the accepts do not change with the seed of a top-level test.
 - Paths between units are timed only in the synthesis estimate, which has no wires and repairs no hold; its worst hold paths end on SRAM macro inputs.
 - The stub position that addresses the coordinate tables leaves the aligner's output mux combinationally, so the path from the aligner's delay-line decode to the 16 table macros is one of those paths between units. The layout of the tables allows the aligner side 4 ns of that path (the port input delay).
