@@ -48,7 +48,7 @@ declare -A unit_test=(
   [aligner]=aligner [fast_cmd]=test_fast_cmd [latency_buffer]=tb_latency_buffer
   [link_rx]=link_rx [monitor]=control [pattern]=tb_pattern [selector]=tb_selector
   [slow_control]=control [event_buffer]="$matcher_runs" [event_builder]=test_event_builder
-  [trigger_matcher]="$matcher_runs" [coord]=coord
+  [trigger_matcher]="$matcher_runs" [coord]=coord [output_share]=output_share
 )
 
 # fixed random source, as in the coreutils manual
