@@ -26,6 +26,9 @@ module tb_reset_edge;
   logic [           StreamW-1:0] tdata;
   logic                          tvalid;
   logic                          tlast;
+  logic [           StreamW-1:0] tdata1;
+  logic                          tvalid1;
+  logic                          tlast1;
   logic                          throttle;
   logic                          sda_oe;
   logic                          irq;
@@ -60,28 +63,32 @@ module tb_reset_edge;
   always @(negedge clk_core) fcmd_strobe <= !fcmd_strobe;
 
   sey_roc_top u_dut (
-      .clk_core_i     (clk_core),
-      .rst_core_ni    (rst_core_n),
-      .rx_clk_i       (rx_clk),
-      .rx_rst_ni      (rx_rst_n),
-      .rx_data_i      (rx_data),
-      .rx_dv_i        (rx_dv),
-      .rx_er_i        (rx_er),
-      .rx_sd_i        (rx_sd),
-      .fcmd_i         (fcmd),
-      .fcmd_strobe_i  (fcmd_strobe),
-      .trig_frame_o   (trig_frame),
-      .trig_strobe_o  (trig_strobe),
-      .m_axis_tdata_o (tdata),
-      .m_axis_tvalid_o(tvalid),
-      .m_axis_tready_i(1'b1),
-      .m_axis_tlast_o (tlast),
-      .throttle_o     (throttle),
-      .i2c_scl_i      (1'b1),
-      .i2c_sda_i      (!sda_oe),
-      .i2c_sda_oe_o   (sda_oe),
-      .i2c_addr_i     (3'b000),
-      .irq_o          (irq)
+      .clk_core_i      (clk_core),
+      .rst_core_ni     (rst_core_n),
+      .rx_clk_i        (rx_clk),
+      .rx_rst_ni       (rx_rst_n),
+      .rx_data_i       (rx_data),
+      .rx_dv_i         (rx_dv),
+      .rx_er_i         (rx_er),
+      .rx_sd_i         (rx_sd),
+      .fcmd_i          (fcmd),
+      .fcmd_strobe_i   (fcmd_strobe),
+      .trig_frame_o    (trig_frame),
+      .trig_strobe_o   (trig_strobe),
+      .m_axis_tdata_o  (tdata),
+      .m_axis_tvalid_o (tvalid),
+      .m_axis_tready_i (1'b1),
+      .m_axis_tlast_o  (tlast),
+      .m1_axis_tdata_o (tdata1),
+      .m1_axis_tvalid_o(tvalid1),
+      .m1_axis_tready_i(1'b1),
+      .m1_axis_tlast_o (tlast1),
+      .throttle_o      (throttle),
+      .i2c_scl_i       (1'b1),
+      .i2c_sda_i       (!sda_oe),
+      .i2c_sda_oe_o    (sda_oe),
+      .i2c_addr_i      (3'b000),
+      .irq_o           (irq)
   );
 
   function automatic void check(input bit ok, input string what);
@@ -98,6 +105,9 @@ module tb_reset_edge;
     check(tvalid == 1'b0, {what, ": m_axis_tvalid_o low"});
     check(tlast == 1'b0, {what, ": m_axis_tlast_o low"});
     check(tdata == '0, $sformatf("%s: m_axis_tdata_o 0, not %h", what, tdata));
+    check(tvalid1 == 1'b0, {what, ": m1_axis_tvalid_o low"});
+    check(tlast1 == 1'b0, {what, ": m1_axis_tlast_o low"});
+    check(tdata1 == '0, $sformatf("%s: m1_axis_tdata_o 0, not %h", what, tdata1));
     check(trig_strobe == 1'b0, {what, ": trig_strobe_o low"});
     check(trig_frame == '0, $sformatf("%s: trig_frame_o 0, not %h", what, trig_frame));
     check(throttle == 1'b0, {what, ": throttle_o low"});
