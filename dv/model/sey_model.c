@@ -1,6 +1,7 @@
 #include "sey_model.h"
 
 #include <limits.h>
+#include <stddef.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -12,6 +13,17 @@
 #include "sey_model_spy.h"
 #include "sey_model_seu.h"
 #include "sey_roc_regs.h"
+
+#ifndef SEY_REG_OUTPUT_ENABLE
+#define SEY_REG_OUTPUT_ENABLE 0x34u
+#endif
+#ifndef SEY_REG_COUNTER_CLEAR
+#define SEY_REG_COUNTER_CLEAR 0x24u
+#endif
+#define COMMAND_FLUSH_SHIFT 7
+#define COUNTER_OUTPUT_SENT 232
+#define COUNTER_OUTPUT_DROPPED 234
+#define COUNTER_MAX 0xFFFFu
 
 #define CROSSING_PS 25000
 #define CYCLE_PS (CROSSING_PS / 2)
@@ -26,10 +38,14 @@
 #define RUN_ENTRIES 4
 #define HELD 256
 #define RESETS 256
-/* The return of a credit or run entry is tied to no output event, so it is taken to lie between the
-   first word of its fragment on the output and the last word taken, widened by this many crossings
-   on either side. */
-#define RETURN_SLACK 4
+/* complete fragments waiting at one output for the accepts before them */
+#define PORT_QUEUE 1024
+#define FRAGMENT_WORDS (SM_MAX_FRAGMENT + 8)
+/* A flush of a disabled output waits for the builder to finish the fragment it writes there, at most
+   141 words. When the port shows no dropped word the crossing it acted in is bounded by this wait. */
+#define FLUSH_WAIT 160
+/* accepts looked ahead to tell a missing fragment from a corrupted one */
+#define LOOKAHEAD 64
 /* a realign-all admits its links this many crossings after its measurement ends */
 #define REALIGN_ADMIT 20
 /* the lock test of a realign-all starts with a wait count of 8 */
@@ -37,10 +53,12 @@
 
 /* fragment flags */
 #define FLAG_TRUNCATED 0x01
+#define FLAG_LOST 0x02
 #define FLAG_DESCRIPTOR 0x04
 #define FLAG_MISMATCH 0x08
 #define FLAG_RING 0x20
-#define FLAGS_RESERVED 0xC0
+#define FLAGS_RESTART 0xC0
+#define RESTART_SHIFT 6
 #define FLAGS_TRAILER_OWN (FLAG_TRUNCATED | FLAG_RING)
 
 
@@ -125,7 +143,41 @@ typedef struct {
   int closed;
   uint16_t ring_error[8]; /* links whose ring word of that row has a double error */
   int descriptor_error;   /* both descriptor copies fail to decode */
+  int rc;                 /* restart count taken with the event counter */
 } accept_t;
+
+enum { Q_FRAGMENT = 0, Q_FLUSH };
+
+/* a fragment received whole, or the place of a flush in the output's sequence */
+typedef struct {
+  int kind;
+  int n;
+  int overrun;
+  int64_t done;               /* crossing of the handshake of the last word */
+  int64_t flush_lo, flush_hi; /* crossings the flush may have acted in */
+  uint32_t w[FRAGMENT_WORDS];
+} qent_t;
+
+typedef struct {
+  int64_t seq;
+  uint32_t evt;
+  int rc;
+} daq_t;
+
+typedef struct {
+  qent_t q[PORT_QUEUE];
+  int64_t head, tail;
+  uint32_t frag[FRAGMENT_WORDS];
+  int frag_len;
+  int frag_overrun;
+  int may_hold;     /* enabled at some time since the last core reset or flush */
+  int64_t flush_at; /* crossing a taken flush is pending from, -1 none */
+  long fragments, dropped, words, flushes;
+  long counter_sent, counter_dropped;
+  int64_t counter_hold; /* events up to this crossing are cleared */
+  daq_t daq[PORT_QUEUE];
+  int64_t daq_head, daq_tail;
+} port_t;
 
 typedef struct {
   int addr;
@@ -213,16 +265,19 @@ static struct {
   int run_open;
   int run_unknown; /* after an undecodable descriptor the next accept is taken as seen */
   uint32_t run_next;
-  int64_t run_first_close, run_first_head, run_last_done;
+  int64_t run_last_lo, run_last_hi;
+  int run_rc;
+  int last_rc; /* restart count of the fragment before, in accept order */
+  int restarts;
+  /* outputs */
+  int out_enable;
+  port_t ports[SM_PORTS];
+  int64_t dropped_since_reset;
+  int64_t merge_next, merge_expect;
+  int merge_rc;
   int64_t judged_T;
   int64_t resets[RESETS];
   int64_t resets_head, resets_tail;
-  int64_t head_w; /* crossing in which the first word of the fragment in progress appeared */
-  int head_seen;
-  int presented;
-  uint32_t frag[SM_MAX_FRAGMENT + 8];
-  int frag_len;
-  int frag_overrun;
   int thr_episode;
   int thr_run;
   /* register writes waiting for their crossing */
@@ -258,6 +313,8 @@ static row_t *row_at(int64_t w) { return &m.rows[((w % ROWS) + ROWS) % ROWS]; }
 static void realign_start(int64_t w);
 static int realign_row(row_t *r, int n);
 static void runs_clear(void);
+static void outputs_reset(int64_t w);
+static void outputs_crossing(int64_t w);
 
 void sm_set_verbose(int level) { m.verbose = level; }
 
@@ -447,6 +504,7 @@ void sm_init(void) {
   m.orbit_masked_row = NEVER;
   m.orbit_realign_t = NEVER;
   m.last_marker_t = -1;
+  outputs_reset(-1);
   m.in_reset = 1;
   m.serve_from = NEVER;
   m.w_last = -1;
@@ -487,8 +545,8 @@ void sm_core_reset(int64_t w, int64_t t_ps) {
   m.accepts_since_reset = 0;
   m.completed_since_reset = 0;
   runs_clear();
-  m.frag_len = 0;
-  m.frag_overrun = 0;
+  outputs_reset(w);
+  m.restarts = 0;
   m.nwrites = 0;
   m.e_lo = w;
   m.e_hi = NEVER;
@@ -1126,6 +1184,10 @@ int sm_align_wait(int64_t *w_start, int64_t *w_end) {
 int sm_shadow_status(void) { return (m.shadow_applied ? 1 : 0) | (m.shadow_written ? 2 : 0); }
 int sm_guard(void) { return m.guard; }
 
+static void output_counter_clear(int port, int sent, int dropped, int64_t w);
+static void output_flush_command(int port, int64_t w);
+static void output_enable_write(uint32_t value, int64_t w);
+
 static void apply_writes(int64_t w, int64_t t) {
   for (int i = 0; i < m.nwrites; i++) {
     regw_t *x = &m.writes[i];
@@ -1133,6 +1195,20 @@ static void apply_writes(int64_t w, int64_t t) {
     switch (x->addr) {
       case SEY_REG_COMMAND:
         if (x->value & SEY_COMMAND_REALIGN) realign_start(w);
+        if (x->value & SEY_COMMAND_CLEAR_COUNTERS)
+          for (int p = 0; p < SM_PORTS; p++) output_counter_clear(p, 1, 1, w);
+        for (int p = 0; p < SM_PORTS; p++)
+          if ((x->value >> (COMMAND_FLUSH_SHIFT + p)) & 1) output_flush_command(p, w);
+        break;
+      case SEY_REG_COUNTER_CLEAR:
+        for (int p = 0; p < SM_PORTS; p++) {
+          int index = (int)(x->value & 0xFF);
+          if (index == COUNTER_OUTPUT_SENT + p) output_counter_clear(p, 1, 0, w);
+          if (index == COUNTER_OUTPUT_DROPPED + p) output_counter_clear(p, 0, 1, w);
+        }
+        break;
+      case SEY_REG_OUTPUT_ENABLE:
+        output_enable_write(x->value, w);
         break;
       case SEY_REG_LINK_ENABLE:
         /* a link in PRBS mode is masked as a disabled one */
@@ -1289,6 +1365,7 @@ static void do_accept(int64_t T, int64_t t) {
   a->N = m.window;
   a->D = m.depth;
   a->trunc = m.trunc;
+  a->rc = m.restarts;
   m.acc_tail++;
   m.accepts_since_reset++;
   m.evt = (m.evt + 1) & 0xFFFFFF;
@@ -1322,8 +1399,7 @@ static void runs_clear(void) {
   m.run_unknown = 0;
   m.judged_T = -1;
   m.resets_head = m.resets_tail = 0;
-  m.head_seen = 0;
-  m.presented = 0;
+  m.last_rc = 0;
 }
 
 /* an event-counter reset or Resync, kept until the accepts around it are judged */
@@ -1429,10 +1505,27 @@ static int run_outcomes(const accept_t *a, int64_t *first_reset, int64_t *last_r
   return out;
 }
 
-/* the run state after the accept, from the outcome seen */
+/* The crossing in which an open run ended, searched from the crossing after the last accept judged.
+   Returns -1 when a return or an earlier run end is known only within bounds. */
+static int64_t run_end_exact(int64_t from, int64_t to) {
+  for (int i = 0; i < m.nwindows; i++)
+    if (m.windows[i].ret_lo != m.windows[i].ret_hi) return -1;
+  for (int i = 0; i < m.nruns; i++)
+    if (m.runs[i].ret_lo != m.runs[i].ret_hi || m.runs[i].end_lo != m.runs[i].end_hi) return -1;
+  for (int64_t c = from; c <= to; c++) {
+    int reset = 0;
+    for (int64_t i = m.resets_head; i < m.resets_tail; i++) reset |= m.resets[i % RESETS] == c;
+    int entries = entries_min(c);
+    if (credits_min(c) >= 1 && entries >= 2) return c;
+    if (reset && entries >= 1) return c;
+  }
+  return -1;
+}
+
+/* the run state after the accept, from the outcome seen; done_lo to done_hi is the crossing in which
+   the fragment's return was made: its last word accepted, or the flush that dropped it */
 static void run_commit(const accept_t *a, int seen, uint32_t evt, int64_t first_reset, int64_t last_reset,
-                       int64_t head_w, int64_t done_w) {
-  int64_t close = a->T + SM_K + a->N - 1;
+                       int64_t done_lo, int64_t done_hi) {
   if (m.run_open && seen != OUT_LOST_RUN) {
     /* entry of the ended run, which a new run follows only after a reset */
     held_t h;
@@ -1442,28 +1535,31 @@ static void run_commit(const accept_t *a, int seen, uint32_t evt, int64_t first_
       h.end_lo = first_reset;
       h.end_hi = last_reset;
     }
-    h.ret_lo = h.end_lo;
-    if (h.ret_lo < m.run_first_close) h.ret_lo = m.run_first_close;
-    if (h.ret_lo < m.run_first_head - RETURN_SLACK) h.ret_lo = m.run_first_head - RETURN_SLACK;
-    h.ret_hi = m.run_last_done + RETURN_SLACK;
+    int64_t end = run_end_exact(h.end_lo, h.end_hi);
+    if (end >= 0) h.end_lo = h.end_hi = end;
+    /* returned with the run's last fragment */
+    h.ret_lo = m.run_last_lo;
+    h.ret_hi = m.run_last_hi;
+    m.stat[h.ret_lo == h.ret_hi ? SM_STAT_RETURNS_EXACT : SM_STAT_RETURNS_BOUNDED]++;
     held_add(m.runs, &m.nruns, h);
   }
   if (seen == OUT_WINDOW) {
     held_t h;
     h.end_lo = h.end_hi = a->T;
-    h.ret_lo = close > head_w - RETURN_SLACK ? close : head_w - RETURN_SLACK;
-    h.ret_hi = done_w + RETURN_SLACK;
+    h.ret_lo = done_lo;
+    h.ret_hi = done_hi;
+    m.stat[h.ret_lo == h.ret_hi ? SM_STAT_RETURNS_EXACT : SM_STAT_RETURNS_BOUNDED]++;
     held_add(m.windows, &m.nwindows, h);
     m.run_open = 0;
     m.run_unknown = 0;
+    m.last_rc = a->rc;
   } else {
-    if (seen == OUT_LOST_NEW || !m.run_open) {
-      m.run_first_close = close;
-      m.run_first_head = head_w;
-    }
+    if (seen == OUT_LOST_NEW || !m.run_open) m.run_rc = a->rc;
     m.run_open = 1;
     m.run_next = (evt + 1) & 0xFFFFFF;
-    m.run_last_done = done_w;
+    m.run_last_lo = done_lo;
+    m.run_last_hi = done_hi;
+    m.last_rc = m.run_rc;
   }
   run_judged(a->T);
 }
@@ -1579,6 +1675,7 @@ void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
   /* a shadow write landing in the crossing of the application stays pending */
   if (m.apply_at == w) apply_shadow(w, t_ps);
   apply_writes(w, t_ps);
+  outputs_crossing(w);
   if (m.stream_at == w) apply_stream_change(w);
   realign_step(w, t_ps);
 
@@ -1595,10 +1692,12 @@ void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
           break;
         case 3:
           m.evt = 0;
+          m.restarts = (m.restarts + 1) & 3;
           note_reset(w);
           break;
         case 4:
           m.evt = 0;
+          m.restarts = (m.restarts + 1) & 3;
           note_reset(w);
           m.armed = 1;
           /* a Resync restarts the search of every masked link, so a late one is found again */
@@ -2182,8 +2281,10 @@ static int build_exact(const accept_t *a, uint32_t *out, int *exact) {
     body[nb++] = (vp << 16) | ep;
     for (int j = 0; j < nw; j++) body[nb++] = words[j];
   }
-  uint32_t head_flags = (uint32_t)(count > a->trunc ? 1 : 0) | (uint32_t)(stale ? 0x10 : 0);
-  uint32_t tail_flags = (uint32_t)(truncated ? 1 : 0) | (uint32_t)(stale ? 0x10 : 0) | (uint32_t)(ring ? 0x20 : 0);
+  uint32_t restart = (uint32_t)a->rc << RESTART_SHIFT;
+  uint32_t head_flags = (uint32_t)(count > a->trunc ? 1 : 0) | (uint32_t)(stale ? 0x10 : 0) | restart;
+  uint32_t tail_flags =
+      (uint32_t)(truncated ? 1 : 0) | (uint32_t)(stale ? 0x10 : 0) | (uint32_t)(ring ? 0x20 : 0) | restart;
   int len = 0;
   out[len++] = (0xAu << 28) | ((uint32_t)a->N << 24) | a->evt;
   out[len++] = (err << 16) | (uint32_t)(a->bx & 0xFFF);
@@ -2196,21 +2297,23 @@ static int build_exact(const accept_t *a, uint32_t *out, int *exact) {
   return len;
 }
 
-static int build_lost(const accept_t *a, uint32_t evt, uint32_t *out) {
+static int build_lost(const accept_t *a, uint32_t evt, int rc, uint32_t *out) {
+  uint32_t flags = FLAG_LOST | ((uint32_t)rc << RESTART_SHIFT);
   out[0] = (0xAu << 28) | ((uint32_t)a->N << 24) | evt;
   out[1] = 0xFFF;
-  out[2] = 0x02u << 8;
-  out[3] = (0xEu << 28) | (0x02u << 20) | 5u;
+  out[2] = flags << 8;
+  out[3] = (0xEu << 28) | (flags << 20) | 5u;
   out[4] = sm_crc32_words(out, 4);
   return 5;
 }
 
 /* the same five-word form, with the descriptor-error flag instead of the lost flag */
-static int build_descriptor_error(const accept_t *a, uint32_t *out) {
+static int build_descriptor_error(const accept_t *a, int rc, uint32_t *out) {
+  uint32_t flags = FLAG_DESCRIPTOR | ((uint32_t)rc << RESTART_SHIFT);
   out[0] = (0xAu << 28) | ((uint32_t)a->N << 24) | a->evt;
   out[1] = 0xFFF;
-  out[2] = (uint32_t)FLAG_DESCRIPTOR << 8;
-  out[3] = (0xEu << 28) | ((uint32_t)FLAG_DESCRIPTOR << 20) | 5u;
+  out[2] = flags << 8;
+  out[3] = (0xEu << 28) | (flags << 20) | 5u;
   out[4] = sm_crc32_words(out, 4);
   return 5;
 }
@@ -2345,8 +2448,10 @@ static int check_loose(const accept_t *a, const uint32_t *f, int n) {
     else
       fails += failf("evt %u stub count %d, rows as written hold %d to %d", a->evt, count, written_min, written_max);
   }
-  uint32_t head_exp = (uint32_t)(count > a->trunc ? 1 : 0) | (uint32_t)(any_stale ? 0x10 : 0);
-  uint32_t tail_exp = (uint32_t)(any_drop ? 1 : 0) | (uint32_t)(any_stale ? 0x10 : 0) | (uint32_t)(ring ? 0x20 : 0);
+  uint32_t restart = (uint32_t)a->rc << RESTART_SHIFT;
+  uint32_t head_exp = (uint32_t)(count > a->trunc ? 1 : 0) | (uint32_t)(any_stale ? 0x10 : 0) | restart;
+  uint32_t tail_exp =
+      (uint32_t)(any_drop ? 1 : 0) | (uint32_t)(any_stale ? 0x10 : 0) | (uint32_t)(ring ? 0x20 : 0) | restart;
   if (head_flags != head_exp) fails += failf("evt %u header flags %02x, expected %02x", a->evt, head_flags, head_exp);
   if (tail_flags != tail_exp) fails += failf("evt %u trailer flags %02x, expected %02x", a->evt, tail_flags, tail_exp);
   if (any_drop && emitted != a->trunc) fails += failf("evt %u truncated after %d words, limit %d", a->evt, emitted, a->trunc);
@@ -2366,16 +2471,17 @@ static int run_fail(const accept_t *a, int outcomes, int lost, uint32_t got) {
                entries_min(T), entries_max(T), m.run_open ? "open" : "closed");
 }
 
-/* a fragment the model cannot place in the run rules, so the next accept is taken as seen */
-static void run_skip(const accept_t *a, int64_t head_w) {
+/* A fragment the model cannot place in the run rules, so the next accept is taken as seen. Its
+   return is known from done_lo to done_hi, or not at all when done_hi is NEVER. */
+static void run_skip(const accept_t *a, int64_t done_lo, int64_t done_hi) {
   held_t h;
   h.end_lo = h.end_hi = a->T;
-  h.ret_lo = a->T + SM_K + a->N - 1;
-  if (h.ret_lo < head_w - RETURN_SLACK) h.ret_lo = head_w - RETURN_SLACK;
-  h.ret_hi = m.w_last + RETURN_SLACK;
+  h.ret_lo = done_lo;
+  h.ret_hi = done_hi;
   held_add(m.windows, &m.nwindows, h);
   m.run_unknown = 1;
   m.run_open = 0;
+  m.last_rc = a->rc;
   run_judged(a->T);
 }
 
@@ -2394,19 +2500,14 @@ static int ring_expected(const accept_t *a) {
   return 0;
 }
 
-static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
+/* the fragment of accept a, whose last word was accepted in crossing done */
+static int check_fragment(const accept_t *a, const uint32_t *f, int n, int64_t done) {
   int fails = 0;
   m.stat[SM_STAT_FRAGMENTS]++;
-  if (m.acc_head >= m.acc_tail) return failf("fragment with no accept outstanding (evt %u)", f[0] & 0xFFFFFF);
-  accept_t *a = &m.acc[m.acc_head % ACCEPTS];
-  m.acc_head++;
-  m.completed_since_reset++;
-  (void)t_ps;
-  int64_t head_w = m.head_seen ? m.head_w : m.w_last;
 
   /* form */
   if (n < 5) {
-    run_skip(a, head_w);
+    run_skip(a, done, done);
     return failf("evt %u: fragment of %d words", a->evt, n);
   }
   if ((f[0] >> 28) != 0xA) fails += failf("evt %u: header tag %x", a->evt, f[0] >> 28);
@@ -2415,7 +2516,7 @@ static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
   uint32_t crc = sm_crc32_words(f, n - 1);
   if (crc != f[n - 1]) fails += failf("evt %u: CRC %08x, zlib gives %08x", a->evt, f[n - 1], crc);
   if (sm_seu_relaxed()) {
-    run_skip(a, head_w);
+    run_skip(a, done, done);
     sm_seu_relaxed_fragment(a->evt, f, n);
     if (!fails) sm_pass();
     return fails;
@@ -2427,9 +2528,10 @@ static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
   if (!(tail_flags & FLAG_RING) != !ring_expected(a))
     fails += failf("evt %u: ring-error flag %d in trailer 0, model %d", a->evt, (tail_flags >> 5) & 1, ring_expected(a));
   if (a->descriptor_error) {
-    run_skip(a, head_w);
+    run_skip(a, done, done);
     uint32_t exp[5];
-    build_descriptor_error(a, exp);
+    build_descriptor_error(a, m.last_rc, exp);
+    m.last_rc = (int)((f[2] >> 14) & 3);
     if (n != 5 || memcmp(exp, f, sizeof exp) != 0) {
       fails += failf("evt %u: fragment of a descriptor lost in both copies differs", a->evt);
       dump_words("observed", f, n);
@@ -2440,20 +2542,20 @@ static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
   }
   if (f[1] & 0xF000) fails += failf("evt %u: header 1 bits 15:12 set", a->evt);
   if (f[n - 2] & 0xFF000) fails += failf("evt %u: trailer bits 19:12 set", a->evt);
-  if (!(head_flags & 0x02) && (f[0] & 0xFFFFFF) != a->evt)
+  if (!(head_flags & FLAG_LOST) && (f[0] & 0xFFFFFF) != a->evt)
     fails += failf("fragment evt %u, expected %u", f[0] & 0xFFFFFF, a->evt);
   if ((int)((f[0] >> 24) & 0xF) != a->N) fails += failf("evt %u: N %u, expected %d", a->evt, (f[0] >> 24) & 0xF, a->N);
   if (!a->closed) fails += failf("evt %u: fragment complete before its window closed", a->evt);
   uint32_t flags = head_flags;
-  if ((head_flags | tail_flags) & (FLAG_DESCRIPTOR | FLAG_MISMATCH | FLAGS_RESERVED))
-    fails += failf("evt %u: flags %02x %02x (descriptor, mismatch or reserved)", a->evt, head_flags, tail_flags);
+  if ((head_flags | tail_flags) & (FLAG_DESCRIPTOR | FLAG_MISMATCH))
+    fails += failf("evt %u: flags %02x %02x (descriptor or mismatch)", a->evt, head_flags, tail_flags);
 
   /* window or lost event, against the credits and runs */
   int64_t first_reset, last_reset;
   int outcomes = run_outcomes(a, &first_reset, &last_reset);
   int seen = OUT_WINDOW;
   uint32_t evt = a->evt;
-  if (flags & 0x02) {
+  if (flags & FLAG_LOST) {
     uint32_t got = f[0] & 0xFFFFFF;
     if ((outcomes & OUT_LOST_RUN) && got == m.run_next) {
       seen = OUT_LOST_RUN;
@@ -2471,12 +2573,19 @@ static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
     fails += run_fail(a, outcomes, 0, f[0] & 0xFFFFFF);
   }
   m.stat[(outcomes & (outcomes - 1)) ? SM_STAT_RUN_OPEN : SM_STAT_RUN_EXACT]++;
-  run_commit(a, seen, evt, first_reset, last_reset, head_w, m.w_last);
+  int rc = seen == OUT_LOST_RUN ? m.run_rc : a->rc;
+  run_commit(a, seen, evt, first_reset, last_reset, done, done);
 
-  if (flags & 0x02) {
+  /* restart count, the run's first for a lost event joining a run */
+  m.stat[SM_STAT_RESTART_FLAGS]++;
+  if ((int)((head_flags & FLAGS_RESTART) >> RESTART_SHIFT) != rc)
+    fails += failf("evt %u: restart count %u in header 2, expected %d", a->evt, (head_flags & FLAGS_RESTART) >> RESTART_SHIFT,
+                   rc);
+
+  if (flags & FLAG_LOST) {
     m.stat[SM_STAT_LOST]++;
     uint32_t exp[8];
-    build_lost(a, evt, exp);
+    build_lost(a, evt, rc, exp);
     if (n != 5 || memcmp(exp, f, sizeof(uint32_t) * 5) != 0) {
       fails += failf("evt %u lost-event fragment differs", a->evt);
       dump_words("lost observed", f, n);
@@ -2520,53 +2629,401 @@ static int check_fragment(const uint32_t *f, int n, int64_t t_ps) {
   return fails;
 }
 
-/* a word appears on the output, before or in the cycle it is taken */
-void sm_axis_present(int last) {
-  if (m.presented == 0 && !m.head_seen) {
-    m.head_w = m.w_last;
-    m.head_seen = 1;
-  }
-  m.presented = last ? 0 : m.presented + 1;
+
+/* outputs */
+
+static port_t *P(int port) { return &m.ports[port]; }
+
+static void output_counter_clear(int port, int sent, int dropped, int64_t w) {
+  port_t *o = P(port);
+  if (sent) o->counter_sent = 0;
+  if (dropped) o->counter_dropped = 0;
+  o->counter_hold = w;
 }
 
-int sm_axis_word(uint32_t data, int last, int64_t t_ps) {
-  m.stat[SM_STAT_WORDS_OUT]++;
-  if (m.frag_len == 0 && !m.head_seen) {
-    m.head_w = m.w_last;
-    m.head_seen = 1;
+static void outputs_reset(int64_t w) {
+  for (int p = 0; p < SM_PORTS; p++) {
+    port_t *o = P(p);
+    long fragments = o->fragments, dropped = o->dropped, words = o->words, flushes = o->flushes;
+    memset(o, 0, offsetof(port_t, daq));
+    o->daq_head = o->daq_tail = 0;
+    o->fragments = fragments;
+    o->dropped = dropped;
+    o->words = words;
+    o->flushes = flushes;
+    o->flush_at = -1;
+    o->counter_hold = w;
   }
-  if (m.frag_len < SM_MAX_FRAGMENT + 8)
-    m.frag[m.frag_len++] = data;
-  else
-    m.frag_overrun = 1;
-  if (!last) return 0;
+  m.out_enable = 1;
+  P(0)->may_hold = 1;
+  m.dropped_since_reset = 0;
+  m.merge_expect = m.merge_next;
+  m.merge_rc = 0;
+}
+
+static void output_enable_write(uint32_t value, int64_t w) {
+  (void)w;
+  m.out_enable = (int)(value & 3);
+  for (int p = 0; p < SM_PORTS; p++) {
+    if (!((m.out_enable >> p) & 1)) continue;
+    P(p)->may_hold = 1;
+    /* a flush not yet acted is dropped when its output is enabled again */
+    P(p)->flush_at = -1;
+  }
+}
+
+static void output_flush_command(int port, int64_t w) {
+  port_t *o = P(port);
+  if ((m.out_enable >> port) & 1) return;
+  if (o->flush_at < 0) o->flush_at = w;
+}
+
+static int resolve(void);
+
+/* the flush takes the fragment in progress with it and marks its place in the output's sequence */
+static void flush_acted(int port, int64_t lo, int64_t hi) {
+  port_t *o = P(port);
+  o->flush_at = -1;
+  o->frag_len = 0;
+  o->frag_overrun = 0;
+  o->may_hold = 0;
+  o->flushes++;
+  if (o->tail - o->head >= PORT_QUEUE) {
+    sm_fail("model output queue full");
+    return;
+  }
+  qent_t *e = &o->q[o->tail++ % PORT_QUEUE];
+  e->kind = Q_FLUSH;
+  e->n = 0;
+  e->flush_lo = lo;
+  e->flush_hi = hi;
+}
+
+int sm_output_flushed(int port, int64_t w) {
+  if (port < 0 || port >= SM_PORTS) return 0;
+  if (P(port)->flush_at < 0 || w < P(port)->flush_at)
+    return failf("output %d: valid fell without a handshake in crossing %lld with no flush pending", port, (long long)w);
+  flush_acted(port, w, w);
+  return resolve();
+}
+
+int sm_output_flush_pending(int port) { return port >= 0 && port < SM_PORTS && P(port)->flush_at >= 0; }
+
+static void outputs_crossing(int64_t w) {
+  for (int p = 0; p < SM_PORTS; p++)
+    if (P(p)->flush_at >= 0 && w >= P(p)->flush_at + FLUSH_WAIT) {
+      flush_acted(p, P(p)->flush_at, w);
+      resolve();
+    }
+}
+
+/* the next fragment an output can give: its head, or the first after a flush at its head */
+static qent_t *port_next(int port, qent_t **flush) {
+  port_t *o = P(port);
+  *flush = NULL;
+  for (int64_t i = o->head; i < o->tail; i++) {
+    qent_t *e = &o->q[i % PORT_QUEUE];
+    if (e->kind == Q_FRAGMENT) return e;
+    if (!*flush) *flush = e;
+  }
+  return NULL;
+}
+
+/* an output that holds nothing and takes no new fragment */
+static int port_quiet(int port) {
+  const port_t *o = P(port);
+  return !o->may_hold && o->frag_len == 0 && o->flush_at < 0;
+}
+
+static int port_empty(int port) { return P(port)->head >= P(port)->tail; }
+
+/* whether a fragment can be the one of accept a, taken in accept order */
+static int fragment_is(const accept_t *a, const qent_t *e, int in_order) {
+  const uint32_t *f = e->w;
+  if (e->overrun || e->n < 5 || (f[0] >> 28) != 0xA || (int)((f[0] >> 24) & 0xF) != a->N) return 0;
+  uint32_t evt = f[0] & 0xFFFFFF, flags = (f[2] >> 8) & 0xFF;
+  int rc = (int)((flags & FLAGS_RESTART) >> RESTART_SHIFT);
+  int bx = (int)(f[1] & 0xFFF);
+  if (flags & FLAG_DESCRIPTOR) return evt == a->evt;
+  if (flags & FLAG_LOST) {
+    if (bx != 0xFFF) return 0;
+    if (evt == a->evt && rc == a->rc) return 1;
+    return in_order && (m.run_open || m.run_unknown) && evt == m.run_next && rc == m.run_rc;
+  }
+  return evt == a->evt && rc == a->rc && (a->bx < 0 || bx == a->bx);
+}
+
+static int later_accept_is(const qent_t *e) {
+  for (int64_t i = m.acc_head + 1; i < m.acc_tail && i <= m.acc_head + LOOKAHEAD; i++)
+    if (fragment_is(&m.acc[i % ACCEPTS], e, 0)) return 1;
+  return 0;
+}
+
+/* key of the merge rule, ((count - E) mod 4, event counter) */
+static int64_t merge_key(int rc, uint32_t evt, int e) { return ((int64_t)((rc - e) & 3) << 24) | evt; }
+
+/* The DAQ's merge of the two received streams by the specification's rule, against the accept order
+   the model settled. With one stream empty the DAQ waits, unless the other output has nothing more
+   on its way, which it would learn from OUTPUT_STATUS. */
+static int merge_step(void) {
   int fails = 0;
-  if (m.frag_overrun) {
-    fails += failf("fragment longer than %d words", SM_MAX_FRAGMENT);
-    if (m.acc_head < m.acc_tail) run_skip(&m.acc[m.acc_head++ % ACCEPTS], m.head_seen ? m.head_w : m.w_last);
-  } else {
-    fail_kind = 1;
-    fails += check_fragment(m.frag, m.frag_len, t_ps);
-    fail_kind = 2;
+  for (;;) {
+    port_t *o0 = P(0), *o1 = P(1);
+    daq_t *h0 = o0->daq_head < o0->daq_tail ? &o0->daq[o0->daq_head % PORT_QUEUE] : NULL;
+    daq_t *h1 = o1->daq_head < o1->daq_tail ? &o1->daq[o1->daq_head % PORT_QUEUE] : NULL;
+    int take;
+    if (h0 && h1) {
+      int64_t k0 = merge_key(h0->rc, h0->evt, m.merge_rc), k1 = merge_key(h1->rc, h1->evt, m.merge_rc);
+      int rule = k0 <= k1 ? 0 : 1;
+      take = h0->seq == m.merge_expect ? 0 : 1;
+      m.stat[SM_STAT_MERGE_RULE]++;
+      if (rule != take) {
+        m.stat[SM_STAT_MERGE_WRONG]++;
+        fails += failf("merge rule passes evt %u (count %d) of output %d before evt %u (count %d) of output %d, "
+                       "against accept order",
+                       rule ? h1->evt : h0->evt, rule ? h1->rc : h0->rc, rule, rule ? h0->evt : h1->evt,
+                       rule ? h0->rc : h1->rc, 1 - rule);
+      }
+    } else if (h0 || h1) {
+      take = h0 ? 0 : 1;
+      int other = 1 - take;
+      if (P(other)->frag_len > 0 || !port_empty(other)) break;
+      m.stat[SM_STAT_MERGE_STATUS]++;
+    } else {
+      break;
+    }
+    daq_t *h = take ? h1 : h0;
+    if (h->seq != m.merge_expect) {
+      fails += failf("merge: fragment %lld at the head of output %d, %lld expected", (long long)h->seq, take,
+                     (long long)m.merge_expect);
+      m.merge_expect = h->seq;
+    }
+    m.merge_rc = h->rc;
+    m.merge_expect++;
+    P(take)->daq_head++;
   }
-  m.frag_len = 0;
-  m.frag_overrun = 0;
-  m.head_seen = 0;
   return fails;
 }
 
-void sm_axis_abort(void) {
-  m.frag_len = 0;
-  m.frag_overrun = 0;
-  m.head_seen = 0;
-  m.presented = 0;
+static void merge_push(int port, const qent_t *e) {
+  port_t *o = P(port);
+  daq_t *d = &o->daq[o->daq_tail++ % PORT_QUEUE];
+  d->seq = m.merge_next++;
+  d->evt = e->n >= 3 ? e->w[0] & 0xFFFFFF : 0;
+  d->rc = e->n >= 3 ? (int)((e->w[2] >> 14) & 3) : 0;
 }
+
+static void take_fragment(int port, qent_t *e) {
+  port_t *o = P(port);
+  while (&o->q[o->head % PORT_QUEUE] != e) o->head++;
+  accept_t *a = &m.acc[m.acc_head++ % ACCEPTS];
+  fail_kind = 1;
+  if (e->overrun) {
+    failf("evt %u: fragment longer than %d words", a->evt, SM_MAX_FRAGMENT);
+    run_skip(a, e->done, e->done);
+  } else {
+    check_fragment(a, e->w, e->n, e->done);
+  }
+  fail_kind = 2;
+  merge_push(port, e);
+  o->head++;
+}
+
+/* an accept whose fragment a flush dropped, returned in the crossing the flush acted in */
+static void take_dropped(int port, const qent_t *flush) {
+  accept_t *a = &m.acc[m.acc_head++ % ACCEPTS];
+  port_t *o = P(port);
+  o->dropped++;
+  m.dropped_since_reset++;
+  m.stat[SM_STAT_DROPPED]++;
+  if (flush->flush_hi > o->counter_hold) o->counter_dropped++;
+  int64_t first_reset, last_reset;
+  int outcomes = run_outcomes(a, &first_reset, &last_reset);
+  if (outcomes == OUT_WINDOW || outcomes == OUT_LOST_NEW)
+    run_commit(a, outcomes, a->evt, first_reset, last_reset, flush->flush_lo, flush->flush_hi);
+  else if (outcomes == OUT_LOST_RUN)
+    run_commit(a, outcomes, m.run_next, first_reset, last_reset, flush->flush_lo, flush->flush_hi);
+  else
+    run_skip(a, flush->flush_lo, flush->flush_hi);
+}
+
+/* an accept with no fragment on either output and no flush to account for it */
+static void take_missing(void) {
+  accept_t *a = &m.acc[m.acc_head++ % ACCEPTS];
+  m.stat[SM_STAT_MISSING]++;
+  failf("accept of crossing %lld (evt %u, count %d): no fragment on either output", (long long)a->T, a->evt, a->rc);
+  run_skip(a, a->T + SM_K + a->N - 1, NEVER);
+}
+
+/* Accepts are settled in their order. The fragment of the next accept is at the head of one output,
+   or behind a flush at its head. Each output keeps accept order, so an accept is dropped by a flush
+   once both outputs show later fragments, or hold nothing more. */
+static int resolve(void) {
+  int before = m.failed;
+  for (;;) {
+    qent_t *flush[SM_PORTS], *e[SM_PORTS];
+    for (int p = 0; p < SM_PORTS; p++) e[p] = port_next(p, &flush[p]);
+    if (m.acc_head >= m.acc_tail) {
+      int any = 0;
+      for (int p = 0; p < SM_PORTS; p++)
+        if (e[p]) {
+          any = 1;
+          fail_kind = 1;
+          m.stat[SM_STAT_FRAGMENTS]++;
+          failf("output %d: fragment with no accept outstanding (evt %u)", p, e[p]->n ? e[p]->w[0] & 0xFFFFFF : 0);
+          fail_kind = 2;
+          merge_push(p, e[p]);
+          while (&P(p)->q[P(p)->head % PORT_QUEUE] != e[p]) P(p)->head++;
+          P(p)->head++;
+        }
+      if (!any) break;
+      continue;
+    }
+    const accept_t *a = &m.acc[m.acc_head % ACCEPTS];
+    int pick = -1;
+    for (int p = 0; p < SM_PORTS && pick < 0; p++)
+      if (e[p] && fragment_is(a, e[p], 1)) pick = p;
+    if (pick < 0) {
+      /* an output alone in use gives every fragment in accept order */
+      for (int p = 0; p < SM_PORTS && pick < 0; p++)
+        if (e[p] && !flush[p] && port_empty(1 - p) && port_quiet(1 - p)) pick = p;
+    }
+    if (pick < 0) {
+      int blocked = 1;
+      for (int p = 0; p < SM_PORTS; p++) blocked &= e[p] != NULL || port_quiet(p);
+      if (!blocked) break;
+      if (flush[0] || flush[1]) {
+        int p = !flush[0] ? 1 : !flush[1] ? 0 : flush[0]->flush_hi <= flush[1]->flush_hi ? 0 : 1;
+        take_dropped(p, flush[p]);
+        continue;
+      }
+      if (!e[0] && !e[1]) {
+        take_missing();
+        continue;
+      }
+      if (e[0] && e[1]) {
+        int later0 = later_accept_is(e[0]), later1 = later_accept_is(e[1]);
+        if (later0 && later1) {
+          take_missing();
+          continue;
+        }
+        if (later0 != later1) {
+          pick = later0 ? 1 : 0;
+        } else {
+          uint32_t evt0 = e[0]->w[0] & 0xFFFFFF, evt1 = e[1]->w[0] & 0xFFFFFF;
+          int rc0 = (int)((e[0]->w[2] >> 14) & 3), rc1 = (int)((e[1]->w[2] >> 14) & 3);
+          pick = merge_key(rc0, evt0, m.last_rc) <= merge_key(rc1, evt1, m.last_rc) ? 0 : 1;
+        }
+      } else {
+        pick = e[0] ? 0 : 1;
+      }
+    }
+    take_fragment(pick, e[pick]);
+  }
+  merge_step();
+  return m.failed - before;
+}
+
+void sm_axis_present_port(int port, int last) {
+  (void)port;
+  (void)last;
+}
+
+void sm_axis_present(int last) { sm_axis_present_port(0, last); }
+
+int sm_axis_word_port(int port, uint32_t data, int last, int64_t t_ps) {
+  (void)t_ps;
+  if (port < 0 || port >= SM_PORTS) return failf("word on output %d", port);
+  port_t *o = P(port);
+  m.stat[SM_STAT_WORDS_OUT]++;
+  o->words++;
+  if (o->frag_len < FRAGMENT_WORDS)
+    o->frag[o->frag_len++] = data;
+  else
+    o->frag_overrun = 1;
+  if (!last) return 0;
+  if (o->tail - o->head >= PORT_QUEUE) {
+    o->frag_len = 0;
+    o->frag_overrun = 0;
+    return failf("model queue of output %d full", port);
+  }
+  qent_t *e = &o->q[o->tail++ % PORT_QUEUE];
+  e->kind = Q_FRAGMENT;
+  e->n = o->frag_len;
+  e->overrun = o->frag_overrun;
+  e->done = m.w_last;
+  memcpy(e->w, o->frag, sizeof(uint32_t) * (size_t)o->frag_len);
+  o->frag_len = 0;
+  o->frag_overrun = 0;
+  o->fragments++;
+  if (m.w_last > o->counter_hold) o->counter_sent++;
+  m.completed_since_reset++;
+  return resolve();
+}
+
+int sm_axis_word(uint32_t data, int last, int64_t t_ps) { return sm_axis_word_port(0, data, last, t_ps); }
+
+void sm_axis_abort(void) {
+  for (int p = 0; p < SM_PORTS; p++) {
+    P(p)->frag_len = 0;
+    P(p)->frag_overrun = 0;
+  }
+}
+
+int sm_outputs_idle(void) {
+  int before = m.failed;
+  for (int p = 0; p < SM_PORTS; p++) {
+    if (P(p)->frag_len > 0) failf("output %d idle inside a fragment of %d words", p, P(p)->frag_len);
+    P(p)->frag_len = 0;
+    P(p)->may_hold = 0;
+  }
+  resolve();
+  for (int p = 0; p < SM_PORTS; p++) P(p)->may_hold = (m.out_enable >> p) & 1;
+  return m.failed - before;
+}
+
+long sm_output_stat(int port, int which) {
+  if (port < 0 || port >= SM_PORTS) return 0;
+  const port_t *o = P(port);
+  switch (which) {
+    case SM_OUT_FRAGMENTS:
+      return o->fragments;
+    case SM_OUT_DROPPED:
+      return o->dropped;
+    case SM_OUT_WORDS:
+      return o->words;
+    case SM_OUT_FLUSHES:
+      return o->flushes;
+    case SM_OUT_COUNTER_SENT:
+      return o->counter_sent;
+    case SM_OUT_COUNTER_DROPPED:
+      return o->counter_dropped;
+    default:
+      return 0;
+  }
+}
+
+int sm_output_check_counters(int port, uint32_t sent, uint32_t dropped) {
+  if (port < 0 || port >= SM_PORTS) return 0;
+  const port_t *o = P(port);
+  uint32_t exp_sent = o->counter_sent > (long)COUNTER_MAX ? COUNTER_MAX : (uint32_t)o->counter_sent;
+  uint32_t exp_dropped = o->counter_dropped > (long)COUNTER_MAX ? COUNTER_MAX : (uint32_t)o->counter_dropped;
+  int fails = 0;
+  fail_kind = 2;
+  if (sent != exp_sent) fails += failf("output %d fragment counter %u, model %u", port, sent, exp_sent);
+  if (dropped != exp_dropped) fails += failf("output %d dropped counter %u, model %u", port, dropped, exp_dropped);
+  if (!fails) sm_pass();
+  return fails;
+}
+
+int sm_output_enable(void) { return m.out_enable; }
+int sm_restart_count(void) { return m.restarts; }
 
 int sm_throttle(int64_t w, int throttle) {
   (void)w;
   if (throttle) m.stat[SM_STAT_THROTTLE_CROSSINGS]++;
   if (sm_seu_relaxed()) return 0;
-  int64_t out = m.accepts_since_reset - m.completed_since_reset;
+  int64_t out = m.accepts_since_reset - m.completed_since_reset - m.dropped_since_reset;
   if (throttle && out < m.thr_low) {
     m.thr_run++;
     if (m.thr_run == 8) return failf("throttle high with %lld fragments outstanding, low mark %d", (long long)out, m.thr_low);
@@ -2624,7 +3081,9 @@ int sm_row_status(int64_t w, int link, uint32_t *stub) {
 /* queries */
 
 int sm_pending(void) { return (int)(m.acc_tail - m.acc_head); }
-int sm_outstanding(void) { return (int)(m.accepts_since_reset - m.completed_since_reset); }
+int sm_outstanding(void) {
+  return (int)(m.accepts_since_reset - m.completed_since_reset - m.dropped_since_reset);
+}
 int sm_link_state(int link) { return L(link)->state; }
 int sm_link_delta(int link) { return (int)L(link)->delta; }
 
@@ -2665,6 +3124,14 @@ void sm_report(void) {
   printf("[model] accepts judged against the credits and runs: %ld with one outcome allowed, %ld with more; lost "
          "events joining a run with a credit free %ld, carrying a run's count past a reset %ld\n",
          m.stat[SM_STAT_RUN_EXACT], m.stat[SM_STAT_RUN_OPEN], m.stat[SM_STAT_RUN_JOINED], m.stat[SM_STAT_RUN_CARRIED]);
+  printf("[model] outputs: fragments %ld and %ld, dropped by flushes %ld and %ld, words %ld and %ld; accepts with no "
+         "fragment %ld\n",
+         m.ports[0].fragments, m.ports[1].fragments, m.ports[0].dropped, m.ports[1].dropped, m.ports[0].words,
+         m.ports[1].words, m.stat[SM_STAT_MISSING]);
+  printf("[model] returns placed exactly %ld, within bounds %ld; restart counts checked %ld; merge rule decisions %ld "
+         "(%ld against accept order), by output status %ld\n",
+         m.stat[SM_STAT_RETURNS_EXACT], m.stat[SM_STAT_RETURNS_BOUNDED], m.stat[SM_STAT_RESTART_FLAGS],
+         m.stat[SM_STAT_MERGE_RULE], m.stat[SM_STAT_MERGE_WRONG], m.stat[SM_STAT_MERGE_STATUS]);
   printf("[model] frames %ld (%ld fully predicted, %ld link words settled by the frame), errored words %ld, "
          "out of sync %ld, readmissions %ld\n",
          m.stat[SM_STAT_FRAMES], m.stat[SM_STAT_FRAMES_EXACT], m.stat[SM_STAT_RESOLVED], m.stat[SM_STAT_ERRORED_WORDS],

@@ -83,6 +83,33 @@ int sm_axis_word(uint32_t data, int last, int64_t t_ps);
 void sm_axis_abort(void);
 int sm_throttle(int64_t w, int throttle);
 
+/* Two outputs: port 0 is m_axis, port 1 m1_axis. A word is reported in the cycle of its handshake,
+   after the crossing of that cycle has been reported. Each output's fragments are assembled apart
+   and taken in accept order across both. */
+#define SM_PORTS 2
+int sm_axis_word_port(int port, uint32_t data, int last, int64_t t_ps);
+void sm_axis_present_port(int port, int last);
+/* the flush of an output acted in crossing w, seen as its valid falling without a handshake */
+int sm_output_flushed(int port, int64_t w);
+int sm_output_flush_pending(int port);
+/* both outputs hold nothing and the builder is idle: accepts still without a fragment are settled as
+   dropped by a flush, or reported missing; returns the number of failed checks */
+int sm_outputs_idle(void);
+long sm_output_stat(int port, int which);
+/* counters 232 + port and 234 + port read from the chip; returns the number of failed checks */
+int sm_output_check_counters(int port, uint32_t sent, uint32_t dropped);
+int sm_output_enable(void);
+int sm_restart_count(void);
+
+enum {
+  SM_OUT_FRAGMENTS = 0, /* fragments received whole */
+  SM_OUT_DROPPED,       /* accepts settled as dropped by a flush of the output */
+  SM_OUT_WORDS,         /* words accepted */
+  SM_OUT_FLUSHES,       /* flushes that acted */
+  SM_OUT_COUNTER_SENT,  /* counter 232 + port as the model expects it, before saturation */
+  SM_OUT_COUNTER_DROPPED
+};
+
 /* queries */
 int sm_pending(void);
 int sm_outstanding(void);
@@ -140,6 +167,14 @@ enum {
   SM_STAT_RUN_OPEN,
   SM_STAT_RUN_JOINED,
   SM_STAT_RUN_CARRIED,
+  SM_STAT_DROPPED,
+  SM_STAT_MISSING,
+  SM_STAT_MERGE_RULE,
+  SM_STAT_MERGE_STATUS,
+  SM_STAT_MERGE_WRONG,
+  SM_STAT_RESTART_FLAGS,
+  SM_STAT_RETURNS_EXACT,
+  SM_STAT_RETURNS_BOUNDED,
   SM_STAT_COUNT
 };
 

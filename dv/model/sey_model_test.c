@@ -88,6 +88,10 @@ static int64_t w_now;
 static int64_t bcr_w;
 static int global_offset;
 static int guard;
+/* event-counter restarts since the last core reset, modulo 4, and the count a fragment is built with
+   (-1 for the count now) */
+static int restarts;
+static int build_rc = -1;
 
 static int64_t t_of(int64_t w) { return w * CROSSING_PS + 1000; }
 
@@ -111,6 +115,7 @@ static void push_links(int64_t w) {
 }
 
 static void step(int l1a, int code) {
+  if (code == 3 || code == 4) restarts = (restarts + 1) & 3;
   push_links(w_now);
   sm_crossing(w_now, t_of(w_now), 1, sm_fcmd_encode(l1a, code));
   w_now++;
@@ -249,8 +254,9 @@ static int build_ring_fragment(uint32_t evt, int bx, int64_t first_row, int N, i
     f[n++] = (vp << 16) | ep;
     for (int j = 0; j < nw; j++) f[n++] = words[j];
   }
-  uint32_t head_flags = count > trunc ? 1 : 0;
-  uint32_t tail_flags = (trunced ? 1u : 0u) | (hit ? 0x20u : 0u);
+  uint32_t rc = (uint32_t)(build_rc >= 0 ? build_rc : restarts) << 6;
+  uint32_t head_flags = (count > trunc ? 1u : 0u) | rc;
+  uint32_t tail_flags = (trunced ? 1u : 0u) | (hit ? 0x20u : 0u) | rc;
   f[0] = 0xA0000000u | ((uint32_t)N << 24) | evt;
   f[1] = (err << 16) | (uint32_t)bx;
   f[2] = (mask << 16) | (head_flags << 8) | (uint32_t)count;
@@ -277,6 +283,7 @@ static void start_system(void) {
   guard = 0;
   for (int n = 0; n < SM_LINKS; n++) off[n] = 100 + (int)(rnd() % 50);
   w_now = 0;
+  restarts = 0;
   sm_core_reset(0, 0);
   for (int i = 0; i < 10; i++) step(0, 0);
   sm_core_release(w_now);
@@ -458,7 +465,9 @@ static void test_system(void) {
   /* the accept that held the shadow registers back, then a window over the rows before, at and after
      the orbit application, read with no marker sent since */
   global_offset = 0;
+  build_rc = 1;
   n = build_fragment(1, (int)((T - bcr_w) % ORBIT), T + SM_K - 128, 3, 128, 1u << 5, f);
+  build_rc = -1;
   global_offset = 3;
   before = sm_failed();
   feed(f, n);
@@ -620,7 +629,7 @@ static void ring_cases(void) {
   static const char *const refused[] = {
       "trailer 0 without the ring-error flag is reported", "the ring-error flag in header 2 is reported",
       "the truncated flag in header 2 with the stub count at the limit is reported",
-      "the ring-error flag without a ring error is reported", "reserved flag bit 6 is reported"};
+      "the ring-error flag without a ring error is reported", "a restart count the accept did not take is reported"};
   for (int c = NO_RING_FLAG; c <= RESERVED; c++) {
     int limit = c == TRUNC_IN_HEADER ? 0 : 128;
     next = w_now + 1 + SM_K - 128;
@@ -1264,6 +1273,7 @@ typedef struct {
   int bx;
   uint32_t evt;
   int lost;
+  int rc;
 } sent_t;
 
 static sent_t sent[128];
@@ -1276,13 +1286,15 @@ static void send_accept(int code, int lost, uint32_t evt) {
   s->evt = evt;
   s->lost = lost;
   step(1, code);
+  s->rc = restarts;
 }
 
-static int build_lost(uint32_t evt, uint32_t *f) {
+static int build_lost(uint32_t evt, int rc, uint32_t *f) {
+  uint32_t flags = 0x02u | ((uint32_t)rc << 6);
   f[0] = 0xA0000000u | (3u << 24) | evt;
   f[1] = 0xFFF;
-  f[2] = 0x02u << 8;
-  f[3] = 0xE0000000u | (0x02u << 20) | 5u;
+  f[2] = flags << 8;
+  f[3] = 0xE0000000u | (flags << 20) | 5u;
   f[4] = crc_bitwise(f, 4);
   return 5;
 }
@@ -1294,7 +1306,9 @@ static void feed_sent(int upto, int flip, int evt_delta) {
     const sent_t *s = &sent[nfed];
     int lost = s->lost ^ (nfed == flip && !evt_delta);
     uint32_t evt = s->evt + (uint32_t)(nfed == flip ? evt_delta : 0);
-    int n = lost ? build_lost(evt, f) : build_fragment(evt, s->bx, s->T + SM_K - 128, 3, 128, 0, f);
+    build_rc = s->rc;
+    int n = lost ? build_lost(evt, s->rc, f) : build_fragment(evt, s->bx, s->T + SM_K - 128, 3, 128, 0, f);
+    build_rc = -1;
     feed(f, n);
   }
 }
@@ -1334,10 +1348,14 @@ static int runs_through_reset(int flip, int evt_delta) {
   step(0, 3);
   counter = 0;
   uint32_t run = sent[nsent - 1].evt;
+  /* the run goes on with the count of its first accept */
+  int run_rc = sent[nsent - 1].rc;
   quiet(2);
   send_accept(0, 1, ++run);
+  sent[nsent - 1].rc = run_rc;
   counter++;
   send_accept(0, 1, ++run);
+  sent[nsent - 1].rc = run_rc;
   counter++;
 
   /* ten credits back, no run entry */
@@ -1345,6 +1363,7 @@ static int runs_through_reset(int flip, int evt_delta) {
   feed_sent(10, flip, evt_delta);
   quiet(10);
   send_accept(0, 1, ++run);
+  sent[nsent - 1].rc = run_rc;
   counter++;
 
   /* every credit and run entry back */
@@ -1871,6 +1890,183 @@ static void test_coord(void) {
   frame_pending_w = -1;
 }
 
+/* outputs: restart counts, returns at the port handshake, two streams and flushes */
+
+static int send_window(int64_t *T, uint32_t evt, uint32_t *f) {
+  *T = w_now;
+  int bx = (int)((w_now - bcr_w) % ORBIT);
+  step(1, 0);
+  quiet(SM_K + 3);
+  return build_fragment(evt, bx, *T + SM_K - 128, 3, 128, 0, f);
+}
+
+static int feed_port(int port, const uint32_t *f, int n) {
+  int fails = 0;
+  for (int i = 0; i < n; i++) fails += sm_axis_word_port(port, f[i], i == n - 1, t_of(w_now));
+  return fails;
+}
+
+static void test_restart_count(void) {
+  runs_start();
+  uint32_t f[300];
+  int64_t T;
+  int before = sm_failed();
+  int rc_seen[6];
+  /* Resync, event-counter reset, both in one crossing with an accept, and a wrap past 3 */
+  static const int codes[6] = {0, 4, 3, 4, 3, 0};
+  for (int i = 0; i < 6; i++) {
+    if (codes[i]) step(0, codes[i]);
+    int n = send_window(&T, i == 5 ? 1 : 0, f);
+    rc_seen[i] = (int)((f[2] >> 14) & 3);
+    feed(f, n);
+  }
+  expect(sm_failed() == before && sm_restart_count() == 0 && rc_seen[1] == 1 && rc_seen[3] == 3 && rc_seen[4] == 0,
+         "restart count steps with every event-counter reset and Resync, modulo 4");
+  /* an accept in the crossing of the reset takes the new count with event counter 0 */
+  T = w_now;
+  int bx = (int)((T - bcr_w) % ORBIT);
+  step(1, 4);
+  quiet(SM_K + 3);
+  int n = build_fragment(0, bx, T + SM_K - 128, 3, 128, 0, f);
+  expect(((f[2] >> 14) & 3) == 1, "the accept of a Resync crossing is built with count 1");
+  before = sm_failed();
+  feed(f, n);
+  expect(sm_failed() == before, "an accept sharing its crossing with a Resync carries the new count");
+  sm_set_verbose(-1);
+  n = send_window(&T, 1, f);
+  f[2] ^= 3u << 14;
+  f[n - 2] ^= 3u << 26;
+  reseal(f, n);
+  before = sm_failed();
+  feed(f, n);
+  expect(sm_failed() > before, "a fragment with the restart count of another period is reported");
+  sm_set_verbose(0);
+  sm_core_reset(w_now, t_of(w_now));
+  expect(sm_restart_count() == 0, "a core reset clears the restart count");
+}
+
+/* Sixty windows stall the output. The first fragment's last word is accepted in crossing X, so the
+   accept of X - 1 is lost and the accept of X takes the credit returned in X. With returns placed
+   anywhere near the fragment, a window for the accept of X - 1 would pass; it is reported now. */
+static int returns_exact(int flip) {
+  runs_start();
+  int before = sm_failed();
+  uint32_t counter = 0;
+  for (int i = 0; i < 60; i++) send_accept(0, 0, counter++);
+  quiet(SM_K + 3);
+  send_accept(0, 1, counter++);
+  send_accept(0, 0, counter++);
+  /* fragment 0 ends in the crossing of the last accept */
+  w_now--;
+  feed_sent(1, flip, 0);
+  w_now++;
+  quiet(SM_K + 3);
+  feed_sent(nsent, flip, 0);
+  return sm_failed() - before;
+}
+
+static void test_returns(void) {
+  expect(returns_exact(-1) == 0, "a credit returned in crossing X is taken by the accept of X, not of X - 1");
+  sm_set_verbose(-1);
+  expect(returns_exact(60) > 0, "a window for the accept one crossing before the return is reported");
+  expect(returns_exact(61) > 0, "a lost event for the accept in the crossing of the return is reported");
+  sm_set_verbose(0);
+}
+
+static void test_two_outputs(void) {
+  runs_start();
+  uint32_t f[8][300];
+  int n[8];
+  int64_t T;
+  sm_reg_write(SEY_REG_OUTPUT_ENABLE, 3, w_now + 1, w_now + 1);
+  quiet(4);
+  /* alternate fragments, with a Resync and an event-counter reset between them */
+  uint32_t evt = 0;
+  for (int i = 0; i < 8; i++) {
+    if (i == 3) step(0, 4), evt = 0;
+    if (i == 5) step(0, 3), evt = 0;
+    n[i] = send_window(&T, evt++, f[i]);
+  }
+  long merged = sm_stat(SM_STAT_MERGE_RULE);
+  int before = sm_failed();
+  for (int i = 1; i < 8; i += 2) feed_port(1, f[i], n[i]);
+  expect(sm_pending() == 8, "fragments of output 1 wait for the accepts before them");
+  for (int i = 0; i < 8; i += 2) feed_port(0, f[i], n[i]);
+  expect(sm_failed() == before && sm_pending() == 0, "fragments taken in accept order across two outputs");
+  expect(sm_stat(SM_STAT_MERGE_RULE) - merged >= 4 && sm_stat(SM_STAT_MERGE_WRONG) == 0,
+         "the merge rule on restart count and event counter gives accept order");
+  expect(sm_output_stat(0, SM_OUT_FRAGMENTS) == 4 && sm_output_stat(1, SM_OUT_FRAGMENTS) == 4,
+         "four fragments on each output");
+
+  /* a fragment twice, and two swapped on one output */
+  sm_set_verbose(-1);
+  for (int i = 0; i < 4; i++) n[i] = send_window(&T, evt++, f[i]);
+  before = sm_failed();
+  feed_port(0, f[0], n[0]);
+  feed_port(1, f[0], n[0]);
+  feed_port(1, f[1], n[1]);
+  feed_port(0, f[3], n[3]);
+  feed_port(0, f[2], n[2]);
+  expect(sm_failed() > before, "a fragment sent twice, and two out of order on one output, are reported");
+  sm_set_verbose(0);
+}
+
+/* Output 1 disabled and flushed while it holds two fragments: they are dropped, counted and their
+   credits returned in the crossing the flush acted in */
+static void test_flush(void) {
+  runs_start();
+  uint32_t f[6][300];
+  int n[6];
+  int64_t T;
+  sm_reg_write(SEY_REG_OUTPUT_ENABLE, 3, w_now + 1, w_now + 1);
+  quiet(4);
+  for (int i = 0; i < 4; i++) n[i] = send_window(&T, (uint32_t)i, f[i]);
+  int before = sm_failed();
+  feed_port(0, f[0], n[0]);
+  for (int i = 0; i < 3; i++) sm_axis_word_port(1, f[1][i], 0, t_of(w_now));
+  sm_reg_write(SEY_REG_OUTPUT_ENABLE, 1, w_now + 1, w_now + 1);
+  quiet(2);
+  sm_reg_write(SEY_REG_COMMAND, 1u << 8, w_now + 1, w_now + 1);
+  quiet(2);
+  expect(sm_output_flush_pending(1), "a flush of a disabled output is taken");
+  sm_output_flushed(1, w_now - 1);
+  feed_port(0, f[2], n[2]);
+  n[4] = send_window(&T, 4, f[4]);
+  feed_port(0, f[4], n[4]);
+  expect(sm_failed() == before && sm_pending() == 0 && sm_output_stat(1, SM_OUT_DROPPED) == 2,
+         "two fragments of the flushed output dropped, one of them partly sent");
+  before = sm_failed();
+  sm_output_check_counters(1, 0, 2);
+  sm_output_check_counters(0, 3, 0);
+  expect(sm_failed() == before, "fragment and dropped counters as the model counts them");
+  expect(sm_output_stat(0, SM_OUT_FRAGMENTS) + sm_output_stat(1, SM_OUT_FRAGMENTS) + sm_output_stat(1, SM_OUT_DROPPED) ==
+             sm_stat(SM_STAT_ACCEPTS),
+         "every accept received or dropped");
+
+  /* a flush while the output is enabled is ignored, and a valid falling then is reported */
+  sm_reg_write(SEY_REG_OUTPUT_ENABLE, 3, w_now + 1, w_now + 1);
+  quiet(2);
+  sm_reg_write(SEY_REG_COMMAND, 1u << 8, w_now + 1, w_now + 1);
+  quiet(2);
+  sm_set_verbose(-1);
+  before = sm_failed();
+  expect(!sm_output_flush_pending(1) && sm_output_flushed(1, w_now - 1) == 1 && sm_failed() == before + 1,
+         "a flush of an enabled output is ignored");
+  sm_set_verbose(0);
+
+  /* fragments left behind a flush with the outputs idle are settled as dropped */
+  n[5] = send_window(&T, 5, f[5]);
+  sm_reg_write(SEY_REG_OUTPUT_ENABLE, 1, w_now + 1, w_now + 1);
+  quiet(2);
+  sm_reg_write(SEY_REG_COMMAND, 1u << 8, w_now + 1, w_now + 1);
+  quiet(2);
+  sm_output_flushed(1, w_now - 1);
+  before = sm_failed();
+  sm_outputs_idle();
+  expect(sm_failed() == before && sm_pending() == 0 && sm_output_stat(1, SM_OUT_DROPPED) == 3,
+         "a fragment held by a flushed output, with nothing after it, is dropped");
+}
+
 int main(void) {
   test_prbs_predictor();
   test_prbs_checker();
@@ -1887,6 +2083,10 @@ int main(void) {
   test_spy();
   test_seu();
   test_runs();
+  test_restart_count();
+  test_returns();
+  test_two_outputs();
+  test_flush();
   test_coord();
   test_coord_stretch();
   sm_report();
