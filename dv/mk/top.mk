@@ -5,7 +5,8 @@ TOP_TESTS := top_smoke top_throughput top_latency top_word_errors top_consecutiv
   top_frozen top_reset_core top_reset_rx top_rephase top_rephase_write top_pattern top_trunc_change \
   top_lost_window top_ring_error top_near_edge top_relock_latest top_late_slip top_guard top_reg_midrun \
   top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy top_phase_restart \
-  top_soak top_link_disabled top_rx_overflow top_coord top_latency_coord top_coord_access top_coord_stretch
+  top_soak top_link_disabled top_rx_overflow top_coord top_latency_coord top_coord_access top_coord_stretch \
+  top_share top_share_single top_throughput_both
 # the SEU tests run on a build of their own with an upset tap bound into every voted register, because
 # the taps slow every other test several times over
 TOP_SEU_TESTS := top_seu top_seu_double_copy
@@ -53,7 +54,8 @@ TOP_DEPS := $(wildcard $(shell cat $(FILELIST) $(CHKLIST) 2>/dev/null)) $(MODEL_
   dv/model/sey_model_spy.h dv/model/sey_model_seu.h dv/top/tb_top_pattern.svh dv/top/tb_top_stretch.svh \
   dv/top/tb_top_latency.svh dv/top/tb_top_phase_restart.svh dv/top/tb_top_reg.svh dv/top/tb_top_prbs.svh dv/top/tb_top_spy.svh \
   dv/top/tb_top_seu.svh dv/top/tb_top_soak.svh dv/top/tb_top_link_disabled.svh dv/top/tb_top_rx_overflow.svh \
-  dv/top/tb_top_coord.svh dv/top/tb_top_coord_access.svh dv/top/tb_top_coord_stretch.svh sw/sey_roc_regs.h \
+  dv/top/tb_top_coord.svh dv/top/tb_top_coord_access.svh dv/top/tb_top_coord_stretch.svh dv/top/tb_top_outputs.svh \
+  sw/sey_roc_regs.h \
   dv/top/tb_top.vlt $(FILELIST) $(CHKLIST)
 
 # one testbench build in <dir>/obj/sim, with extra Verilator flags

@@ -27,6 +27,8 @@ void smd_latency(int link, double *lat_min, double *lat_max, int64_t *count) {
 
 int64_t smd_stat(int which) { return sm_stat(which); }
 
+int64_t smd_output_stat(int port, int which) { return sm_output_stat(port, which); }
+
 int64_t smd_last_shadow_apply(void) {
   int64_t w = -1;
   sm_last_shadow_apply(&w);

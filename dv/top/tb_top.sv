@@ -24,6 +24,10 @@ module tb_top;
   logic                     tvalid;
   logic                     tready;
   logic                     tlast;
+  logic   [           31:0] tdata1;
+  logic                     tvalid1;
+  logic                     tready1;
+  logic                     tlast1;
   logic                     throttle;
   logic                     scl;
   logic                     sda_low_tb;
@@ -89,6 +93,10 @@ module tb_top;
       .m_axis_tvalid_o(tvalid),
       .m_axis_tready_i(tready),
       .m_axis_tlast_o (tlast),
+      .m1_axis_tdata_o (tdata1),
+      .m1_axis_tvalid_o(tvalid1),
+      .m1_axis_tready_i(tready1),
+      .m1_axis_tlast_o (tlast1),
       .throttle_o     (throttle),
       .i2c_scl_i      (scl),
       .i2c_sda_i      (sda_line),
@@ -97,13 +105,26 @@ module tb_top;
       .irq_o          (irq)
   );
 
-  tb_axis_sink u_sink (
+  tb_axis_sink #(
+      .Port(0)
+  ) u_sink (
       .clk_i     (clk_core),
       .rst_pin_ni(rst_core_n),
       .tdata_i   (tdata),
       .tvalid_i  (tvalid),
       .tlast_i   (tlast),
       .tready_o  (tready)
+  );
+
+  tb_axis_sink #(
+      .Port(1)
+  ) u_sink1 (
+      .clk_i     (clk_core),
+      .rst_pin_ni(rst_core_n),
+      .tdata_i   (tdata1),
+      .tvalid_i  (tvalid1),
+      .tlast_i   (tlast1),
+      .tready_o  (tready1)
   );
 
   tb_trig_monitor u_monitor (
@@ -188,6 +209,63 @@ module tb_top;
     while (sm_pending() != 0 && w_now - start < max_crossings) wait_x(16);
     check(sm_pending() == 0, $sformatf(
           "%0d fragments still missing after %0d crossings", sm_pending(), max_crossings));
+  endtask
+
+  // outputs
+
+  // OUTPUT_ENABLE, reported to the model with its crossing
+  task automatic set_outputs(input logic [1:0] enable);
+    wr(RegOutputEnable, 32'(enable));
+  endtask
+
+  // COMMAND flush of one output; the sink reports the crossing it acts in when a word is dropped
+  task automatic flush_output(input int port);
+    wr(RegCommand, 32'(1) << (CmdBitFlushBase + port));
+  endtask
+
+  task automatic read_output_status(input int port, output logic [31:0] value);
+    rd(RegOutputStatusBase + 8'(port), value);
+  endtask
+
+  // both outputs empty and the builder writing to neither: accepts still without a fragment are
+  // settled by the model as dropped by a flush, or reported missing
+  task automatic settle_outputs(input longint max_crossings = 2000);
+    logic [31:0] s0, s1;
+    longint start;
+    start = w_now;
+    forever begin
+      read_output_status(0, s0);
+      read_output_status(1, s1);
+      if ((s0 & 32'h0040_03FF) == 0 && (s1 & 32'h0040_03FF) == 0 && !tvalid && !tvalid1) break;
+      if (w_now - start > max_crossings) begin
+        check(0, $sformatf("outputs still busy after %0d crossings (OUTPUT_STATUS %08x %08x)",
+                           max_crossings, s0, s1));
+        break;
+      end
+      wait_x(16);
+    end
+    void'(sm_outputs_idle());
+  endtask
+
+  // counters 232 + n and 234 + n against the model
+  task automatic check_output_counters();
+    logic [31:0] sent, dropped;
+    for (int port = 0; port < 2; port++) begin
+      rd_counter(CounterBaseOutput + port, sent);
+      rd_counter(CounterBaseOutput + 2 + port, dropped);
+      $display("[tb] output %0d: fragment counter %0d, dropped counter %0d", port, sent[15:0],
+               dropped[15:0]);
+      void'(sm_output_check_counters(port, 32'(sent[15:0]), 32'(dropped[15:0])));
+    end
+  endtask
+
+  // figures of both outputs in the form the README quotes
+  task automatic report_outputs(input string tag, input longint crossings,
+                                input longint throttle_crossings, input longint frag0[2]);
+    $display(
+        "[tb] %s: %0d crossings, fragments on output 0 %0d, on output 1 %0d, throttle in %0d crossings (%.3f%%)",
+        tag, crossings, smd_output_stat(0, OutFragments) - frag0[0], smd_output_stat(
+        1, OutFragments) - frag0[1], throttle_crossings, 100.0 * real'(throttle_crossings) / real'(crossings));
   endtask
 
   task automatic core_reset_assert();
@@ -380,6 +458,7 @@ module tb_top;
     int p, f;
     accept_ppm   = 0;
     tready_stall = 0;
+    tready1_stall = 0;
     drain();
     wait_x(200);
     sm_report();
@@ -1235,6 +1314,7 @@ module tb_top;
   `include "tb_top_coord.svh"
   `include "tb_top_coord_access.svh"
   `include "tb_top_coord_stretch.svh"
+  `include "tb_top_outputs.svh"
 
   // the design is reset from the first core edge with the reset pin low, and undefined before it
   initial begin
@@ -1316,6 +1396,9 @@ module tb_top;
       "coord": test_coord();
       "coord_access": test_coord_access();
       "coord_stretch": test_coord_stretch();
+      "share": test_share(1'b1);
+      "share_single": test_share(1'b0);
+      "throughput_both": test_throughput_both();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -46,6 +46,22 @@ package tb_top_pkg;
   localparam int StatRunOpen = 20;
   localparam int StatRunJoined = 21;
   localparam int StatRunCarried = 22;
+  localparam int StatDropped = 23;
+  localparam int StatMissing = 24;
+  localparam int StatMergeRule = 25;
+  localparam int StatMergeStatus = 26;
+  localparam int StatMergeWrong = 27;
+  localparam int StatRestartFlags = 28;
+  localparam int StatReturnsExact = 29;
+  localparam int StatReturnsBounded = 30;
+
+  // model figures of one output
+  localparam int OutFragments = 0;
+  localparam int OutDropped = 1;
+  localparam int OutWords = 2;
+  localparam int OutFlushes = 3;
+  localparam int OutCounterSent = 4;
+  localparam int OutCounterDropped = 5;
 
   localparam int ActDepth = 0;
   localparam int ActWindow = 1;
@@ -135,6 +151,33 @@ package tb_top_pkg;
     input longint t_ps
   );
   import "DPI-C" function void sm_axis_abort();
+  import "DPI-C" function void sm_axis_present_port(
+    input int port,
+    input int last
+  );
+  import "DPI-C" function int sm_axis_word_port(
+    input int port,
+    input int unsigned data,
+    input int last,
+    input longint t_ps
+  );
+  import "DPI-C" function int sm_output_flushed(
+    input int port,
+    input longint w
+  );
+  import "DPI-C" function int sm_output_flush_pending(input int port);
+  import "DPI-C" function int sm_outputs_idle();
+  import "DPI-C" function longint smd_output_stat(
+    input int port,
+    input int which
+  );
+  import "DPI-C" function int sm_output_check_counters(
+    input int port,
+    input int unsigned sent,
+    input int unsigned dropped
+  );
+  import "DPI-C" function int sm_output_enable();
+  import "DPI-C" function int sm_restart_count();
   import "DPI-C" function int sm_throttle(
     input longint w,
     input int throttle
@@ -266,9 +309,29 @@ package tb_top_pkg;
   int strobe_shift = 0;
   bit strobe_off = 0;
 
-  // stream sink
+  // stream sinks: the scalars drive output 0 as before, tready1_* output 1
   int tready_low_pct = 0;
   bit tready_stall = 0;
+  int tready1_low_pct = 0;
+  bit tready1_stall = 0;
+
+  function automatic int port_tready_low_pct(input int port);
+    return port == 0 ? tready_low_pct : tready1_low_pct;
+  endfunction
+
+  function automatic bit port_tready_stall(input int port);
+    return port == 0 ? tready_stall : tready1_stall;
+  endfunction
+
+  function automatic void set_tready(input int port, input int low_pct, input bit stall = 1'b0);
+    if (port == 0) begin
+      tready_low_pct = low_pct;
+      tready_stall   = stall;
+    end else begin
+      tready1_low_pct = low_pct;
+      tready1_stall   = stall;
+    end
+  endfunction
 
   // check counts of the testbench itself
   int tb_passed = 0;
