@@ -194,7 +194,7 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The unbounded event buffer proof leaves every macro read free, and its drain and offer bounds stay bounded, because they are not inductive without a measure of the ring's remaining work.
 - Mutant m27 is waived: its line acts only in a crossing without a row strobe, which the latency buffer never produces.
 - The model does not predict the rows between the earliest end of a realign-all and its hand-over after a core reset, a re-phase or a receiver restart, and checks `throttle_o` within 11 crossings.
-- The model takes each credit or run-entry return to lie within four crossings of its fragment's first and last words on the output, because the specification ties the return to no event at the pins, and it does not model a run of 16,777,215 events.
+- The model places each credit or run-entry return in the crossing of its fragment's last-word handshake, or of the flush that dropped it. A flush that drops no word at the port shows no crossing, so the model bounds it to the 160 crossings after the command. A run of no events returns its entry when the builder takes its descriptor, which no pin shows, and the model models neither such a run nor one of 16,777,215 events.
 - The model takes the crossing of a receiver FIFO slip from the frames and checks it only against the FIFO growth it implies, because it does not model the FIFO.
 - The SEU campaign finds each word in a memory by searching the contents, because the specification gives no memory word layout, and skipped 3 descriptor upsets over seeds 1 to 3 where the descriptor could not be picked out.
 - Spy captures are compared only through an I2C read-back (about 265,000 crossings a capture), so each seed reads two of its five captures in full (one at seed 3) and a few words around the trigger of the others; `+spy_read_all` reads all five.
