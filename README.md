@@ -117,6 +117,9 @@ row. The targets are the specification's.
 | --- | --- | --- | --- |
 | fragments against the model, 100,000 crossings, one accept per 40 crossings, N = 3, half the stubs valid, ready low 10% of cycles | none lost, duplicated, reordered or corrupted | 2,559 of 2,559 exact | `make top_throughput` |
 | crossings with `throttle_o` set in that run | under 1% | 0.000% | `make top_throughput` |
+| the same traffic with both outputs enabled, ready low 10% of cycles on each | none lost, `throttle_o` under 1% | 1,286 fragments on each output, none lost, throttle 0.000% | `make top_throughput_both` |
+| the same traffic shared by both outputs, each ready in only 30% of cycles at random | every fragment once, exact against the model, `throttle_o` under 1% | 2,572 of 2,572 exact (1,285 on output 0, 1,287 on output 1), every return in its crossing, 1,925 merge-rule decisions all in accept order, throttle 0.000% | `make top_share` |
+| the same traffic on output 0 alone at 30% ready, output 1 disabled | every fragment once and exact (throttle reported) | 2,559 of 2,559 exact, 756 of them lost events, each accept's window or lost outcome decided exactly; throttle 48.417% | `make top_share_single` |
 | trigger latency, guard and offset 0, from the rx edge of a stub's second word to its frame, every rx phase, 10 ps steps within 100 ps of each core edge, 20 ps jitter | constant, at most 4 crossings | constant per link; latest link 3.0012 to 3.4972 crossings, other links less their skew 2.9976 to 3.4972 | `make top_latency` |
 | trigger latency after receiver restarts, 15 links moved to rx phases near the row edge, near the mid-crossing edge and far from both, 20 ps jitter | at most 4 crossings | at most 3.5008 crossings, no link step over the bound at seeds 1 to 3 | `make top_phase_restart` |
 | coordinate conversion at the top: one table loaded over I2C with auto-increment, conversion on for some links, random traffic with accepts and pattern playback, enable changes mid-run, a core reset with conversion on, single and double table upsets | every frame as the model, bit 31 giving each slot's format, fragments raw and exact, table counters and `COORD_STATUS` as the model | 934,566 passed, 0 failed (68,634 converted and 824,889 raw slots); seeds 2 and 3 and both tables loaded over I2C at seed 4 (`make regress`) pass | `make top_coord` |
