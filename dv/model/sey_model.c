@@ -540,6 +540,7 @@ void sm_core_reset(int64_t w, int64_t t_ps) {
   m.ra_active = 0;
   m.ra_done = 0;
   /* fragments not completely received are gone with the core state */
+  m.stat[SM_STAT_RESET_CLEARED] += m.acc_tail - m.acc_head;
   m.acc_head = m.acc_tail;
   m.acc_open = m.acc_tail;
   m.accepts_since_reset = 0;
@@ -2880,6 +2881,15 @@ static int resolve(void) {
       continue;
     }
     const accept_t *a = &m.acc[m.acc_head % ACCEPTS];
+    /* A fragment starts only once its window has closed, so a flush drops no accept whose window
+       closed after it acted, nor any later one. */
+    int retired = 0;
+    for (int p = 0; p < SM_PORTS; p++)
+      if (flush[p] && a->T + SM_K + a->N - 1 > flush[p]->flush_hi) {
+        P(p)->head++;
+        retired = 1;
+      }
+    if (retired) continue;
     int pick = -1;
     for (int p = 0; p < SM_PORTS && pick < 0; p++)
       if (e[p] && fragment_is(a, e[p], 1)) pick = p;
@@ -3014,6 +3024,21 @@ int sm_output_check_counters(int port, uint32_t sent, uint32_t dropped) {
   if (dropped != exp_dropped) fails += failf("output %d dropped counter %u, model %u", port, dropped, exp_dropped);
   if (!fails) sm_pass();
   return fails;
+}
+
+int sm_outputs_account(void) {
+  long received = m.stat[SM_STAT_FRAGMENTS], dropped = m.stat[SM_STAT_DROPPED], missing = m.stat[SM_STAT_MISSING];
+  long cleared = m.stat[SM_STAT_RESET_CLEARED], pending = (long)(m.acc_tail - m.acc_head);
+  long accepts = m.stat[SM_STAT_ACCEPTS];
+  printf("[model] accepts %ld: fragments received %ld, dropped by flushes %ld, missing %ld, cleared by core resets %ld, "
+         "pending %ld\n",
+         accepts, received, dropped, missing, cleared, pending);
+  fail_kind = 2;
+  if (received + dropped + missing + cleared + pending != accepts || missing)
+    return failf("%ld accepts, but %ld fragments received, %ld dropped, %ld missing, %ld cleared and %ld pending", accepts,
+                 received, dropped, missing, cleared, pending);
+  sm_pass();
+  return 0;
 }
 
 int sm_output_enable(void) { return m.out_enable; }

@@ -98,6 +98,9 @@ int sm_outputs_idle(void);
 long sm_output_stat(int port, int which);
 /* counters 232 + port and 234 + port read from the chip; returns the number of failed checks */
 int sm_output_check_counters(int port, uint32_t sent, uint32_t dropped);
+/* every accept is a fragment received, dropped by a flush, still pending or cleared by a core reset;
+   returns the number of failed checks */
+int sm_outputs_account(void);
 int sm_output_enable(void);
 int sm_restart_count(void);
 
@@ -175,6 +178,7 @@ enum {
   SM_STAT_RESTART_FLAGS,
   SM_STAT_RETURNS_EXACT,
   SM_STAT_RETURNS_BOUNDED,
+  SM_STAT_RESET_CLEARED,
   SM_STAT_COUNT
 };
 

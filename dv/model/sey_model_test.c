@@ -2065,6 +2065,12 @@ static void test_flush(void) {
   sm_outputs_idle();
   expect(sm_failed() == before && sm_pending() == 0 && sm_output_stat(1, SM_OUT_DROPPED) == 3,
          "a fragment held by a flushed output, with nothing after it, is dropped");
+  expect(sm_outputs_account() == 0, "every accept received or dropped, in the model's account");
+  n[0] = send_window(&T, 6, f[0]);
+  sm_set_verbose(-1);
+  sm_outputs_idle();
+  expect(sm_outputs_account() > 0, "an accept with no fragment on either output is reported");
+  sm_set_verbose(0);
 }
 
 int main(void) {

@@ -461,6 +461,7 @@ module tb_top;
     tready1_stall = 0;
     drain();
     wait_x(200);
+    void'(sm_outputs_account());
     sm_report();
     p = sm_passed() + tb_passed;
     f = sm_failed() + tb_failed;

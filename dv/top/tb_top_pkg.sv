@@ -176,6 +176,7 @@ package tb_top_pkg;
     input int unsigned sent,
     input int unsigned dropped
   );
+  import "DPI-C" function int sm_outputs_account();
   import "DPI-C" function int sm_output_enable();
   import "DPI-C" function int sm_restart_count();
   import "DPI-C" function int sm_throttle(
