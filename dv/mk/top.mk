@@ -9,6 +9,7 @@ TOP_TESTS := top_smoke top_throughput top_latency top_word_errors top_consecutiv
 # the SEU tests run on a build of their own with an upset tap bound into every voted register, because
 # the taps slow every other test several times over
 TOP_SEU_TESTS := top_seu top_seu_double_copy
+TOP_TESTS += top_share_stall top_share_restarts top_share_reset top_share_enable
 # run again at seeds 2 and 3 by make regress, each as top_<test>_seed2 and top_<test>_seed3
 # top_ring_error upsets a valid ring word at odd seeds and an empty one at even seeds
 TOP_SEEDED_TESTS := top_reg_midrun top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy \
@@ -55,6 +56,8 @@ TOP_DEPS := $(wildcard $(shell cat $(FILELIST) $(CHKLIST) 2>/dev/null)) $(MODEL_
   dv/top/tb_top_seu.svh dv/top/tb_top_soak.svh dv/top/tb_top_link_disabled.svh dv/top/tb_top_rx_overflow.svh \
   dv/top/tb_top_coord.svh dv/top/tb_top_coord_access.svh dv/top/tb_top_coord_stretch.svh sw/sey_roc_regs.h \
   dv/top/tb_top.vlt $(FILELIST) $(CHKLIST)
+TOP_DEPS += dv/top/tb_top_share_common.svh dv/top/tb_top_share_stall.svh dv/top/tb_top_share_restarts.svh \
+  dv/top/tb_top_share_reset.svh dv/top/tb_top_share_enable.svh
 
 # one testbench build in <dir>/obj/sim, with extra Verilator flags
 define top_build_rule

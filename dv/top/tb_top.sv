@@ -1235,6 +1235,11 @@ module tb_top;
   `include "tb_top_coord.svh"
   `include "tb_top_coord_access.svh"
   `include "tb_top_coord_stretch.svh"
+  `include "tb_top_share_common.svh"
+  `include "tb_top_share_stall.svh"
+  `include "tb_top_share_restarts.svh"
+  `include "tb_top_share_reset.svh"
+  `include "tb_top_share_enable.svh"
 
   // the design is reset from the first core edge with the reset pin low, and undefined before it
   initial begin
@@ -1316,6 +1321,10 @@ module tb_top;
       "coord": test_coord();
       "coord_access": test_coord_access();
       "coord_stretch": test_coord_stretch();
+      "share_stall": test_share_stall();
+      "share_restarts": test_share_restarts();
+      "share_reset": test_share_reset();
+      "share_enable": test_share_enable();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
     finish_test();
