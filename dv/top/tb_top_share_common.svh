@@ -37,6 +37,8 @@ int share_words_now[ShareOutputs];
 logic [31:0] share_head[ShareOutputs][3];
 logic [31:0] share_prev[ShareOutputs];
 longint share_first[ShareOutputs];
+bit share_waiting[ShareOutputs];
+int share_valid_falls[ShareOutputs];
 longint share_throttle_cycles = 0;
 longint share_reset_edges = 0;
 int share_reset_valid_seen = 0;
@@ -49,17 +51,27 @@ function automatic void share_clear();
   for (int p = 0; p < ShareOutputs; p++) begin
     share_seen[p].delete();
     share_words_now[p] = 0;
+    share_valid_falls[p] = 0;
   end
 endfunction
 
 function automatic void share_take(input int port, input logic valid, input logic ready,
                                    input logic [31:0] data, input logic last);
+  // a valid that falls without a handshake ends the fragment in progress, as a flush does
+  if (share_waiting[port] && !valid) begin
+    share_valid_falls[port]++;
+    share_words_now[port] = 0;
+  end
+  share_waiting[port] = valid && !ready;
   if (!(valid && ready)) return;
   if (share_words_now[port] == 0) share_first[port] = share_cycle;
   if (share_words_now[port] < 3) share_head[port][share_words_now[port]] = data;
   share_words_now[port]++;
   if (last) begin
     share_frag_t f;
+    if (share_head[port][0][31:28] != 4'hA || share_prev[port][31:28] != 4'hE)
+      check(1'b0, $sformatf("output %0d: fragment with header %08x and trailer %08x", port,
+                            share_head[port][0], share_prev[port]));
     f.port = port;
     f.header0 = share_head[port][0];
     f.header2 = share_head[port][2];
@@ -91,7 +103,10 @@ always @(negedge clk_core) begin
             u_dut.m1_axis_tlast_o)
           check(1'b0, $sformatf("both ports' data and last 0 in reset cycle %0d", share_reset_edges));
       end
-      for (int p = 0; p < ShareOutputs; p++) share_words_now[p] = 0;
+      for (int p = 0; p < ShareOutputs; p++) begin
+        share_words_now[p] = 0;
+        share_waiting[p]   = 1'b0;
+      end
     end else begin
       share_take(0, u_dut.m_axis_tvalid_o, u_dut.m_axis_tready_i, u_dut.m_axis_tdata_o,
                  u_dut.m_axis_tlast_o);

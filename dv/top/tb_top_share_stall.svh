@@ -128,6 +128,9 @@ task automatic test_share_stall();
   wr(RegCommand, 32'(1 << (CmdBitFlushBase + 1)));
   wait_x(4);
   check(!u_dut.m1_axis_tvalid_o, "m1_axis_tvalid_o low after the flush");
+  check(share_valid_falls[1] == 1 && share_valid_falls[0] == 0, $sformatf(
+        "valids fallen without a handshake: %0d on output 0, %0d on output 1", share_valid_falls[0],
+        share_valid_falls[1]));
   share_status(1, v);
   check(v == 32'h0, $sformatf("OUTPUT_STATUS 1 %08x after the flush, expected 0", v));
   rd(RegReadoutStatus, in_use);
