@@ -1141,8 +1141,8 @@ the one holding fewer words is chosen, and with equal counts the one not chosen 
 After a core reset output 1 counts as chosen last. If neither output is eligible the first word waits,
 and the builder with it. Once a fragment has started, every word of it is taken in the cycle it is
 offered, so the builder never waits inside a fragment. An output whose ready stays low therefore
-strands at most 16 credits and at most one run entry, the entry of a run whose last fragment it took
-before it stopped, and at low load fragments alternate between the outputs.
+strands at most 16 credits and at most one run entry, and at low load fragments alternate between the
+outputs.
 
 A word taken from the builder in cycle ``c`` is presented at an empty output's port in cycle ``c + 4``.
 With ready held high an output sends one word in every cycle.
