@@ -96,11 +96,9 @@ always @(negedge clk_core) begin
       // from the first rising edge with the pin low every output of both ports is 0
       if (share_reset_edges > 0) begin
         share_reset_cycles_checked++;
-        check(!u_dut.m_axis_tvalid_o && !u_dut.m1_axis_tvalid_o, $sformatf(
-              "both valids low in reset cycle %0d (%0d %0d)", share_reset_edges,
-              u_dut.m_axis_tvalid_o, u_dut.m1_axis_tvalid_o));
-        if (u_dut.m_axis_tdata_o != '0 || u_dut.m_axis_tlast_o || u_dut.m1_axis_tdata_o != '0 ||
-            u_dut.m1_axis_tlast_o)
+        check(!tvalid && !tvalid1, $sformatf("both valids low in reset cycle %0d (%0d %0d)",
+                                             share_reset_edges, tvalid, tvalid1));
+        if (tdata != '0 || tlast || tdata1 != '0 || tlast1)
           check(1'b0, $sformatf("both ports' data and last 0 in reset cycle %0d", share_reset_edges));
       end
       for (int p = 0; p < ShareOutputs; p++) begin
@@ -108,10 +106,8 @@ always @(negedge clk_core) begin
         share_waiting[p]   = 1'b0;
       end
     end else begin
-      share_take(0, u_dut.m_axis_tvalid_o, u_dut.m_axis_tready_i, u_dut.m_axis_tdata_o,
-                 u_dut.m_axis_tlast_o);
-      share_take(1, u_dut.m1_axis_tvalid_o, u_dut.m1_axis_tready_i, u_dut.m1_axis_tdata_o,
-                 u_dut.m1_axis_tlast_o);
+      share_take(0, tvalid, tready, tdata, tlast);
+      share_take(1, tvalid1, tready1, tdata1, tlast1);
     end
   end
 end
@@ -142,17 +138,6 @@ function automatic int share_count_after(input int port, input longint w);
   foreach (share_seen[port][i]) if (share_seen[port][i].w_last > w) c++;
   return c;
 endfunction
-
-// ready of one port: low in low_pct percent of cycles at random, or held low with stall set
-task automatic share_ready(input int port, input int low_pct, input bit stall);
-  if (port == 0) begin
-    tready_low_pct = low_pct;
-    tready_stall   = stall;
-  end else begin
-    tready1_low_pct = low_pct;
-    tready1_stall   = stall;
-  end
-endtask
 
 // an accept or command scheduled through at() and kept for the expected sequence
 function automatic void share_at(input longint w, input int l1a, input int code);
@@ -311,6 +296,8 @@ task automatic share_counters(output logic [31:0] sent[ShareOutputs],
   end
   $display("[tb] output counters: sent %0d %0d, dropped %0d %0d", sent[0][15:0], sent[1][15:0],
            dropped[0][15:0], dropped[1][15:0]);
+  for (int p = 0; p < ShareOutputs; p++)
+    void'(sm_output_check_counters(p, 32'(sent[p][15:0]), 32'(dropped[p][15:0])));
 endtask
 
 // waits until both ports have been quiet with ready held high for the given crossings

@@ -18,8 +18,8 @@ task automatic test_share_enable();
   share_watch = 1;
   share_clear();
   wait_x(sm_active(ActDepth) + 16);
-  share_ready(0, 0, 1'b0);
-  share_ready(1, 0, 1'b0);
+  set_tready(0, 0, 1'b0);
+  set_tready(1, 0, 1'b0);
 
   // output 0 alone, as after every core reset
   rd(RegOutputEnable, v);
@@ -58,8 +58,8 @@ task automatic test_share_enable();
   // throughput traffic on both, then output 0 alone again
   share_clear();
   accepts = int'(smd_stat(StatAccepts));
-  share_ready(0, 10, 1'b0);
-  share_ready(1, 10, 1'b0);
+  set_tready(0, 10, 1'b0);
+  set_tready(1, 10, 1'b0);
   accept_ppm = EnableAcceptPpm;
   wait_x(3000);
   check(share_count(0) > 10 && share_count(1) > 10, $sformatf(
@@ -114,8 +114,8 @@ task automatic test_share_enable();
   accept_ppm = EnableAcceptPpm;
   wait_x(2000);
   accept_ppm = 0;
-  share_ready(0, 0, 1'b0);
-  share_ready(1, 0, 1'b0);
+  set_tready(0, 0, 1'b0);
+  set_tready(1, 0, 1'b0);
   share_settle(400);
   check(!throttle, "throttle_o low once the waiting fragments have left");
   check(share_count(1) > port1_frozen, $sformatf(

@@ -20,8 +20,8 @@ task automatic test_share_reset();
   wr(RegOutputEnable, 32'h3);
   wait_x(sm_active(ActDepth) + 16);
   accepts0 = smd_stat(StatAccepts);
-  share_ready(0, ResetReadyLowPct, 1'b0);
-  share_ready(1, ResetReadyLowPct, 1'b0);
+  set_tready(0, ResetReadyLowPct, 1'b0);
+  set_tready(1, ResetReadyLowPct, 1'b0);
   accept_ppm = ResetAcceptPpm;
   wait_x(1500);
 
@@ -44,8 +44,8 @@ task automatic test_share_reset();
   share_status(1, v);
   check(v[ShareStatusEnableBit], "OUTPUT_STATUS 1 shows output 1 enabled after the rx reset");
   accept_ppm = 0;
-  share_ready(0, 0, 1'b0);
-  share_ready(1, 0, 1'b0);
+  set_tready(0, 0, 1'b0);
+  set_tready(1, 0, 1'b0);
   share_settle(400);
   share_check_consecutive("rx reset", 0, 0, int'(smd_stat(StatAccepts) - accepts0));
   share_counters(sent, dropped);
@@ -55,17 +55,17 @@ task automatic test_share_reset();
   // core resets, each with both ports stopped and holding words
   for (int k = 0; k < ResetCoreResets; k++) begin
     share_clear();
-    share_ready(0, ResetReadyLowPct, 1'b0);
-    share_ready(1, ResetReadyLowPct, 1'b0);
+    set_tready(0, ResetReadyLowPct, 1'b0);
+    set_tready(1, ResetReadyLowPct, 1'b0);
     accept_ppm = ResetAcceptPpm;
     wait_x(600);
-    share_ready(0, 0, 1'b1);
-    share_ready(1, 0, 1'b1);
+    set_tready(0, 0, 1'b1);
+    set_tready(1, 0, 1'b1);
     wait_x(300);
     accept_ppm = 0;
-    check(u_dut.m_axis_tvalid_o && u_dut.m1_axis_tvalid_o, $sformatf(
-          "both valids high before core reset %0d (%0d %0d)", k, u_dut.m_axis_tvalid_o,
-          u_dut.m1_axis_tvalid_o));
+    check(tvalid && tvalid1, $sformatf(
+          "both valids high before core reset %0d (%0d %0d)", k, tvalid,
+          tvalid1));
     share_check_port_order(0, "before the core reset");
     share_check_port_order(1, "before the core reset");
     $display("[tb] core reset %0d at crossing %0d", k, w_now);
@@ -75,8 +75,8 @@ task automatic test_share_reset();
     check(share_reset_cycles_checked >= 19, $sformatf(
           "%0d reset cycles checked for both valids low", share_reset_cycles_checked));
     share_clear();
-    share_ready(0, 0, 1'b0);
-    share_ready(1, 0, 1'b0);
+    set_tready(0, 0, 1'b0);
+    set_tready(1, 0, 1'b0);
     fork
       begin
         repeat (2) @(negedge clk_core);
@@ -112,13 +112,13 @@ task automatic test_share_reset();
   wr(RegOutputEnable, 32'h3);
   accepts0 = smd_stat(StatAccepts);
   wait_x(sm_active(ActDepth) + 16);
-  share_ready(0, ResetReadyLowPct, 1'b0);
-  share_ready(1, ResetReadyLowPct, 1'b0);
+  set_tready(0, ResetReadyLowPct, 1'b0);
+  set_tready(1, ResetReadyLowPct, 1'b0);
   accept_ppm = ResetAcceptPpm;
   wait_x(2000);
   accept_ppm = 0;
-  share_ready(0, 0, 1'b0);
-  share_ready(1, 0, 1'b0);
+  set_tready(0, 0, 1'b0);
+  set_tready(1, 0, 1'b0);
   share_settle(400);
   share_check_consecutive("after the resets", ResetAcceptsAfter, 0,
                           int'(smd_stat(StatAccepts) - accepts0));

@@ -5,16 +5,19 @@ localparam int RestartsReadyLowPct = 30;
 task automatic test_share_restarts();
   longint t, b, c, d, e;
   int equal_heads;
-  longint accepts0;
+  longint accepts0, merge0, wrong0, flags0;
 
   bring_up();
   share_watch = 1;
   share_clear();
   wr(RegOutputEnable, 32'h3);
   wait_x(sm_active(ActDepth) + 16);
-  share_ready(0, RestartsReadyLowPct, 1'b0);
-  share_ready(1, RestartsReadyLowPct, 1'b0);
+  set_tready(0, RestartsReadyLowPct, 1'b0);
+  set_tready(1, RestartsReadyLowPct, 1'b0);
   accepts0 = smd_stat(StatAccepts);
+  merge0 = smd_stat(StatMergeRule);
+  wrong0 = smd_stat(StatMergeWrong);
+  flags0 = smd_stat(StatRestartFlags);
   check(share_sched.size() == 0, "no accept scheduled before the test");
 
   // low load: alternating fragments around a Resync and an event-counter reset
@@ -48,8 +51,8 @@ task automatic test_share_restarts();
 
   // both outputs stopped: three restarts while the first fragments wait at both heads
   c = w_now + 20;
-  share_ready(0, 0, 1'b1);
-  share_ready(1, 0, 1'b1);
+  set_tready(0, 0, 1'b1);
+  set_tready(1, 0, 1'b1);
   share_at(c, 1, CmdIdleCode);
   share_at(c + 20, 1, CmdIdleCode);
   share_at(c + 40, 1, CmdIdleCode);
@@ -63,19 +66,19 @@ task automatic test_share_restarts();
   wait_until(c + 300);
   $display("[tb] both outputs stopped: %0d fragments received, %0d and %0d words in progress",
            share_count(0) + share_count(1), share_words_now[0], share_words_now[1]);
-  share_ready(0, RestartsReadyLowPct, 1'b0);
-  share_ready(1, RestartsReadyLowPct, 1'b0);
+  set_tready(0, RestartsReadyLowPct, 1'b0);
+  set_tready(1, RestartsReadyLowPct, 1'b0);
   wait_x(300);
 
   // one output stopped while the other carries two restarts, then the other way round
   for (int stopped = 0; stopped < ShareOutputs; stopped++) begin
     d = w_now + 20;
-    share_ready(stopped, 0, 1'b1);
+    set_tready(stopped, 0, 1'b1);
     for (int i = 0; i < 8; i++) share_at(d + 15 * i, 1, CmdIdleCode);
     share_at(d + 30, 1, CmdResyncCode);
     share_at(d + 75, 1, CmdEcrCode);
     wait_until(d + 200);
-    share_ready(stopped, RestartsReadyLowPct, 1'b0);
+    set_tready(stopped, RestartsReadyLowPct, 1'b0);
     wait_x(200);
   end
 
@@ -85,8 +88,8 @@ task automatic test_share_restarts();
                                                                             CmdIdleCode));
   wait_until(e + 40);
 
-  share_ready(0, 0, 1'b0);
-  share_ready(1, 0, 1'b0);
+  set_tready(0, 0, 1'b0);
+  set_tready(1, 0, 1'b0);
   share_settle(400);
   check(smd_stat(StatAccepts) - accepts0 == share_sched_accepts(), $sformatf(
         "model took %0d accepts, %0d scheduled", smd_stat(StatAccepts) - accepts0,
@@ -95,6 +98,11 @@ task automatic test_share_restarts();
   check(equal_heads > 0, "both heads carried the same event counter in at least one merge step");
   share_check_port_order(0, "restarts");
   share_check_port_order(1, "restarts");
+  $display("[tb] model: %0d merge decisions between two heads, %0d against accept order, %0d restart fields checked",
+           smd_stat(StatMergeRule) - merge0, smd_stat(StatMergeWrong) - wrong0,
+           smd_stat(StatRestartFlags) - flags0);
+  check(smd_stat(StatMergeRule) > merge0 && smd_stat(StatMergeWrong) == wrong0,
+        "the model's merge of the two streams follows accept order");
   check(share_count(0) > 10 && share_count(1) > 10, $sformatf(
         "both outputs carried fragments (%0d and %0d)", share_count(0), share_count(1)));
 endtask

@@ -21,8 +21,8 @@ task automatic test_share_stall();
   wr(RegOutputEnable, 32'h3);
   wait_x(sm_active(ActDepth) + 16);
 
-  share_ready(1, 0, 1'b1);
-  share_ready(0, 10, 1'b0);
+  set_tready(1, 0, 1'b1);
+  set_tready(0, 10, 1'b0);
   accept_ppm = StallAcceptPpm;
   wait_x(1000);
 
@@ -34,7 +34,7 @@ task automatic test_share_stall();
 
     // output 0 paused: both outputs fill to their bounds, then the credits run out
     $display("[tb] output 0 paused at crossing %0d", w_now);
-    share_ready(0, 0, 1'b1);
+    set_tready(0, 0, 1'b1);
     wait_x(StallPauseCrossings / 2);
     share_status(1, v);
     check(v[ShareStatusCreditsLo+:OutCreditsW] <= OutCreditsMax, $sformatf(
@@ -59,7 +59,7 @@ task automatic test_share_stall();
     // output 0 resumes: the runs end on freed credits and the throttle falls
     resume_w = w_now;
     $display("[tb] output 0 resumes at crossing %0d", w_now);
-    share_ready(0, 10, 1'b0);
+    set_tready(0, 10, 1'b0);
     released_w = -1;
     while (w_now - resume_w < StallResumeCrossings) begin
       wait_x(4);
@@ -121,13 +121,13 @@ task automatic test_share_stall();
         held_status[ShareStatusCreditsLo+:OutCreditsW]));
   check(in_use[ShareReadoutInUseW-1:0] == held_status[ShareStatusCreditsLo+:OutCreditsW],
         $sformatf("%0d entries in use, all of them output 1's", in_use[ShareReadoutInUseW-1:0]));
-  check(u_dut.m1_axis_tvalid_o, "m1_axis_tvalid_o high with the first held word before the flush");
+  check(tvalid1, "m1_axis_tvalid_o high with the first held word before the flush");
   check(int'(accepts[15:0]) == int'(smd_stat(StatAccepts)), $sformatf(
         "accept counter %0d, model %0d", accepts[15:0], smd_stat(StatAccepts)));
 
   wr(RegCommand, 32'(1 << (CmdBitFlushBase + 1)));
   wait_x(4);
-  check(!u_dut.m1_axis_tvalid_o, "m1_axis_tvalid_o low after the flush");
+  check(!tvalid1, "m1_axis_tvalid_o low after the flush");
   check(share_valid_falls[1] == 1 && share_valid_falls[0] == 0, $sformatf(
         "valids fallen without a handshake: %0d on output 0, %0d on output 1", share_valid_falls[0],
         share_valid_falls[1]));
@@ -137,6 +137,10 @@ task automatic test_share_stall();
   check(in_use[ShareReadoutInUseW-1:0] == 0, $sformatf(
         "%0d entries in use after the flush, %0d before", in_use[ShareReadoutInUseW-1:0],
         held_status[ShareStatusCreditsLo+:OutCreditsW]));
+  settle_outputs();
+  check(smd_output_stat(1, OutDropped) == longint'(held) && smd_output_stat(0, OutDropped) == 0,
+        $sformatf("model settled %0d and %0d accepts as dropped, %0d held by output 1",
+                  smd_output_stat(0, OutDropped), smd_output_stat(1, OutDropped), held));
   share_counters(sent, dropped);
   check(int'(dropped[1][15:0]) == held, $sformatf(
         "output 1 dropped %0d fragments, held %0d", dropped[1][15:0], held));
@@ -155,7 +159,7 @@ task automatic test_share_stall();
   // both outputs again, every fragment exact
   share_clear();
   wr(RegOutputEnable, 32'h3);
-  share_ready(1, 10, 1'b0);
+  set_tready(1, 10, 1'b0);
   accept_ppm = StallAcceptPpm;
   wait_x(2000);
   accept_ppm = 0;
