@@ -19,9 +19,6 @@ typedef struct {
   logic [31:0] header0;
   logic [31:0] header2;
   logic [31:0] trailer0;
-  int words;
-  longint first_cycle;
-  longint last_cycle;
   longint w_last;
 } share_frag_t;
 
@@ -31,17 +28,14 @@ typedef struct {
 } share_key_t;
 
 bit share_watch = 0;
-longint share_cycle = 0;
 share_frag_t share_seen[ShareOutputs][$];
 int share_words_now[ShareOutputs];
 logic [31:0] share_head[ShareOutputs][3];
 logic [31:0] share_prev[ShareOutputs];
-longint share_first[ShareOutputs];
 bit share_waiting[ShareOutputs];
 int share_valid_falls[ShareOutputs];
 longint share_throttle_cycles = 0;
 longint share_reset_edges = 0;
-int share_reset_valid_seen = 0;
 int share_reset_cycles_checked = 0;
 
 // accepts and restarts scheduled by share_at, for the expected sequence
@@ -64,7 +58,6 @@ function automatic void share_take(input int port, input logic valid, input logi
   end
   share_waiting[port] = valid && !ready;
   if (!(valid && ready)) return;
-  if (share_words_now[port] == 0) share_first[port] = share_cycle;
   if (share_words_now[port] < 3) share_head[port][share_words_now[port]] = data;
   share_words_now[port]++;
   if (last) begin
@@ -76,9 +69,6 @@ function automatic void share_take(input int port, input logic valid, input logi
     f.header0 = share_head[port][0];
     f.header2 = share_head[port][2];
     f.trailer0 = share_prev[port];
-    f.words = share_words_now[port];
-    f.first_cycle = share_first[port];
-    f.last_cycle = share_cycle;
     f.w_last = w_now;
     share_seen[port].push_back(f);
     share_words_now[port] = 0;
@@ -90,7 +80,6 @@ endfunction
 always @(negedge clk_core) begin
   if (share_watch) begin
     #100;
-    share_cycle++;
     if (throttle) share_throttle_cycles++;
     if (!rst_core_n) begin
       // from the first rising edge with the pin low every output of both ports is 0
