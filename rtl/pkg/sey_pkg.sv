@@ -63,6 +63,7 @@ package sey_pkg;
   localparam int DepthMax = 1023;
   localparam int DepthDefault = 128;
   localparam int RunCountW = 24;
+  localparam int RestartsW = 2;  // event-counter restarts modulo 4, in flag bits 7:6
 
   // stub fields (first link word in [31:16])
   localparam int StubOrder1Bit = 31;
@@ -273,7 +274,6 @@ package sey_pkg;
   localparam int OutDataCodeW = StreamW + OutDataCheckW;
   localparam int FramingW = 9;
   localparam int OutWordW = OutDataCodeW + FramingW;
-  localparam int RestartsW = 2;  // event-counter restarts modulo 4, in flag bits 7:6
 
   // what a fragment's last word returns to the event buffer when it is accepted at its port
   typedef enum logic [1:0] {
