@@ -23,7 +23,7 @@ FORMAL_SIM_CREDITS := 4 1
 FORMAL_SIM_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
 FORMAL_SIM_SOURCES := dv/lint/verilator.vlt dv/unit/formal_readout/tb_formal_readout.vlt \
   rtl/pkg/sey_pkg.sv rtl/if/sey_timing_if.sv rtl/if/sey_cfg_if.sv rtl/if/sey_row_if.sv \
-  rtl/if/sey_ring_if.sv rtl/if/sey_ebuf_if.sv rtl/prim/sey_secded_enc.sv rtl/prim/sey_secded_dec.sv \
+  rtl/if/sey_ring_if.sv rtl/if/sey_ebuf_if.sv rtl/if/sey_return_if.sv rtl/prim/sey_secded_enc.sv rtl/prim/sey_secded_dec.sv \
   rtl/prim/sey_tmr_reg.sv rtl/prim/sey_ram_1p.sv \
   formal/readout/RM_IHPSG13_1P_64x64_c2_bm_bist.sv formal/readout/RM_IHPSG13_1P_256x64_c2_bm_bist.sv \
   $(shell cat rtl/readout/trigger_matcher/trigger_matcher.f rtl/readout/event_buffer/event_buffer.f) \

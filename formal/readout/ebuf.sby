@@ -15,7 +15,7 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-read_slang sey_pkg.sv sey_cfg_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_ebuf_formal.sv --top sey_ebuf_formal -G FollowDesc=0
+read_slang sey_pkg.sv sey_cfg_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_return_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_ebuf_formal.sv --top sey_ebuf_formal -G FollowDesc=0
 # the macro models leave their upset signals undriven, which makes them free in every cycle
 setundef -anyseq
 prep -top sey_ebuf_formal
@@ -25,6 +25,7 @@ rtl/pkg/sey_pkg.sv
 rtl/if/sey_cfg_if.sv
 rtl/if/sey_ring_if.sv
 rtl/if/sey_ebuf_if.sv
+rtl/if/sey_return_if.sv
 rtl/prim/sey_secded_enc.sv
 rtl/prim/sey_secded_dec.sv
 rtl/prim/sey_tmr_reg.sv

@@ -21,10 +21,10 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-bmc: read_slang sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=4 -G CheckOrder=0
-bmc_runs: read_slang sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=1 -G CheckOrder=0
-cover: read_slang sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=1 -G CoverMask=4031
-cover_windows: read_slang sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=4 -G CoverMask=848
+bmc: read_slang sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_return_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=4 -G CheckOrder=0
+bmc_runs: read_slang sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_return_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=1 -G CheckOrder=0
+cover: read_slang sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_return_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=1 -G CoverMask=4031
+cover_windows: read_slang sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_return_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=4 -G CoverMask=848
 # the macro models leave their upset signals undriven, which makes them free in every cycle
 setundef -anyseq
 prep -top sey_readout_formal
@@ -36,6 +36,7 @@ rtl/if/sey_cfg_if.sv
 rtl/if/sey_row_if.sv
 rtl/if/sey_ring_if.sv
 rtl/if/sey_ebuf_if.sv
+rtl/if/sey_return_if.sv
 rtl/prim/sey_secded_enc.sv
 rtl/prim/sey_secded_dec.sv
 rtl/prim/sey_tmr_reg.sv

@@ -24,11 +24,11 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-cover_drain: read_slang sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=4 -G Steer=1 -G Upsets=0 -G CoverMask=3200
-bmc_steer: read_slang sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=4 -G Steer=1 -G Upsets=0
-bmc: read_slang sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=4
-bmc_clean: read_slang sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=4 -G Upsets=0
-bmc_runs: read_slang sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=1
+cover_drain: read_slang sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_return_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=4 -G Steer=1 -G Upsets=0 -G CoverMask=3200
+bmc_steer: read_slang sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_return_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=4 -G Steer=1 -G Upsets=0
+bmc: read_slang sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_return_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=4
+bmc_clean: read_slang sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_return_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=4 -G Upsets=0
+bmc_runs: read_slang sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_return_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=1
 # the macro models leave their upset signals undriven, which makes them free in every cycle
 setundef -anyseq
 prep -top sey_readout_formal
@@ -40,6 +40,7 @@ rtl/if/sey_cfg_if.sv
 rtl/if/sey_row_if.sv
 rtl/if/sey_ring_if.sv
 rtl/if/sey_ebuf_if.sv
+rtl/if/sey_return_if.sv
 rtl/prim/sey_secded_enc.sv
 rtl/prim/sey_secded_dec.sv
 rtl/prim/sey_tmr_reg.sv

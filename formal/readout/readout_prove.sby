@@ -13,8 +13,8 @@ smtbmc bitwuzla
 [script]
 # The macro reads are free, so the framing of the items is proved whatever the memories return.
 # The checks that follow the data need the memories and stay in readout.sby.
-framing: read_slang -D SEY_FREE_RAM sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=4 -G Runs=2 -G FollowData=0 -G CheckOrder=0
-framing_one: read_slang -D SEY_FREE_RAM sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=1 -G Runs=1 -G FollowData=0 -G CheckOrder=0
+framing: read_slang -D SEY_FREE_RAM sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_return_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=4 -G Runs=2 -G FollowData=0 -G CheckOrder=0
+framing_one: read_slang -D SEY_FREE_RAM sey_pkg.sv sey_timing_if.sv sey_cfg_if.sv sey_row_if.sv sey_ring_if.sv sey_ebuf_if.sv sey_return_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_1p.sv RM_IHPSG13_1P_64x64_c2_bm_bist.sv RM_IHPSG13_1P_256x64_c2_bm_bist.sv sey_trigger_matcher_runs.sv sey_trigger_matcher.sv sey_ebuf_desc_queue.sv sey_ebuf_ring.sv sey_event_buffer.sv sey_readout_formal.sv --top sey_readout_formal -G Credits=1 -G Runs=1 -G FollowData=0 -G CheckOrder=0
 # the macro models leave their upset signals undriven, which makes them free in every cycle
 setundef -anyseq
 prep -top sey_readout_formal
@@ -26,6 +26,7 @@ rtl/if/sey_cfg_if.sv
 rtl/if/sey_row_if.sv
 rtl/if/sey_ring_if.sv
 rtl/if/sey_ebuf_if.sv
+rtl/if/sey_return_if.sv
 rtl/prim/sey_secded_enc.sv
 rtl/prim/sey_secded_dec.sv
 rtl/prim/sey_tmr_reg.sv

@@ -8,19 +8,21 @@ module sey_ebuf_formal
     parameter bit Progress = 1'b1,
     parameter bit FollowDesc = 1'b1
 ) (
-    input logic                    clk_i,
-    input logic                    row_write_in,
-    input status_e [          1:0] status_in,
-    input logic                    credit_in,
-    input logic                    desc_write_in,
-    input logic                    desc_run_in,
-    input logic    [  WindowW-1:0] rows_in,
-    input logic    [RingAddrW-1:0] start_in,
-    input desc_t                   desc_seed,
-    input logic                    desc_ready_in,
-    input logic                    item_ready_in,
-    input logic    [          6:0] throttle_high_seed,
-    input logic    [          6:0] throttle_low_seed
+    input logic                         clk_i,
+    input logic                         row_write_in,
+    input status_e [               1:0] status_in,
+    input logic                         credit_in,
+    input logic                         desc_write_in,
+    input logic                         desc_run_in,
+    input logic    [       WindowW-1:0] rows_in,
+    input logic    [     RingAddrW-1:0] start_in,
+    input desc_t                        desc_seed,
+    input logic                         desc_ready_in,
+    input logic                         item_ready_in,
+    input logic    [               6:0] throttle_high_seed,
+    input logic    [               6:0] throttle_low_seed,
+    input logic    [ReturnCreditsW-1:0] credits_back_in,
+    input logic    [   ReturnRunsW-1:0] runs_back_in
 );
 
   localparam int Links = 2;
@@ -39,6 +41,7 @@ module sey_ebuf_formal
   sey_cfg_if cfg ();
   sey_ring_if ring ();
   sey_ebuf_if ebuf ();
+  sey_return_if ret ();
 
   // reset in the first cycle only
   logic rst_n = 1'b0;
@@ -140,6 +143,7 @@ module sey_ebuf_formal
       .cfg         (cfg),
       .ring        (ring),
       .ebuf        (ebuf),
+      .ret         (ret),
       .throttle_o  (throttle),
       .in_use_o    (in_use),
       .ecc_single_o(ecc_single),
@@ -159,7 +163,14 @@ module sey_ebuf_formal
   logic                      item_take;
   logic                      window_begin;
   logic                      window_end;
-  logic                      credit_back;
+  logic                      credit_done;
+  logic                      run_done;
+  logic                      run_empty;
+  run_desc_t                 taken_run;
+  count_t                    credit_back;
+  logic         [       2:0] run_back;
+  count_t                    done_credits_q;
+  logic         [       2:0] done_runs_q;
   logic                      open_q;
   window_desc_t              taken_window;
   count_t                    rows_q;
@@ -175,8 +186,20 @@ module sey_ebuf_formal
   assign window_begin = desc_take && !ebuf.desc.is_run && !ebuf.desc_error;
   assign window_end = item_take && ebuf.item_last;
   assign taken_window = window_desc_t'(ebuf.desc.body);
-  assign credit_back = (open_q && window_end) ||
+
+  // A fragment read to its end holds its credit or run entry until the outputs give it back, in
+  // any later cycle and several in one cycle. A decoded run of no events builds no fragment, and
+  // the buffer returns its entry at the take.
+  assign credit_done = (open_q && window_end) ||
       (desc_take && !ebuf.desc.is_run && ebuf.desc_error);
+  assign taken_run = run_desc_t'(ebuf.desc.body[RunDescW-1:0]);
+  assign run_empty = desc_take && ebuf.desc.is_run && !ebuf.desc_error && taken_run.count == '0;
+  assign run_done = desc_take && ebuf.desc.is_run && !run_empty;
+  assign credit_back = count_t'(credits_back_in) <= done_credits_q ? count_t'(credits_back_in) :
+      done_credits_q;
+  assign run_back = 3'(runs_back_in) <= done_runs_q ? 3'(runs_back_in) : done_runs_q;
+  assign ret.credits = ReturnCreditsW'(credit_back);
+  assign ret.runs = ReturnRunsW'(run_back);
   assign drain_bound = count_t'(DrainLead) + count_t'(rows_q) * count_t'(Links + 1);
 
   always_ff @(posedge clk_i) begin
@@ -194,6 +217,8 @@ module sey_ebuf_formal
       open_q <= 1'b0;
       held_q <= '0;
       runs_held_q <= '0;
+      done_credits_q <= '0;
+      done_runs_q <= '0;
       drain_wait_q <= '0;
       offer_wait_q <= '0;
       windows_queued_q <= '0;
@@ -203,8 +228,10 @@ module sey_ebuf_formal
       if (desc_write) write_index_q <= write_index_q + 1'b1;
       if (desc_take) read_index_q <= read_index_q + 1'b1;
       queued_q <= queued_q + count_t'(desc_write) - count_t'(desc_take);
-      held_q <= held_q + count_t'(credit_take) - count_t'(credit_back);
-      runs_held_q <= runs_held_q + 3'(run_write) - 3'(desc_take && ebuf.desc.is_run);
+      held_q <= held_q + count_t'(credit_take) - credit_back;
+      runs_held_q <= runs_held_q + 3'(run_write) - run_back - 3'(run_empty);
+      done_credits_q <= done_credits_q + count_t'(credit_done) - credit_back;
+      done_runs_q <= done_runs_q + 3'(run_done) - run_back;
 
       if (window_begin) begin
         open_q <= 1'b1;
@@ -231,8 +258,8 @@ module sey_ebuf_formal
 
   always @(posedge clk_i) begin
     if (rst_n) begin
-      // every credit and run entry owned once, returned with the last item of its window or with
-      // its run descriptor
+      // every credit and run entry owned once, until the outputs return it after its fragments
+      // are read, or a run of no events returns it at the take
       assert (ring.credits_free == count_t'(Credits) - held_q);
       assert (ring.runs_free == 3'(Runs) - runs_held_q);
 
@@ -333,12 +360,13 @@ module sey_ebuf_formal
   always @(posedge clk_i) begin
     if (rst_n) begin
       assert (open_q == u_buffer.ring_busy);
-      assert (held_q == owed_q + windows_queued_q + count_t'(open_q));
-      assert (count_t'(runs_held_q) == queued_q - windows_queued_q);
+      assert (held_q == owed_q + windows_queued_q + count_t'(open_q) + done_credits_q);
+      assert (count_t'(runs_held_q) == queued_q - windows_queued_q + count_t'(done_runs_q));
       assert (held_q <= count_t'(Credits));
       assert (owed_q <= count_t'(Credits) && windows_queued_q <= count_t'(Credits));
       assert (windows_queued_q == windows_recorded);
       assert (runs_held_q <= 3'(Runs));
+      assert (done_credits_q <= count_t'(Credits) && done_runs_q <= 3'(Runs));
       assert (!(queue_in_flight && queue_out_valid));
       assert (queued_q == count_t'(queue_fill) + count_t'(queue_in_flight) +
           count_t'(queue_out_valid));
@@ -494,10 +522,10 @@ module sey_ebuf_formal
   assert property (@(posedge clk_i) disable iff (!rst_n) open_q == u_buffer.ring_busy);
   credits_held :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      held_q == owed_q + windows_queued_q + count_t'(open_q));
+      held_q == owed_q + windows_queued_q + count_t'(open_q) + done_credits_q);
   runs_queued :
   assert property (@(posedge clk_i) disable iff (!rst_n)
-      count_t'(runs_held_q) == queued_q - windows_queued_q);
+      count_t'(runs_held_q) == queued_q - windows_queued_q + count_t'(done_runs_q));
   credits_bound :
   assert property (@(posedge clk_i) disable iff (!rst_n) held_q <= count_t'(Credits));
   window_counts_bound :
@@ -507,6 +535,9 @@ module sey_ebuf_formal
   assert property (@(posedge clk_i) disable iff (!rst_n) windows_queued_q == windows_recorded);
   runs_bound :
   assert property (@(posedge clk_i) disable iff (!rst_n) runs_held_q <= 3'(Runs));
+  done_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      done_credits_q <= count_t'(Credits) && done_runs_q <= 3'(Runs));
   queue_slot_single :
   assert property (@(posedge clk_i) disable iff (!rst_n) !(queue_in_flight && queue_out_valid));
   queue_count :
@@ -561,7 +592,7 @@ module sey_ebuf_formal
 `endif
 
   // the bounds are reached, so they are the worst case within the depth
-  localparam int Reaches = 6;
+  localparam int Reaches = 8;
 
   logic [Reaches-1:0] reach;
   logic               drained_q;
@@ -579,9 +610,12 @@ module sey_ebuf_formal
   assign reach[1] = offer_wait_q == count_t'(OfferBound);
   assign reach[2] = credit_take && ring.credits_free == count_t'(1);
   assign reach[3] = desc_take && ebuf.desc.is_run && queued_q > count_t'(1);
-  assign reach[4] = credit_take && credit_back;
+  assign reach[4] = credit_take && credit_back != '0;
   // a window after the first drained at the bound
   assign reach[5] = reach[0] && drained_q;
+  // returns held back and then given several at once
+  assign reach[6] = credit_back > count_t'(1);
+  assign reach[7] = run_back != '0 && credit_back != '0;
 
   always @(posedge clk_i) begin
     if (rst_n) begin
@@ -591,6 +625,8 @@ module sey_ebuf_formal
       cover (reach[3]);
       cover (reach[4]);
       cover (reach[5]);
+      cover (reach[6]);
+      cover (reach[7]);
     end
   end
 

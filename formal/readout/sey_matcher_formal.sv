@@ -7,13 +7,13 @@ module sey_matcher_formal
     parameter int Track = 8,
     parameter int CoverMask = -1
 ) (
-    input logic               clk_i,
-    input logic               l1a_in,
-    input logic               ecr_in,
-    input logic               resync_in,
-    input logic               credit_back_in,
-    input logic               run_back_in,
-    input logic [WindowW-1:0] window_seed
+    input logic                      clk_i,
+    input logic                      l1a_in,
+    input logic                      ecr_in,
+    input logic                      resync_in,
+    input logic [ReturnCreditsW-1:0] credits_back_in,
+    input logic [   ReturnRunsW-1:0] runs_back_in,
+    input logic [       WindowW-1:0] window_seed
 );
 
   localparam int Links = 2;
@@ -53,11 +53,13 @@ module sey_matcher_formal
   end
 
   // crossings of two cycles, commands in the second
-  logic            phase_q;
-  logic [EvtW-1:0] evt_q;
-  logic [EvtW-1:0] evt_now;
-  logic            reset_command;
-  logic            accept;
+  logic                 phase_q;
+  logic [     EvtW-1:0] evt_q;
+  logic [     EvtW-1:0] evt_now;
+  logic [RestartsW-1:0] restarts_q;
+  logic [RestartsW-1:0] restarts_now;
+  logic                 reset_command;
+  logic                 accept;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
@@ -70,12 +72,15 @@ module sey_matcher_formal
   assign reset_command = rst_n && !phase_q && (ecr_in || resync_in);
   assign accept = rst_n && !phase_q && l1a_in;
   assign evt_now = reset_command ? '0 : evt_q;
+  assign restarts_now = restarts_q + RestartsW'(reset_command);
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
       evt_q <= '0;
+      restarts_q <= '0;
     end else if (!phase_q) begin
       evt_q <= evt_now + EvtW'(accept);
+      restarts_q <= restarts_now;
     end
   end
 
@@ -85,6 +90,7 @@ module sey_matcher_formal
   assign timing.ecr = rst_n && !phase_q && ecr_in;
   assign timing.resync = rst_n && !phase_q && resync_in;
   assign timing.evt = evt_now;
+  assign timing.restarts = restarts_now;
   assign timing.bx = '0;
   assign timing.bc0 = 1'b0;
   assign timing.bcr = 1'b0;
@@ -101,23 +107,24 @@ module sey_matcher_formal
   assign cfg.trunc_limit = '0;
 
   // The event buffer is replaced by its credit and run-entry accounting, which ebuf_prove.sby
-  // proves unbounded. A held credit or run entry can come back in any cycle, which allows more
-  // than the buffer does.
+  // proves unbounded. Held credits and run entries can come back in any cycle, several at once,
+  // which allows more than the buffer does.
   count_t       credits_held_q;
   logic   [2:0] runs_held_q;
-  logic         credit_back;
-  logic         run_back;
+  count_t       credit_back;
+  logic   [2:0] run_back;
 
-  assign credit_back = credit_back_in && credits_held_q != '0;
-  assign run_back = run_back_in && runs_held_q != '0;
+  assign credit_back = count_t'(credits_back_in) <= credits_held_q ? count_t'(credits_back_in) :
+      credits_held_q;
+  assign run_back = 3'(runs_back_in) <= runs_held_q ? 3'(runs_back_in) : runs_held_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
       credits_held_q <= '0;
       runs_held_q <= '0;
     end else begin
-      credits_held_q <= credits_held_q + count_t'(ring.credit_take) - count_t'(credit_back);
-      runs_held_q <= runs_held_q + 3'(ring.run_take) - 3'(run_back);
+      credits_held_q <= credits_held_q + count_t'(ring.credit_take) - credit_back;
+      runs_held_q <= runs_held_q + 3'(ring.run_take) - run_back;
     end
   end
 
@@ -146,12 +153,13 @@ module sey_matcher_formal
       .seu_o   (matcher_seu)
   );
 
-  // every accept in order: its event counter and restart mark
-  logic   [EvtW-1:0] acc_evt     [Track];
-  logic              acc_restart [Track];
-  count_t            accepts_q;
-  logic              restart_q;
-  logic              restart_now;
+  // every accept in order: its event counter, restart count and restart mark
+  logic   [     EvtW-1:0] acc_evt     [Track];
+  logic   [RestartsW-1:0] acc_restarts[Track];
+  logic                   acc_restart [Track];
+  count_t                 accepts_q;
+  logic                   restart_q;
+  logic                   restart_now;
 
   assign restart_now = restart_q || reset_command;
 
@@ -163,6 +171,7 @@ module sey_matcher_formal
       restart_q <= accept ? 1'b0 : restart_now;
       if (accept) begin
         acc_evt[accepts_q[TrackW-1:0]] <= evt_now;
+        acc_restarts[accepts_q[TrackW-1:0]] <= restarts_now;
         acc_restart[accepts_q[TrackW-1:0]] <= restart_now;
         accepts_q <= accepts_q + 1'b1;
       end
@@ -226,6 +235,7 @@ module sey_matcher_formal
       assert (written_length != '0);
       assert (written_length <= RunCountW'(outstanding));
       assert (ring.desc.evt == acc_evt[written_q[TrackW-1:0]]);
+      assert (ring.desc.restarts == acc_restarts[written_q[TrackW-1:0]]);
       assert (ring.desc.evt_restart == written_mark);
       assert (written_rows == rows_want);
     end
@@ -326,13 +336,14 @@ module sey_matcher_formal
   // its first accept as an offset from the oldest not yet written, its length, its age in steps
   // plus one, and the fields it will write
   logic         [   Groups-1:0] group_valid;
-  count_t                       group_offset [Groups];
-  count_t                       group_length [Groups];
-  count_t                       group_key    [Groups];
-  logic         [     EvtW-1:0] group_evt    [Groups];
-  logic                         group_mark   [Groups];
-  logic                         group_joins  [Groups];
-  logic         [  WindowW-1:0] group_rows   [Groups];
+  count_t                       group_offset  [Groups];
+  count_t                       group_length  [Groups];
+  count_t                       group_key     [Groups];
+  logic         [     EvtW-1:0] group_evt     [Groups];
+  logic         [RestartsW-1:0] group_restarts[Groups];
+  logic                         group_mark    [Groups];
+  logic                         group_joins   [Groups];
+  logic         [  WindowW-1:0] group_rows    [Groups];
   logic         [   Groups-1:0] group_is_run;
   count_t                       wait_full;
   run_desc_t                    desc_run;
@@ -351,6 +362,7 @@ module sey_matcher_formal
       group_length[slot] = count_t'(1);
       group_key[slot]    = count_t'(u_matcher.slot_q[slot].age) + 1'b1;
       group_evt[slot]    = u_matcher.slot_data_q[slot].evt;
+      group_restarts[slot] = u_matcher.slot_data_q[slot].restarts;
       group_mark[slot]   = u_matcher.slot_q[slot].restart;
       group_joins[slot]  = 1'b0;
       group_rows[slot]   = u_matcher.slot_q[slot].rows;
@@ -362,6 +374,7 @@ module sey_matcher_formal
     group_length[RunGroup] = count_t'(u_matcher.u_runs.run_q.count);
     group_key[RunGroup]    = wait_full + 1'b1 - count_t'(u_matcher.u_runs.run_q.wait_left);
     group_evt[RunGroup]    = u_matcher.u_runs.run_evt_q;
+    group_restarts[RunGroup] = u_matcher.u_runs.run_restarts_q;
     group_mark[RunGroup]   = u_matcher.u_runs.run_q.restart;
     group_joins[RunGroup]  = joins_q;
     group_rows[RunGroup]   = u_matcher.u_runs.run_q.rows;
@@ -374,6 +387,7 @@ module sey_matcher_formal
       group_key[EndedGroup+entry] = wait_full + 1'b1 -
           count_t'(u_matcher.u_runs.ended_q[entry].wait_left);
       group_evt[EndedGroup+entry] = u_matcher.u_runs.ended_evt_q[entry];
+      group_restarts[EndedGroup+entry] = u_matcher.u_runs.ended_restarts_q[entry];
       group_mark[EndedGroup+entry] = u_matcher.u_runs.ended_q[entry].restart;
       group_joins[EndedGroup+entry] = ended_joins_q[entry];
       group_rows[EndedGroup+entry] = u_matcher.u_runs.ended_q[entry].rows;
@@ -385,6 +399,7 @@ module sey_matcher_formal
     group_length[DescGroup] = count_t'(desc_length);
     group_key[DescGroup]    = '1;
     group_evt[DescGroup]    = u_matcher.desc_q.evt;
+    group_restarts[DescGroup] = u_matcher.desc_q.restarts;
     group_mark[DescGroup]   = u_matcher.desc_q.evt_restart;
     group_joins[DescGroup]  = desc_joins_q;
     group_rows[DescGroup] = u_matcher.desc_q.is_run ? desc_run.rows : desc_window.rows;
@@ -396,6 +411,7 @@ module sey_matcher_formal
     group_length[CommandGroup] = count_t'(1);
     group_key[CommandGroup]    = '0;
     group_evt[CommandGroup]    = u_matcher.command_evt_q;
+    group_restarts[CommandGroup] = u_matcher.command_restarts_q;
     group_mark[CommandGroup]   = u_matcher.restart_now;
     group_joins[CommandGroup]  = 1'b0;
     group_rows[CommandGroup]   = rows_want;
@@ -454,6 +470,7 @@ module sey_matcher_formal
           group_length[group] != '0 &&
           group_before[group] == group_offset[group] &&
           group_evt[group] == acc_evt[TrackW'(written_q + group_offset[group])] &&
+          group_restarts[group] == acc_restarts[TrackW'(written_q + group_offset[group])] &&
           group_mark[group] == (acc_restart[TrackW'(written_q + group_offset[group])] ||
               joins_before[group]) &&
           group_joins[group] == (group_is_run[group] && group_joined[group]) &&
@@ -571,6 +588,9 @@ module sey_matcher_formal
   written_evt :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       desc_write |-> ring.desc.evt == acc_evt[written_q[TrackW-1:0]]);
+  written_restarts :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      desc_write |-> ring.desc.restarts == acc_restarts[written_q[TrackW-1:0]]);
   written_restart :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       desc_write |-> ring.desc.evt_restart == written_mark);

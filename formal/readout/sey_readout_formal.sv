@@ -11,18 +11,20 @@ module sey_readout_formal
     parameter bit Steer = 1'b0,
     parameter int CoverMask = -1
 ) (
-    input logic                        clk_i,
-    input logic                        l1a_in,
-    input logic                        ecr_in,
-    input logic                        resync_in,
-    input aligned_word_t [        1:0] row_in,
-    input logic                        stale_in,
-    input logic                        desc_ready_in,
-    input logic                        item_ready_in,
-    input logic          [WindowW-1:0] window_seed,
-    input logic          [        6:0] throttle_high_seed,
-    input logic          [        6:0] throttle_low_seed,
-    input logic          [        7:0] watch_seed
+    input logic                               clk_i,
+    input logic                               l1a_in,
+    input logic                               ecr_in,
+    input logic                               resync_in,
+    input aligned_word_t [               1:0] row_in,
+    input logic                               stale_in,
+    input logic                               desc_ready_in,
+    input logic                               item_ready_in,
+    input logic          [       WindowW-1:0] window_seed,
+    input logic          [               6:0] throttle_high_seed,
+    input logic          [               6:0] throttle_low_seed,
+    input logic          [               7:0] watch_seed,
+    input logic          [ReturnCreditsW-1:0] credits_back_in,
+    input logic          [   ReturnRunsW-1:0] runs_back_in
 );
 
   localparam int Links = 2;
@@ -37,6 +39,7 @@ module sey_readout_formal
   sey_row_if latency_row ();
   sey_ring_if ring ();
   sey_ebuf_if ebuf ();
+  sey_return_if ret ();
 
   // reset in the first cycle only
   logic rst_n = 1'b0;
@@ -65,6 +68,8 @@ module sey_readout_formal
   count_t crossing_q;
   logic [EvtW-1:0] evt_q;
   logic [EvtW-1:0] evt_now;
+  logic [RestartsW-1:0] restarts_q;
+  logic [RestartsW-1:0] restarts_now;
   logic reset_command;
   logic accept;
 
@@ -81,12 +86,15 @@ module sey_readout_formal
   assign reset_command = rst_n && !phase_q && (ecr_in || resync_in);
   assign accept = rst_n && !phase_q && l1a_in;
   assign evt_now = reset_command ? '0 : evt_q;
+  assign restarts_now = restarts_q + RestartsW'(reset_command);
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
       evt_q <= '0;
+      restarts_q <= '0;
     end else if (!phase_q) begin
       evt_q <= evt_now + EvtW'(accept);
+      restarts_q <= restarts_now;
     end
   end
 
@@ -96,6 +104,7 @@ module sey_readout_formal
   assign timing.ecr = rst_n && !phase_q && ecr_in;
   assign timing.resync = rst_n && !phase_q && resync_in;
   assign timing.evt = evt_now;
+  assign timing.restarts = restarts_now;
   assign timing.bx = BxW'(crossing_q);
   assign timing.bc0 = 1'b0;
   assign timing.bcr = 1'b0;
@@ -153,6 +162,7 @@ module sey_readout_formal
       .cfg         (cfg),
       .ring        (ring),
       .ebuf        (ebuf),
+      .ret         (ret),
       .throttle_o  (throttle),
       .in_use_o    (in_use),
       .ecc_single_o(ecc_single),
@@ -161,13 +171,14 @@ module sey_readout_formal
   );
 
   // every accept in order: its event counter, restart mark and crossing
-  logic   [EvtW-1:0] acc_evt     [Track];
-  logic              acc_restart [Track];
-  count_t            acc_crossing[Track];
-  count_t            accepts_q;
-  count_t            covered_q;
-  logic              restart_q;
-  logic              restart_now;
+  logic   [     EvtW-1:0] acc_evt     [Track];
+  logic   [RestartsW-1:0] acc_restarts[Track];
+  logic                   acc_restart [Track];
+  count_t                 acc_crossing[Track];
+  count_t                 accepts_q;
+  count_t                 covered_q;
+  logic                   restart_q;
+  logic                   restart_now;
 
   assign restart_now = restart_q || reset_command;
 
@@ -179,6 +190,7 @@ module sey_readout_formal
       restart_q <= accept ? 1'b0 : restart_now;
       if (accept) begin
         acc_evt[accepts_q[TrackW-1:0]] <= evt_now;
+        acc_restarts[accepts_q[TrackW-1:0]] <= restarts_now;
         acc_restart[accepts_q[TrackW-1:0]] <= restart_now;
         acc_crossing[accepts_q[TrackW-1:0]] <= crossing_q;
         accepts_q <= accepts_q + 1'b1;
@@ -252,6 +264,38 @@ module sey_readout_formal
     end
   end
 
+  // The outputs give a credit or run entry back in any cycle after the builder has read its
+  // fragment, several at once. A decoded run of no events is returned by the buffer at the take.
+  logic            credit_done;
+  logic            run_done;
+  logic            run_empty;
+  run_desc_t       taken_run;
+  count_t          credit_back;
+  logic      [2:0] run_back;
+  count_t          done_credits_q;
+  logic      [2:0] done_runs_q;
+
+  assign credit_done = (open_q && item_take && ebuf.item_last) ||
+      (desc_take && !ebuf.desc.is_run && ebuf.desc_error);
+  assign taken_run = run_desc_t'(ebuf.desc.body[RunDescW-1:0]);
+  assign run_empty = desc_take && ebuf.desc.is_run && !ebuf.desc_error && taken_run.count == '0;
+  assign run_done = desc_take && ebuf.desc.is_run && !run_empty;
+  assign credit_back = count_t'(credits_back_in) <= done_credits_q ? count_t'(credits_back_in) :
+      done_credits_q;
+  assign run_back = 3'(runs_back_in) <= done_runs_q ? 3'(runs_back_in) : done_runs_q;
+  assign ret.credits = ReturnCreditsW'(credit_back);
+  assign ret.runs = ReturnRunsW'(run_back);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      done_credits_q <= '0;
+      done_runs_q <= '0;
+    end else begin
+      done_credits_q <= done_credits_q + count_t'(credit_done) - credit_back;
+      done_runs_q <= done_runs_q + 3'(run_done) - run_back;
+    end
+  end
+
   // A reset that a run continues through marks the first descriptor after the run, so the mark
   // expected of a descriptor also takes in the accepts of the run before it.
   logic         [    Track-1:0] written_marks;
@@ -315,6 +359,7 @@ module sey_readout_formal
       assert (written_length != '0);
       assert (written_length <= RunCountW'(count_t'(accepts_q - written_q)));
       assert (ring.desc.evt == acc_evt[written_q[TrackW-1:0]]);
+      assert (ring.desc.restarts == acc_restarts[written_q[TrackW-1:0]]);
       assert (ring.desc.evt_restart == written_mark);
       assert (written_rows == rows_want);
     end
@@ -362,6 +407,7 @@ module sey_readout_formal
         assert (length != '0);
         assert (length <= RunCountW'(count_t'(accepts_q - covered_q)));
         assert (ebuf.desc.evt == acc_evt[covered_q[TrackW-1:0]]);
+        assert (ebuf.desc.restarts == acc_restarts[covered_q[TrackW-1:0]]);
         assert (ebuf.desc.evt_restart == covered_mark);
         assert (ebuf.desc.is_run || window.rows == rows_want);
       end
@@ -591,6 +637,9 @@ module sey_readout_formal
   written_evt :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       desc_write |-> ring.desc.evt == acc_evt[written_q[TrackW-1:0]]);
+  written_restarts :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      desc_write |-> ring.desc.restarts == acc_restarts[written_q[TrackW-1:0]]);
   written_restart :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       desc_write |-> ring.desc.evt_restart == written_mark);
@@ -610,6 +659,9 @@ module sey_readout_formal
   desc_evt :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       desc_take |-> ebuf.desc.evt == acc_evt[covered_q[TrackW-1:0]]);
+  desc_restarts :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      desc_take |-> ebuf.desc.restarts == acc_restarts[covered_q[TrackW-1:0]]);
   desc_restart :
   assert property (@(posedge clk_i) disable iff (!rst_n)
       desc_take |-> ebuf.desc.evt_restart == covered_mark);

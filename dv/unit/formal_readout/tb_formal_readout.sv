@@ -8,7 +8,7 @@ module tb_formal_readout;
   localparam int Track = 32;
   localparam int MaxWindow = 2;
   localparam int ReadoutReaches = 12;
-  localparam int EbufReaches = 6;
+  localparam int EbufReaches = 8;
   localparam int MatcherReaches = 5;
   localparam int MatcherTrack = 16;
   localparam int QuietCrossings = 16;
@@ -18,17 +18,19 @@ module tb_formal_readout;
   always #6.25 clk = ~clk;
 
   // readout harness
-  logic                        l1a;
-  logic                        ecr;
-  logic                        resync;
-  aligned_word_t [        1:0] row;
-  logic                        stale;
-  logic                        desc_ready;
-  logic                        item_ready;
-  logic          [WindowW-1:0] window_seed;
-  logic          [        6:0] throttle_high_seed;
-  logic          [        6:0] throttle_low_seed;
-  logic          [        7:0] watch_seed;
+  logic                               l1a;
+  logic                               ecr;
+  logic                               resync;
+  aligned_word_t [               1:0] row;
+  logic                               stale;
+  logic                               desc_ready;
+  logic                               item_ready;
+  logic          [       WindowW-1:0] window_seed;
+  logic          [               6:0] throttle_high_seed;
+  logic          [               6:0] throttle_low_seed;
+  logic          [               7:0] watch_seed;
+  logic          [ReturnCreditsW-1:0] credits_back;
+  logic          [   ReturnRunsW-1:0] runs_back;
 
   sey_readout_formal #(
       .Credits  (Credits),
@@ -45,22 +47,26 @@ module tb_formal_readout;
       .window_seed       (window_seed),
       .throttle_high_seed(throttle_high_seed),
       .throttle_low_seed (throttle_low_seed),
-      .watch_seed        (watch_seed)
+      .watch_seed        (watch_seed),
+      .credits_back_in   (credits_back),
+      .runs_back_in      (runs_back)
   );
 
   // event buffer harness
-  logic                    ebuf_row_write;
-  status_e [          1:0] ebuf_status;
-  logic                    ebuf_credit;
-  logic                    ebuf_desc_write;
-  logic                    ebuf_desc_run;
-  logic    [  WindowW-1:0] ebuf_rows;
-  logic    [RingAddrW-1:0] ebuf_start;
-  desc_t                   ebuf_desc_seed;
-  logic                    ebuf_desc_ready;
-  logic                    ebuf_item_ready;
-  logic    [          6:0] ebuf_throttle_high_seed;
-  logic    [          6:0] ebuf_throttle_low_seed;
+  logic                         ebuf_row_write;
+  status_e [               1:0] ebuf_status;
+  logic                         ebuf_credit;
+  logic                         ebuf_desc_write;
+  logic                         ebuf_desc_run;
+  logic    [       WindowW-1:0] ebuf_rows;
+  logic    [     RingAddrW-1:0] ebuf_start;
+  desc_t                        ebuf_desc_seed;
+  logic                         ebuf_desc_ready;
+  logic                         ebuf_item_ready;
+  logic    [               6:0] ebuf_throttle_high_seed;
+  logic    [               6:0] ebuf_throttle_low_seed;
+  logic    [ReturnCreditsW-1:0] ebuf_credits_back;
+  logic    [   ReturnRunsW-1:0] ebuf_runs_back;
 
   sey_ebuf_formal #(
       .Credits  (Credits),
@@ -78,16 +84,18 @@ module tb_formal_readout;
       .desc_ready_in     (ebuf_desc_ready),
       .item_ready_in     (ebuf_item_ready),
       .throttle_high_seed(ebuf_throttle_high_seed),
-      .throttle_low_seed (ebuf_throttle_low_seed)
+      .throttle_low_seed (ebuf_throttle_low_seed),
+      .credits_back_in   (ebuf_credits_back),
+      .runs_back_in      (ebuf_runs_back)
   );
 
   // matcher harness
-  logic               matcher_l1a;
-  logic               matcher_ecr;
-  logic               matcher_resync;
-  logic               matcher_credit_back;
-  logic               matcher_run_back;
-  logic [WindowW-1:0] matcher_window_seed;
+  logic                      matcher_l1a;
+  logic                      matcher_ecr;
+  logic                      matcher_resync;
+  logic [ReturnCreditsW-1:0] matcher_credits_back;
+  logic [   ReturnRunsW-1:0] matcher_runs_back;
+  logic [       WindowW-1:0] matcher_window_seed;
 
   sey_matcher_formal #(
       .Credits  (Credits),
@@ -95,13 +103,13 @@ module tb_formal_readout;
       .MaxWindow(MaxWindow),
       .Track    (MatcherTrack)
   ) u_matcher (
-      .clk_i         (clk),
-      .l1a_in        (matcher_l1a),
-      .ecr_in        (matcher_ecr),
-      .resync_in     (matcher_resync),
-      .credit_back_in(matcher_credit_back),
-      .run_back_in   (matcher_run_back),
-      .window_seed   (matcher_window_seed)
+      .clk_i          (clk),
+      .l1a_in         (matcher_l1a),
+      .ecr_in         (matcher_ecr),
+      .resync_in      (matcher_resync),
+      .credits_back_in(matcher_credits_back),
+      .runs_back_in   (matcher_runs_back),
+      .window_seed    (matcher_window_seed)
   );
 
   // knobs, drawn once per seed
@@ -118,6 +126,7 @@ module tb_formal_readout;
   int unsigned ebuf_item_ready_percent;
   int unsigned matcher_accept_percent;
   int unsigned matcher_back_percent;
+  int unsigned back_percent;
 
   function automatic logic chance(int unsigned percent);
     return $urandom_range(99) < percent;
@@ -181,6 +190,9 @@ module tb_formal_readout;
     stale = chance(stale_percent);
     desc_ready = chance(desc_ready_percent);
     item_ready = chance(item_ready_percent);
+    // the harnesses give back at most what their builder side has read
+    credits_back = chance(back_percent) ? ReturnCreditsW'($urandom_range(3)) : '0;
+    runs_back = chance(back_percent) ? ReturnRunsW'($urandom_range(2)) : '0;
 
     ebuf_row_write = chance(row_write_percent);
     ebuf_status = {status_e'($urandom_range(3)), status_e'($urandom_range(3))};
@@ -192,12 +204,15 @@ module tb_formal_readout;
     ebuf_desc_seed = desc_t'({$urandom(), $urandom(), $urandom(), $urandom()});
     ebuf_desc_ready = chance(ebuf_desc_ready_percent);
     ebuf_item_ready = chance(ebuf_item_ready_percent);
+    ebuf_credits_back = chance(back_percent) ? ReturnCreditsW'($urandom_range(3)) : '0;
+    ebuf_runs_back = chance(back_percent) ? ReturnRunsW'($urandom_range(2)) : '0;
 
     matcher_l1a = chance(matcher_accept_percent) && u_matcher.outstanding < 8'(MatcherTrack - 3);
     matcher_ecr = chance(command_percent + 2);
     matcher_resync = chance(command_percent);
-    matcher_credit_back = chance(matcher_back_percent);
-    matcher_run_back = chance(matcher_back_percent);
+    matcher_credits_back = chance(matcher_back_percent) ? ReturnCreditsW'($urandom_range(2, 1)) :
+        '0;
+    matcher_runs_back = chance(matcher_back_percent) ? ReturnRunsW'($urandom_range(2, 1)) : '0;
   endtask
 
   initial begin
@@ -214,6 +229,7 @@ module tb_formal_readout;
     ebuf_item_ready_percent = $urandom_range(100, 30);
     matcher_accept_percent = $urandom_range(90, 20);
     matcher_back_percent = $urandom_range(40, 5);
+    back_percent = $urandom_range(60, 10);
 
     // the harnesses take these in their reset cycle
     window_seed = WindowW'($urandom());
