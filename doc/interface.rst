@@ -1157,8 +1157,9 @@ With ready held high an output sends one word in every cycle.
        fragments wait as for a stalled output.
    * - flush of output ``n`` (``COMMAND`` bit ``7 + n``), taking effect in crossing ``S``
      - Ignored if bit ``n`` of ``OUTPUT_ENABLE`` is set in the first cycle of ``S``. Otherwise it is
-       pending from that cycle, and acts in the first cycle in which the builder is not writing a
-       fragment to output ``n``. It is dropped if bit ``n`` is set again before it acts.
+       pending from the second cycle of ``S``, and acts in the first cycle from then on in which the
+       builder is not writing a fragment to output ``n``. It is dropped if bit ``n`` is set again
+       before it acts.
    * - flush acting in cycle ``f``
      - A word accepted at the port in cycle ``f`` leaves normally. Every other word of the output is
        dropped, ``m_axis_tvalid_o`` (or ``m1_axis_tvalid_o``) is low from cycle ``f + 1`` without a
