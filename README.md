@@ -129,8 +129,9 @@ row. The targets are the specification's.
 | readmission after a receiver FIFO overflow and an underflow (rx clocks 2 to 4% off, then back) | within two orbits of clean data, other links exact | 3,579 to 3,580 crossings (1.004 orbits) from the slip at seeds 1 to 3, one slip counted each, other links exact | `make top_rx_overflow` |
 | randomized soak: word errors, lock loss, slips, link disable and enable, accept bursts with the output stalled, credits run out with resets queued, truncation and window changes, pattern playback, backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model | 340,995 checks, 0 failed; eight rounds at seeds 4 and 5: 498,004 and 567,689 checks, 0 failed | `make top_soak`, `make regress` |
 | the top-level tests at seeds 2 and 3 | pass | 24 of 24 runs pass: the register-timing, orbit-change, order-slip, PRBS, SEU, phase-restart, ring-error, soak and receiver FIFO slip tests at seeds 2 and 3, and the eight-round soak runs at seeds 4 and 5. The coordinate runs added since (`top_coord`, `top_coord_access` and `top_coord_stretch` at seeds 2 and 3, `top_coord_long_seed4`) passed in runs of their own, and `make regress` has not been run as a whole with them | `make regress` |
-| readout ordering, ownership, nothing lost or duplicated (matcher and event buffer at 2 links) | proved | 13 of 13 tasks pass: the item framing of the readout and the event buffer's credit and run ownership proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1; the matcher's descriptors (accept order, event counter, restart mark, row count) unbounded with up to 6 accepts outstanding; descriptor order after the queue, row count and a watched row's data bounded to depth 18 (541 s with 2 jobs beside `make test`) | `make formal` |
-| the readout proofs deeper | proved | 7 of 7 tasks pass in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
+| readout ordering, ownership, nothing lost or duplicated (matcher and event buffer at 2 links) | proved | 13 of 13 tasks pass, with every credit and run entry given back by a free output side in any cycle after the builder has read its fragment, several in one cycle: the item framing of the readout and the event buffer's credit and run ownership proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1; the matcher's descriptors (accept order, event counter, restart count and mark, row count) unbounded with up to 6 accepts outstanding; descriptor order after the queue, row count and a watched row's data bounded to depth 18 (1,727 s with 2 jobs on a machine at load 18) | `make formal` |
+| output sharing (`sey_output_share` with its 512-word FIFOs): every fragment once, on the output the assignment rule picks, words in order, each credit and run entry returned once, eligibility, drain | proved | bounded to depth 10 with one flipped data bit and two flipped framing bits on any read: the port words and last flags against the words given to each output, the assignment and the builder's wait against the eligibility rule, returns at last words and flushes, held counts, status and both counters, a held word kept until accepted, `tvalid` low after a flush, a port with ready high stalled at most 3 cycles; 10 of 10 reach conditions covered, the credit limit and the flush of 16 credits at steps 18 and 19 of a steered run | `make formal` |
+| the readout proofs deeper | proved | since the credit return moved to the outputs, the unbounded queue-delivery and matcher proofs pass again (1,821 s and 1,083 s with 1 job) and the five bounded `readout_deep` tasks have not been rerun; before that, 7 of 7 tasks passed in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
 | line and branch coverage | 90% per unit | every unit at or above 96.3% of lines and branches (the aligner's branches the lowest; the coordinate tables 100%), 50 of 50 cover points | `make coverage` |
 | mutants, 41 deliberate one-line faults | every mutant killed, at most two waived | 40 killed (the 8 of the coordinate tables among them), 1 waived (m27), no survivor | `make mutants` |
 | synthesis of the full design | none set | 364,460 cells (192,156 after buffering), 12.18 mm2 with 69 SRAM macros (16 of them the coordinate tables), all 353 triplicated registers keep three copies | `make synth` |
@@ -190,6 +191,7 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - Two-copy upsets of readout control state and of the strobe copies can lose, duplicate or merge fragments or stop the readout until a core reset, as the specification states, and are not tested.
 - `top_seu_double_copy` holds every assertion of the design off for its upset windows, because Verilator 5.052 ignores the scope given to `$assertoff`, and the model then checks fragment form, CRC, count and order only. After a two-copy upset of a configuration register it writes the register back (with a Resync for an active shadow value), and after one of the crossing counter it sends a crossing-counter reset, as the specification's restore column says, so it checks recovery and not the wrong behaviour in between. Its two-copy upsets of the coordinate voters run with the tables neither filled nor enabled, so they check only that readout and the access port go on working.
 - End-to-end order at the builder port is proved unbounded only in two parts (the matcher writes in accept order, the queue delivers what was written); as a whole it is bounded to depth 18, and the data of a watched row is bounded.
+- The output-share proof keeps the FIFOs at 512 words and lets each output hold at most 30 words, because the unit takes its room limit from the package's largest fragment and the two-port RAM wrapper has only the 512-word macros. The room rule is therefore never reached, and the proof is bounded to depth 10. The harness carries auxiliary invariants for k-induction, which did not finish within the time of a CI task.
 - The matcher's descriptor proof allows at most 6 accepts outstanding (14 in `make formal_deep`), and the general bounded proofs with 4 credits stop at depth 21 (23 without upsets), short of the drain of four windows at step 32 that only the steered proof reaches.
 - The unbounded event buffer proof leaves every macro read free, and its drain and offer bounds stay bounded, because they are not inductive without a measure of the ring's remaining work.
 - Mutant m27 is waived: its line acts only in a crossing without a row strobe, which the latency buffer never produces.
