@@ -7,11 +7,16 @@ module tb_fcmd_driver
     output logic       strobe_o
 );
 
-  int unsigned rng = 32'h0BAD_F00D;
+  int unsigned rng;
   int cycles = 0;
   int stretch = 0;
 
+  // seed 1 keeps the stream that the figures of seed 1 were measured with
   initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng = 32'h0BAD_F00D ^ ((seed - 1) * 32'h9E37_79B9);
+    if (rng == 0) rng = 32'h0BAD_F00D;
     fcmd_o   = '0;
     strobe_o = 1'b0;
   end
