@@ -6,24 +6,21 @@ TOP_TESTS := top_smoke top_throughput top_latency top_word_errors top_consecutiv
   top_lost_window top_ring_error top_near_edge top_relock_latest top_late_slip top_guard top_reg_midrun \
   top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy top_phase_restart \
   top_soak top_link_disabled top_rx_overflow top_coord top_latency_coord top_coord_access top_coord_stretch
-# the SEU tests run on a build of their own with an upset tap bound into every voted register, because
-# the taps slow every other test several times over
-TOP_SEU_TESTS := top_seu top_seu_double_copy
 # run again at seeds 2 and 3 by make regress, each as top_<test>_seed2 and top_<test>_seed3
 # top_ring_error upsets a valid ring word at odd seeds and an empty one at even seeds
 TOP_SEEDED_TESTS := top_reg_midrun top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy \
-  top_seu top_phase_restart top_ring_error top_soak top_rx_overflow top_coord top_coord_access top_coord_stretch
+  top_phase_restart top_ring_error top_soak top_rx_overflow top_coord top_coord_access top_coord_stretch
 TOP_EXTRA_SEEDS := 2 3
 # the spy test shares its five trigger sources out over seeds 1 to 3, so make test runs all three
 TOP_SEEDED_IN_TEST := top_spy_seed2 top_spy_seed3
-TESTS += top_model $(TOP_TESTS) $(TOP_SEU_TESTS) $(TOP_SEEDED_IN_TEST)
+TESTS += top_model $(TOP_TESTS) $(TOP_SEEDED_IN_TEST)
 REGRESS_TESTS += $(filter-out $(TOP_SEEDED_IN_TEST), \
   $(foreach test,$(TOP_SEEDED_TESTS),$(foreach seed,$(TOP_EXTRA_SEEDS),$(test)_seed$(seed))))
 
 # the longest runs start first, so that both testbench builds begin while the unit tests run; top_coord
 # writes one table and four entries of the next over I2C, 260 writes, and took about four minutes of
 # wall time at seed 1 with coverage
-TESTS_FIRST += top_seu top_spy top_spy_seed2 top_near_edge top_coord
+TESTS_FIRST += top_spy top_spy_seed2 top_near_edge top_coord
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/sim
@@ -69,14 +66,11 @@ $(1)/obj/sim: $$(TOP_DEPS)
 	       echo "top: build failed, see $(1)/build.log"; exit 1; }
 endef
 
-TOP_SEU_BUILD := $(BUILD)/top_seu
-$(TOP_SIM) $(TOP_SEU_BUILD)/obj/sim: $(COVERAGE_EXCLUSIONS)
+$(TOP_SIM): $(COVERAGE_EXCLUSIONS)
 $(eval $(call top_build_rule,$(TOP_BUILD),))
-$(eval $(call top_build_rule,$(TOP_SEU_BUILD),+define+SEY_SEU_TAPS))
 
-.PHONY: top_build top_seu_build
+.PHONY: top_build
 top_build: $(TOP_SIM)
-top_seu_build: $(TOP_SEU_BUILD)/obj/sim
 
 # parallel test runs share one build, so the build is taken under a lock
 #   $(1) test name without top_, $(2) build folder, $(3) its build target
@@ -91,7 +85,6 @@ top_$(1):
 endef
 
 $(foreach test,$(patsubst top_%,%,$(TOP_TESTS)),$(eval $(call top_test,$(test),$(TOP_BUILD),top_build)))
-$(foreach test,$(patsubst top_%,%,$(TOP_SEU_TESTS)),$(eval $(call top_test,$(test),$(TOP_SEU_BUILD),top_seu_build)))
 
 define top_seeded_test
 .PHONY: $(1)_seed$(2)

@@ -2,11 +2,14 @@
 
 #include <stdio.h>
 #include <string.h>
+#include <zlib.h>
 
 #include "sey_model.h"
 #include "sey_roc_regs.h"
 
 #define DELAY_PENDING 32
+#define OUTPUT_PENDING 16
+#define OUTPUT_PORTS 2
 /* a delay-line word upset at crossing w is read by a row no later than this */
 #define DELAY_REACH 80
 
@@ -17,8 +20,23 @@ typedef struct {
   int64_t w_from, w_by;
 } delay_upset_t;
 
+typedef struct {
+  int port;
+  int64_t number;
+  uint32_t original, mask;
+} output_upset_t;
+
+typedef struct {
+  uLong crc;
+  int repaired;
+} output_fragment_t;
+
 static struct {
   int64_t expected[SM_SEU_EXP_COUNT];
+  output_upset_t output[OUTPUT_PENDING];
+  int noutput;
+  output_fragment_t fragment[OUTPUT_PORTS];
+  int64_t output_stat[SM_OUTPUT_COUNT];
   delay_upset_t delay[DELAY_PENDING];
   int ndelay;
   int relaxed;
@@ -156,6 +174,61 @@ int sm_seu_descriptor(int64_t T, int errors_first, int errors_second) {
     return sm_descriptor_error(T);
   }
   return 1;
+}
+
+/* output FIFO words */
+
+void sm_seu_output_upset(int port, int64_t number, uint32_t original, uint32_t mask) {
+  if (s.noutput >= OUTPUT_PENDING) {
+    sm_fail("model: too many output FIFO upsets outstanding");
+    return;
+  }
+  s.output[s.noutput++] = (output_upset_t){port, number, original, mask};
+  s.output_stat[SM_OUTPUT_UPSETS]++;
+}
+
+uint32_t sm_seu_output_word(int port, int64_t number, uint32_t data, int last) {
+  unsigned char bytes[4];
+  if (port < 0 || port >= OUTPUT_PORTS) return data;
+  output_fragment_t *f = &s.fragment[port];
+  uint32_t raw = data;
+  for (int i = 0; i < s.noutput; i++) {
+    if (s.output[i].port != port || s.output[i].number != number) continue;
+    if (data == (s.output[i].original ^ s.output[i].mask)) {
+      sm_pass();
+    } else {
+      char what[160];
+      snprintf(what, sizeof what, "output %d word %lld: %08x, stored %08x with flips %08x", port, (long long)number,
+               data, s.output[i].original, s.output[i].mask);
+      sm_fail(what);
+    }
+    data = s.output[i].original;
+    f->repaired = 1;
+    s.output_stat[SM_OUTPUT_REPAIRED]++;
+    s.output[i] = s.output[--s.noutput];
+    break;
+  }
+  if (!last) {
+    for (int b = 0; b < 4; b++) bytes[b] = (unsigned char)(raw >> (8 * b));
+    f->crc = crc32(f->crc, bytes, 4);
+    return data;
+  }
+  if (f->repaired) {
+    if ((uint32_t)f->crc != raw) {
+      s.output_stat[SM_OUTPUT_CRC_FAILED]++;
+      sm_pass();
+    } else {
+      sm_fail("model: a fragment with an output FIFO double error passes its CRC");
+    }
+  }
+  f->crc = 0;
+  f->repaired = 0;
+  return data;
+}
+
+int64_t sm_seu_output_stat(int which) {
+  if (which < 0 || which >= SM_OUTPUT_COUNT) return -1;
+  return s.output_stat[which];
 }
 
 /* two-copy upsets */

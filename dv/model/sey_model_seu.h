@@ -46,6 +46,14 @@ int sm_seu_ring_word(int64_t w, int link, int errors);
 /* a descriptor upset in one or both copies, with the errors in each copy */
 int sm_seu_descriptor(int64_t T, int errors_first, int errors_second);
 
+/* Output FIFO words: an upset of word `number` (counted from 0 on its port) whose data part reads
+   as `original ^ mask`. The model is handed every word before it assembles the fragment and takes
+   back the word as written, after checking the flip; a fragment that held such a word must fail its
+   own CRC. */
+void sm_seu_output_upset(int port, int64_t number, uint32_t original, uint32_t mask);
+uint32_t sm_seu_output_word(int port, int64_t number, uint32_t data, int last);
+int64_t sm_seu_output_stat(int which);
+
 /* reset value of a configuration register, from the software header */
 uint32_t sm_seu_register_reset(int addr);
 
@@ -61,6 +69,7 @@ int sm_descriptor_error(int64_t T);
 int sm_ring_error(int64_t w, int link);
 
 enum { SM_SEU_EXP_CYCLES = 2 * SM_MEMORIES, SM_SEU_EXP_DESCRIPTOR, SM_SEU_EXP_COUNT };
+enum { SM_OUTPUT_UPSETS = 0, SM_OUTPUT_REPAIRED, SM_OUTPUT_CRC_FAILED, SM_OUTPUT_COUNT };
 enum { SM_RELAXED_FRAGMENTS = 0, SM_RELAXED_EVT_JUMPS, SM_RELAXED_DESCRIPTOR, SM_RELAXED_LOST, SM_RELAXED_COUNT };
 
 #ifdef __cplusplus

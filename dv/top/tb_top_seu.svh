@@ -40,6 +40,17 @@ localparam int SeuSpyDouble = 12;
 localparam int SeuCoordSingle = 13;
 localparam int SeuCoordDouble = 14;
 localparam int SeuKinds = 15;
+
+// upset groups, each run as a test of its own with +seu_group=<name>; without the plusarg every
+// group runs
+localparam int SeuGroupRows = 0;
+localparam int SeuGroupDescriptor = 1;
+localparam int SeuGroupReadback = 2;
+localparam int SeuGroupCoord = 3;
+localparam int SeuGroupTmr = 4;
+localparam int SeuGroups = 5;
+// crossings of a campaign of voted registers alone
+localparam int SeuTmrCrossings = 8000;
 localparam int SeuSpyLink = 6;
 localparam int SeuSpyPretrigger = 8;
 localparam logic [NumLinks-1:0] SeuCoordEnabled = 16'h0011;
@@ -65,7 +76,11 @@ int seu_tmr_core = 0;
 int seu_tmr_rx = 0;
 bit seu_tmr_stop = 0;
 bit seu_tmr_busy = 0;
+bit seu_tmr_covered = 0;
 bit seu_pattern_busy = 1;
+bit seu_group_on[SeuGroups];
+
+string seu_group_names[SeuGroups] = '{"rows", "desc", "readback", "coord", "tmr"};
 
 string seu_kind_names[SeuKinds] = '{
     "delay-line single",
@@ -84,6 +99,41 @@ string seu_kind_names[SeuKinds] = '{
     "coordinate-table single",
     "coordinate-table double"
 };
+
+function automatic int seu_kind_group(input int kind);
+  case (kind)
+    SeuDescriptorSingle, SeuDescriptorDouble, SeuDescriptorBoth: return SeuGroupDescriptor;
+    SeuPatternSingle, SeuPatternDouble, SeuSpySingle, SeuSpyDouble: return SeuGroupReadback;
+    SeuCoordSingle, SeuCoordDouble: return SeuGroupCoord;
+    default: return SeuGroupRows;
+  endcase
+endfunction
+
+// +seu_group takes one group name or several separated by commas
+task automatic seu_select_groups();
+  string list, name;
+  int first;
+  bit found;
+  if (!$value$plusargs("seu_group=%s", list)) begin
+    foreach (seu_group_on[g]) seu_group_on[g] = 1'b1;
+    return;
+  end
+  first = 0;
+  for (int i = 0; i <= list.len(); i++) begin
+    if (i < list.len() && list[i] != ",") continue;
+    name  = list.substr(first, i - 1);
+    first = i + 1;
+    found = 1'b0;
+    foreach (seu_group_names[g]) begin
+      if (seu_group_names[g] == name) begin
+        seu_group_on[g] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    check(found, $sformatf("SEU group '%s' known", name));
+  end
+  foreach (seu_group_on[g]) if (seu_group_on[g]) $display("[tb] SEU group %s", seu_group_names[g]);
+endtask
 
 // the number in brackets after key in an instance path, -1 without one
 function automatic int seu_path_index(input string path, input string key);
@@ -655,6 +705,7 @@ task automatic seu_tmr_campaign(input int spacing);
     tb_seu_pkg::upset(id, 1 << (xorshift(seu_rng) % 3), int'(xorshift(seu_rng
                       ) % tb_seu_pkg::widths[id]), edge_ps);
     seu_tmr_busy = 0;
+    if (i == order.size() - 1) seu_tmr_covered = 1;
     if (seu_core_edge(edge_ps)) begin
       seu_tmr_core++;
       sm_seu_expect_cycles(1);
@@ -667,9 +718,26 @@ endtask
 task automatic seu_check_counters();
   logic [31:0] v;
   longint expected;
+  bit memory_on[NumMems];
+  bit corrected, uncorrectable;
+  memory_on = '{default: 1'b0};
+  memory_on[MemDelay] = seu_group_on[SeuGroupRows];
+  memory_on[MemLatency] = seu_group_on[SeuGroupRows];
+  memory_on[MemRing] = seu_group_on[SeuGroupRows];
+  memory_on[MemPattern] = seu_group_on[SeuGroupReadback];
+  memory_on[MemSpy] = seu_group_on[SeuGroupReadback];
+  memory_on[MemDesc] = seu_group_on[SeuGroupDescriptor];
+
+  // Each counter read takes two I2C transactions, about 4,700 crossings, so only the memories of the
+  // chosen groups are read. The ALARM bits below cover every memory.
+  corrected = coord_expect_corrected > 0;
+  uncorrectable = coord_expect_uncorrectable > 0;
   for (int memory = 0; memory < NumMems; memory++) begin
     for (int kind = 0; kind < 2; kind++) begin
       expected = sm_seu_expected(2 * memory + kind);
+      if (expected > 0 && kind == 0) corrected = 1'b1;
+      if (expected > 0 && kind == 1) uncorrectable = 1'b1;
+      if (!memory_on[memory]) continue;
       rd_counter(CounterBaseMonitor + MonEccBase + 2 * memory + kind, v);
       $display("[tb] memory %0d %s: counter %0d, model %0d", memory,
                kind == 0 ? "corrected" : "uncorrectable", v[15:0], expected);
@@ -682,10 +750,12 @@ task automatic seu_check_counters();
             ));
     end
   end
-  expected = sm_seu_expected(ExpDescriptor);
-  rd_counter(SeuCounterDescError, v);
-  check(longint'(v[15:0]) == expected, $sformatf(
-        "descriptor errors %0d, model %0d", v[15:0], expected));
+  if (seu_group_on[SeuGroupDescriptor]) begin
+    expected = sm_seu_expected(ExpDescriptor);
+    rd_counter(SeuCounterDescError, v);
+    check(longint'(v[15:0]) == expected, $sformatf(
+          "descriptor errors %0d, model %0d", v[15:0], expected));
+  end
 
   // every upset counts once, the rx-side ones through their link's event synchronizer
   expected = sm_seu_expected(ExpCycles) + seu_tmr_rx;
@@ -696,87 +766,118 @@ task automatic seu_check_counters();
   check(longint'(v[15:0]) == expected, $sformatf("SEU_COUNT %0d, model %0d", v[15:0], expected));
   rd(RegAlarm, v);
   check(v[AlarmSeu] == (seu_tmr_core + seu_tmr_rx > 0), $sformatf("ALARM %05x, SEU bit", v));
-  check(v[AlarmEccCorrected] == 1'b1 && v[AlarmEccUncorrectable] == 1'b1, $sformatf(
-        "ALARM %05x, both ECC bits", v));
+  check(v[AlarmEccCorrected] == corrected && v[AlarmEccUncorrectable] == uncorrectable, $sformatf(
+        "ALARM %05x, ECC bits, expected corrected %0d and uncorrectable %0d",
+        v,
+        corrected,
+        uncorrectable
+        ));
   check(v[AlarmDescError] == (sm_seu_expected(ExpDescriptor) > 0), $sformatf(
         "ALARM %05x, descriptor-error bit", v));
 endtask
 
 // single-bit upsets in every macro kind, double-bit upsets at a lower rate, and a single-copy upset
-// of every triplicated register, under the throughput traffic
+// of every triplicated register, under the throughput traffic; +seu_group picks some of them
 task automatic test_seu();
+  int round[$];
+  int selected[$];
   int kinds[$];
-  int pick, kind, spacing, crossings;
+  int pick, kind, spacing, crossings, campaign;
   longint start;
   if (!$value$plusargs("seed=%d", seu_rng)) seu_rng = 1;
   seu_rng = seu_rng * 32'h3C6E_F372 + 32'h1B87_3593;
+  seu_select_groups();
   bring_up();
   seu_sort_macros();
   $display("[tb] %0d triplicated registers registered", tb_seu_pkg::paths.size());
   check(tb_seu_pkg::paths.size() > 0, "triplicated registers registered");
 
   // pattern words to upset and read back; playback stays off
-  wr(RegPatternAddr, 32'h8000_0000 | 32'(SeuPatternLink << 8));
-  for (int i = 0; i < SeuPatternWords; i++) wr(RegPatternData, xorshift(seu_rng));
+  if (seu_group_on[SeuGroupReadback]) begin
+    wr(RegPatternAddr, 32'h8000_0000 | 32'(SeuPatternLink << 8));
+    for (int i = 0; i < SeuPatternWords; i++) wr(RegPatternData, xorshift(seu_rng));
+  end
 
   // every coordinate table filled, conversion on for some links
-  coord_checking = 1'b1;
-  coord_fill_all(seu_rng);
-  coord_set_enable(SeuCoordEnabled);
+  if (seu_group_on[SeuGroupCoord]) begin
+    coord_checking = 1'b1;
+    coord_fill_all(seu_rng);
+    coord_set_enable(SeuCoordEnabled);
+  end
   wait_x(sm_active(ActDepth) + 16);
 
   // counts from here on; the writes above read words never written
   wr(RegCommand, 32'(1 << CmdBitClearCounters), 1'b0);
   wr(RegAlarm, 32'h3FFFF, 1'b0);
-  wr(RegCounterClear, 32'(CoordCounterCorrected));
-  wr(RegCounterClear, 32'(CoordCounterUncorrectable));
-  wr(RegCoordStatus, CoordStatusLatched);
+  if (seu_group_on[SeuGroupCoord]) begin
+    wr(RegCounterClear, 32'(CoordCounterCorrected));
+    wr(RegCounterClear, 32'(CoordCounterUncorrectable));
+    wr(RegCoordStatus, CoordStatusLatched);
+  end
   sm_seu_clear();
+
+  // singles twice as often as doubles; a round holds every kind of the chosen groups but the
+  // pattern and spy, and the campaign is shortened in proportion so that each kind sees as many
+  // upsets as in a run of every group
+  round = '{
+      SeuDelaySingle,
+      SeuDelaySingle,
+      SeuDelayDouble,
+      SeuLatencySingle,
+      SeuLatencySingle,
+      SeuLatencyDouble,
+      SeuRingSingle,
+      SeuRingSingle,
+      SeuRingDouble,
+      SeuDescriptorSingle,
+      SeuDescriptorSingle,
+      SeuDescriptorDouble,
+      SeuDescriptorBoth,
+      SeuCoordSingle,
+      SeuCoordSingle,
+      SeuCoordDouble
+  };
+  foreach (round[k]) if (seu_group_on[seu_kind_group(round[k])]) selected.push_back(round[k]);
+  // a shorter campaign for investigation; the make targets never pass it
+  if (!$value$plusargs("seu_crossings=%d", crossings)) crossings = SeuCrossings;
+  campaign = crossings * selected.size() / round.size();
+  if (selected.size() == 0 && seu_group_on[SeuGroupTmr]) campaign = SeuTmrCrossings;
+  $display("[tb] campaign of %0d crossings", campaign);
 
   tready_low_pct = 10;
   accept_ppm = 25000;
   start = w_now;
-  // a shorter campaign for investigation; the make targets never pass it
-  if (!$value$plusargs("seu_crossings=%d", crossings)) crossings = SeuCrossings;
-  spacing = 2 * crossings / (tb_seu_pkg::paths.size() + 1);
-  fork
-    seu_tmr_campaign(spacing);
-  join_none
+  spacing = 2 * campaign / (tb_seu_pkg::paths.size() + 1);
+  if (spacing < 1) spacing = 1;
+  if (seu_group_on[SeuGroupTmr]) begin
+    fork
+      seu_tmr_campaign(spacing);
+    join_none
+  end
 
   // pattern and spy words are read back over I2C, which takes thousands of crossings, so they run
   // beside the other upsets
-  fork
-    begin
-      for (int i = 0; i < SeuPatternWords; i++) begin
-        wait_x(int'(xorshift(seu_rng) % (crossings / (2 * SeuPatternWords) + 1)));
-        seu_pattern_upset(i == SeuPatternWords - 1 ? 2 : 1);
+  seu_pattern_busy = seu_group_on[SeuGroupReadback];
+  if (seu_group_on[SeuGroupReadback]) begin
+    fork
+      begin
+        for (int i = 0; i < SeuPatternWords; i++) begin
+          wait_x(int'(xorshift(seu_rng) % (campaign / (2 * SeuPatternWords) + 1)));
+          seu_pattern_upset(i == SeuPatternWords - 1 ? 2 : 1);
+        end
+        seu_spy_upsets();
+        seu_pattern_busy = 0;
       end
-      seu_spy_upsets();
-      seu_pattern_busy = 0;
-    end
-  join_none
+    join_none
+  end
 
-  // singles twice as often as doubles, every kind but the pattern in each round
-  while (w_now - start < crossings) begin
-    kinds = '{
-        SeuDelaySingle,
-        SeuDelaySingle,
-        SeuDelayDouble,
-        SeuLatencySingle,
-        SeuLatencySingle,
-        SeuLatencyDouble,
-        SeuRingSingle,
-        SeuRingSingle,
-        SeuRingDouble,
-        SeuDescriptorSingle,
-        SeuDescriptorSingle,
-        SeuDescriptorDouble,
-        SeuDescriptorBoth,
-        SeuCoordSingle,
-        SeuCoordSingle,
-        SeuCoordDouble
-    };
-    while (kinds.size() > 0 && w_now - start < crossings) begin
+  while (w_now - start < campaign) begin
+    if (selected.size() == 0) begin
+      wait_x(64);
+      continue;
+    end
+    kinds = selected;
+    while (kinds.size() > 0 && w_now - start < campaign) begin
       pick = int'(xorshift(seu_rng) % kinds.size());
       kind = kinds[pick];
       kinds.delete(pick);
@@ -790,6 +891,8 @@ task automatic test_seu();
       void'(sm_seu_delay_open(w_now));
     end
   end
+  // every voted register once before the campaign stops
+  if (seu_group_on[SeuGroupTmr]) wait (seu_tmr_covered);
   seu_tmr_stop = 1;
   wait (!seu_tmr_busy && !seu_pattern_busy);
   accept_ppm = 0;
@@ -797,24 +900,29 @@ task automatic test_seu();
   wait_x(sm_active(ActDepth) + 16);
   check(sm_seu_delay_open(w_now + SeuDelayReach + 1) == 0,
         "every delay-line upset reached its row");
-  coord_wait_scrub_pass($countones(SeuCoordEnabled));
+  if (seu_group_on[SeuGroupCoord]) coord_wait_scrub_pass($countones(SeuCoordEnabled));
 
   for (int k = 0; k < SeuKinds; k++) begin
+    if (!seu_group_on[seu_kind_group(k)]) continue;
     $display("[tb] %s: %0d upsets, %0d skipped", seu_kind_names[k], seu_done[k], seu_skipped[k]);
     if (seu_spy >= 0 || (k != SeuSpySingle && k != SeuSpyDouble))
       check(seu_done[k] > 0, $sformatf("%s upsets injected", seu_kind_names[k]));
   end
-  foreach (tb_seu_pkg::paths[i])
-    check(tb_seu_pkg::upsets[i] > 0, $sformatf("register %s upset", tb_seu_pkg::paths[i]));
-  $display("[tb] %0d triplicated registers, %0d single-copy upsets (%0d core side, %0d rx side)",
-           tb_seu_pkg::paths.size(), seu_tmr_core + seu_tmr_rx, seu_tmr_core, seu_tmr_rx);
-  foreach (tb_seu_pkg::paths[i])
-  if (seu_coord_register(tb_seu_pkg::paths[i]) ||
-      seu_path_has(tb_seu_pkg::paths[i], "u_coord_timing."))
-    $display("[tb] %s: %0d single-copy upsets", tb_seu_pkg::paths[i], tb_seu_pkg::upsets[i]);
+  if (seu_group_on[SeuGroupTmr]) begin
+    foreach (tb_seu_pkg::paths[i])
+      check(tb_seu_pkg::upsets[i] > 0, $sformatf("register %s upset", tb_seu_pkg::paths[i]));
+    $display("[tb] %0d triplicated registers, %0d single-copy upsets (%0d core side, %0d rx side)",
+             tb_seu_pkg::paths.size(), seu_tmr_core + seu_tmr_rx, seu_tmr_core, seu_tmr_rx);
+    foreach (tb_seu_pkg::paths[i])
+    if (seu_coord_register(tb_seu_pkg::paths[i]) ||
+        seu_path_has(tb_seu_pkg::paths[i], "u_coord_timing."))
+      $display("[tb] %s: %0d single-copy upsets", tb_seu_pkg::paths[i], tb_seu_pkg::upsets[i]);
+  end
   seu_check_counters();
-  coord_expect_registers("at the end of the campaign", 1'b0);
-  coord_report();
+  if (seu_group_on[SeuGroupCoord]) begin
+    coord_expect_registers("at the end of the campaign", 1'b0);
+    coord_report();
+  end
 endtask
 
 // The specification gives no guarantee of one fragment per accept until a core reset after a
