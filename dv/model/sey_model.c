@@ -2935,6 +2935,7 @@ int sm_axis_word_port(int port, uint32_t data, int last, int64_t t_ps) {
   (void)t_ps;
   if (port < 0 || port >= SM_PORTS) return failf("word on output %d", port);
   port_t *o = P(port);
+  data = sm_seu_output_word(port, o->words, data, last);
   m.stat[SM_STAT_WORDS_OUT]++;
   o->words++;
   if (o->frag_len < FRAGMENT_WORDS)

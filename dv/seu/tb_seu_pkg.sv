@@ -44,6 +44,9 @@ package tb_seu_pkg;
   localparam int RelaxedEvtJumps = 1;
   localparam int RelaxedDescriptor = 2;
   localparam int RelaxedLost = 3;
+  localparam int OutputUpsets = 0;
+  localparam int OutputRepaired = 1;
+  localparam int OutputCrcFailed = 2;
 
   import "DPI-C" function int unsigned sm_ecc_syndrome(
     input longint unsigned word,
@@ -81,6 +84,13 @@ package tb_seu_pkg;
     input int errors_first,
     input int errors_second
   );
+  import "DPI-C" function void sm_seu_output_upset(
+    input int port,
+    input longint number,
+    input int unsigned original,
+    input int unsigned mask
+  );
+  import "DPI-C" function longint sm_seu_output_stat(input int which);
   import "DPI-C" function int unsigned sm_seu_register_reset(input int addr);
   import "DPI-C" function void sm_seu_set_relaxed(input int on);
   import "DPI-C" function longint sm_seu_relaxed_stat(input int which);

@@ -2,7 +2,8 @@
 
 import tb_seu_pkg::*;
 
-localparam int SeuCrossings = 20000;
+// crossings of a campaign of every group, 1,250 for each entry of a round of upsets
+localparam int SeuCrossings = 26250;
 localparam int SeuMacroW = 64;
 localparam int SeuDelayTiles = 1;
 localparam int SeuPatternTiles = 10;
@@ -39,7 +40,11 @@ localparam int SeuSpySingle = 11;
 localparam int SeuSpyDouble = 12;
 localparam int SeuCoordSingle = 13;
 localparam int SeuCoordDouble = 14;
-localparam int SeuKinds = 15;
+localparam int SeuFifoDataSingle = 15;
+localparam int SeuFifoDataDouble = 16;
+localparam int SeuFifoFramingSingle = 17;
+localparam int SeuFifoFramingDouble = 18;
+localparam int SeuKinds = 19;
 
 // upset groups, each run as a test of its own with +seu_group=<name>; without the plusarg every
 // group runs
@@ -48,7 +53,8 @@ localparam int SeuGroupDescriptor = 1;
 localparam int SeuGroupReadback = 2;
 localparam int SeuGroupCoord = 3;
 localparam int SeuGroupTmr = 4;
-localparam int SeuGroups = 5;
+localparam int SeuGroupFifo = 5;
+localparam int SeuGroups = 6;
 // crossings of a campaign of voted registers alone
 localparam int SeuTmrCrossings = 8000;
 localparam int SeuSpyLink = 6;
@@ -80,7 +86,7 @@ bit seu_tmr_covered = 0;
 bit seu_pattern_busy = 1;
 bit seu_group_on[SeuGroups];
 
-string seu_group_names[SeuGroups] = '{"rows", "desc", "readback", "coord", "tmr"};
+string seu_group_names[SeuGroups] = '{"rows", "desc", "readback", "coord", "tmr", "fifo"};
 
 string seu_kind_names[SeuKinds] = '{
     "delay-line single",
@@ -97,14 +103,22 @@ string seu_kind_names[SeuKinds] = '{
     "spy single",
     "spy double",
     "coordinate-table single",
-    "coordinate-table double"
+    "coordinate-table double",
+    "output FIFO data single",
+    "output FIFO data double",
+    "output FIFO framing single",
+    "output FIFO framing double"
 };
+
+`include "tb_top_seu_fifo.svh"
 
 function automatic int seu_kind_group(input int kind);
   case (kind)
     SeuDescriptorSingle, SeuDescriptorDouble, SeuDescriptorBoth: return SeuGroupDescriptor;
     SeuPatternSingle, SeuPatternDouble, SeuSpySingle, SeuSpyDouble: return SeuGroupReadback;
     SeuCoordSingle, SeuCoordDouble: return SeuGroupCoord;
+    SeuFifoDataSingle, SeuFifoDataDouble, SeuFifoFramingSingle, SeuFifoFramingDouble:
+    return SeuGroupFifo;
     default: return SeuGroupRows;
   endcase
 endfunction
@@ -166,6 +180,8 @@ task automatic seu_sort_macros();
     // the coordinate tables are the only 256 x 32 macros, told apart later by their contents
     if (words == CoordMacroWords && sey_sram_model_pkg::bits[i] == CoordMacroBits) begin
       seu_coord_macros++;
+    end else if (seu_path_has(path, "u_output_share")) begin
+      if (!seu_fifo_place(i)) seu_unknown_macros++;
     end else if (seu_path_has(path, "u_spy") && seu_spy < 0) begin
       // the spy sits inside the pattern unit, so it is placed before the pattern macros
       seu_spy = i;
@@ -202,6 +218,7 @@ task automatic seu_sort_macros();
     for (int t = 0; t < SeuDescriptorTiles; t++)
       check(seu_descriptor[c][t] >= 0, $sformatf("descriptor copy %0d macro %0d", c, t));
   check(seu_spy >= 0, "spy macro");
+  seu_fifo_check_placed();
   check(seu_coord_macros == CoordTables, $sformatf(
         "%0d coordinate-table macros, expected %0d", seu_coord_macros, CoordTables));
   check(seu_unknown_macros == 0, "every macro model placed");
@@ -730,8 +747,11 @@ task automatic seu_check_counters();
 
   // Each counter read takes two I2C transactions, about 4,700 crossings, so only the memories of the
   // chosen groups are read. The ALARM bits below cover every memory.
-  corrected = coord_expect_corrected > 0;
-  uncorrectable = coord_expect_uncorrectable > 0;
+  corrected = coord_expect_corrected > 0 || seu_fifo_expected[SeuFifoDataCorrected] > 0 ||
+      seu_fifo_expected[SeuFifoFramingCorrected] > 0;
+  uncorrectable = coord_expect_uncorrectable > 0 ||
+      seu_fifo_expected[SeuFifoDataUncorrectable] > 0 ||
+      seu_fifo_expected[SeuFifoFramingUncorrectable] > 0;
   for (int memory = 0; memory < NumMems; memory++) begin
     for (int kind = 0; kind < 2; kind++) begin
       expected = sm_seu_expected(2 * memory + kind);
@@ -835,7 +855,12 @@ task automatic test_seu();
       SeuDescriptorBoth,
       SeuCoordSingle,
       SeuCoordSingle,
-      SeuCoordDouble
+      SeuCoordDouble,
+      SeuFifoDataSingle,
+      SeuFifoDataSingle,
+      SeuFifoDataDouble,
+      SeuFifoFramingSingle,
+      SeuFifoFramingDouble
   };
   foreach (round[k]) if (seu_group_on[seu_kind_group(round[k])]) selected.push_back(round[k]);
   // a shorter campaign for investigation; the make targets never pass it
@@ -844,6 +869,11 @@ task automatic test_seu();
   if (selected.size() == 0 && seu_group_on[SeuGroupTmr]) campaign = SeuTmrCrossings;
   $display("[tb] campaign of %0d crossings", campaign);
 
+  // the output FIFO and voted-register groups share fragments between both outputs
+  if (seu_group_on[SeuGroupFifo] || seu_group_on[SeuGroupTmr]) begin
+    set_outputs(2'b11);
+    tready1_low_pct = 10;
+  end
   tready_low_pct = 10;
   accept_ppm = 25000;
   start = w_now;
@@ -885,6 +915,8 @@ task automatic test_seu();
         SeuDelaySingle, SeuDelayDouble: seu_delay_upset(kind == SeuDelaySingle ? 1 : 2);
         SeuLatencySingle, SeuLatencyDouble: seu_latency_upset(kind == SeuLatencySingle ? 1 : 2);
         SeuCoordSingle, SeuCoordDouble: seu_coord_upset(kind == SeuCoordSingle ? 1 : 2);
+        SeuFifoDataSingle, SeuFifoDataDouble, SeuFifoFramingSingle, SeuFifoFramingDouble:
+        seu_fifo_upset(kind);
         default: seu_episode(kind);
       endcase
       wait_x(SeuDelayReach + int'(xorshift(seu_rng) % 80));
@@ -919,6 +951,7 @@ task automatic test_seu();
       $display("[tb] %s: %0d single-copy upsets", tb_seu_pkg::paths[i], tb_seu_pkg::upsets[i]);
   end
   seu_check_counters();
+  if (seu_group_on[SeuGroupFifo]) seu_fifo_check_counters();
   if (seu_group_on[SeuGroupCoord]) begin
     coord_expect_registers("at the end of the campaign", 1'b0);
     coord_report();
