@@ -34,3 +34,6 @@ endef
 $(foreach group,$(TOP_SEU_GROUPS),$(eval $(call top_seu_test,top_seu_$(group),seu,+seu_group=$(group))))
 $(eval $(call top_seu_test,top_seu_double_copy,seu_double_copy,))
 $(foreach test,$(TOP_SEU_SPLIT),$(foreach seed,$(TOP_EXTRA_SEEDS),$(eval $(call top_seeded_test,$(test),$(seed)))))
+
+# the FIFO upsets sit in a file of their own that the campaign includes
+$(TOP_SIM) $(TOP_SEU_BUILD)/obj/sim: dv/top/tb_top_seu_fifo.svh

@@ -295,6 +295,8 @@ uint32_t sm_seu_register_reset(int addr) {
       return SEY_SPY_CONTROL_RESET;
     case SEY_REG_COORD_ENABLE:
       return SEY_COORD_ENABLE_RESET;
+    case SEY_REG_OUTPUT_ENABLE:
+      return SEY_OUTPUT_ENABLE_RESET;
     default:
       sm_fail("model: no reset value kept for this register");
       return 0;

@@ -959,13 +959,14 @@ task automatic test_seu();
 endtask
 
 // The specification gives no guarantee of one fragment per accept until a core reset after a
-// two-copy upset of readout control state, and lets an upset of the crossing phase drop the byte of
-// one strobe, so those registers are left out here. A two-copy upset of a unit's copy of the
+// two-copy upset of readout control state, the output share's included, and lets an upset of the
+// crossing phase drop the byte of one strobe, so those registers are left out here. A two-copy upset of a unit's copy of the
 // crossing strobe and phase has the unprotected outcome of that unit for one cycle, which this test
 // does not cover.
 function automatic bit seu_double_copy_bounded(input string path);
   return !seu_path_has(path, "u_trigger_matcher") && !seu_path_has(path, "u_event_buffer") &&
-      !seu_path_has(path, "u_event_builder") && !seu_path_has(path, "u_flywheel") &&
+      !seu_path_has(path, "u_event_builder") && !seu_path_has(path, "u_output_share") &&
+      !seu_path_has(path, "u_flywheel") &&
       !seu_path_has(path, "u_timing_copy") && !seu_path_has(path, "_timing.u_xing");
 endfunction
 
@@ -1014,6 +1015,7 @@ string seu_config_voters[] = '{
     "u_regfile.u_spy_control.",
     "u_regfile.u_irq_mask.",
     "u_regfile.u_counter_select.",
+    "u_regfile.u_output_enable.",
     "u_regfile.u_shadow.u_depth_",
     "u_regfile.u_shadow.u_window_",
     "u_regfile.u_shadow.u_orbit_",
@@ -1035,6 +1037,7 @@ logic [RegAddrW-1:0] seu_config_addresses[] = '{
     RegSpyControl,
     RegIrqMask,
     RegCounterSelect,
+    RegOutputEnable,
     RegLatencyDepth,
     RegWindowSize,
     RegOrbitLength,
