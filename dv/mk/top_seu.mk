@@ -2,7 +2,7 @@
 # because the taps slow every other test several times over; the campaign is split by upset group
 # into tests that run side by side on that one build
 
-TOP_SEU_GROUPS := rows desc readback coord tmr
+TOP_SEU_GROUPS := rows desc readback coord tmr fifo
 TOP_SEU_SPLIT := $(addprefix top_seu_,$(TOP_SEU_GROUPS))
 TOP_SEU_TESTS := $(TOP_SEU_SPLIT) top_seu_double_copy
 TESTS += $(TOP_SEU_TESTS)

@@ -85,8 +85,9 @@ Every test build carries Verilator line and user coverage, and every run writes 
 `build/coverage/data/`, so `make coverage` only merges what `make test` left and judges it. A
 clean-clone `.ci/run` with an empty HOME passed in 40 minutes (2,386 s) on this 8-core machine: 31
 minutes for lint, test and elab with `make formal` beside them (3 minutes), then 9 minutes for coverage
-and mutants. The longest test is `top_seu`, which waits 14 minutes for its testbench build and then
-runs for 16.
+and mutants. The longest test was then `top_seu`, which waited 14 minutes for its testbench build and
+ran for 16. The SEU campaign now runs as one test for each upset group on a testbench build of its own
+(`dv/mk/top_seu.mk`), so that the groups run side by side.
 
 | target | what it runs |
 | --- | --- |
@@ -96,7 +97,7 @@ runs for 16.
 | `make formal` | every SymbiYosys task in `formal/` but the deep ones, failing on anything but a pass |
 | `make coverage` | the coverage data that `make test` left, 90% of lines and branches per unit and every cover point hit |
 | `make mutants` | the 41 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
-| `make regress` | the top-level tests of `TOP_SEEDED_TESTS` in `dv/mk/top.mk` again at seeds 2 and 3, and `top_soak` with eight rounds at seeds 4 and 5 |
+| `make regress` | the top-level tests of `TOP_SEEDED_TESTS` in `dv/mk/top.mk` and the SEU groups of `dv/mk/top_seu.mk` again at seeds 2 and 3, and `top_soak` with eight rounds at seeds 4 and 5 |
 | `make formal_deep` | the deep readout proofs (`*_deep.sby` in `formal/readout/`) |
 | `make synth` | full-design synthesis with the stock OpenROAD flow and a timing estimate before placement |
 | `make pnr UNIT=<unit>` | layout of one unit through a wrapper in `syn/wrap/`, from one config and SDC |
@@ -182,7 +183,6 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The coordinate tables with the selector are laid out clean only at 8 of 16 tables. With all 16, global routing overflowed in both attempts: 1,296 overflows in four columns and two channels, where only the column gaps joined the channels, and 10 in two columns either side of a 400 um gap, near the port edge (`SEY_COORD_LINKS=16 make pnr UNIT=coord`).
 - The top-level coordinate tests load one table whole over I2C and fill the others through the macro models, telling the model each write, and the full load of two tables over I2C runs only in `make regress` (`top_coord_long_seed4`). The data-ready bounds after a `COORD_DATA` or `COORD_ADDR` access are checked in the unit test, not at the top.
 - The coordinate port holds the angle of a `COORD_DATA` write in a plain register until the free edge that writes it, so an upset in those few cycles writes a valid wrong angle. The scrubber's held code word is plain too, but an upset of it can only leave a detectable error.
-- The fast-command driver of the top-level testbench seeds its own random generator with a constant, so the accepts do not change with the seed of a top-level test.
 - Paths between units are timed only in the synthesis estimate, which has no wires and repairs no hold; its worst hold paths end on SRAM macro inputs.
 - The stub position that addresses the coordinate tables leaves the aligner's output mux combinationally, so the path from the aligner's delay-line decode to the 16 table macros is one of those paths between units. The layout of the tables allows the aligner side 4 ns of that path (the port input delay).
 - The gate-level runs use the stock cell models in Icarus and the cells' Liberty functions in Verilator, with no timing annotation.
