@@ -8,7 +8,8 @@
 # A candidate is an assignment or an if condition in a unit's RTL (rtl/<unit>/ and
 # rtl/readout/*/, not the package, interfaces, primitives, checkers or top). Lines
 # that name rst_ni are left out because every test kills them, but the assignments inside a
-# reset branch stay in. A line is control when it
+# reset branch stay in, and so do the parameter checks of generate blocks, which cannot build
+# once changed. A line is control when it
 # names something matching state|ptr|count|credit|valid|ready|req|ack|phase|run|window
 # (any case), data otherwise. Each class is shuffled once with shuf on a fixed
 # random source. A limited draw keeps that design-wide order and takes the first lines that
@@ -64,6 +65,7 @@ find rtl -mindepth 2 -name '*.sv' | grep -Ev '^rtl/(pkg|if|prim|chk|top)/' | LC_
         sub(/[ \t]*\/\/.*$/, "", text)
         sub(/[ \t]+$/, "", text)
         if (text ~ /rst_ni/ || text ~ /^(logic|localparam|parameter|input|output|typedef|for) /) next
+        if (text ~ /begin : gen_[a-z_]*check$/) next
         if (text !~ /^(end )?(else )?if \(/ && text !~ / (<=|[|&^+-]?=) /) next
         class = (tolower(text) ~ re) ? "control" : "data"
         print FILENAME "\t" FNR "\t" class "\t" text
