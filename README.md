@@ -4,7 +4,8 @@ Seychelles-ROC is a radiation-tolerant trigger and readout concentrator for the 
 of a muon detector. It receives 16 links of 16-bit words at twice the crossing rate, each on its own
 recovered clock, pairs them into 32-bit stubs, aligns the links from their BC0 markers, sends the best
 four stubs of every crossing to the trigger at fixed latency and keeps 1,024 crossings in a latency
-buffer. Each L1 accept becomes one zero-suppressed fragment with a CRC-32 on a 32-bit AXI4-Stream output.
+buffer. Each L1 accept becomes one zero-suppressed fragment with a CRC-32, which leaves whole on one of
+two 32-bit AXI4-Stream outputs.
 Fast commands, I2C slow control and a monitor complete the block. The flow is OpenROAD on IHP SG13G2 with
 an 80 MHz core clock and an 80 MHz receive clock per link.
 
@@ -19,15 +20,19 @@ an 80 MHz core clock and an 80 MHz receive clock per link.
  I2C --> slow control (TMR registers, indirect access)                    event buffers (ring, 2 x descriptors)
  monitor --> alarms, irq_o                                                                     |
                                                                                                v
-                                                                   event builder (CRC-32) --> AXI4-Stream, throttle_o
+                                                                   event builder (CRC-32), throttle_o
+                                                                                               |
+                                                                                               v
+                                                  output share (2 x 512-word FIFO) --> AXI4-Stream x2
 ```
 
 The specification is [doc/interface.rst](doc/interface.rst). The review record is
 [doc/design_review.rst](doc/design_review.rst). Software sees the register map, the coordinate table
 registers included, in [sw/sey_roc_regs.h](sw/sey_roc_regs.h).
 
-This is release 1.0 with coordinate conversion added, the first of the later features. None of the
-known issues below is a data corruption, a hang or a missing feature.
+This is release 1.0 with two of the later features added: coordinate conversion and a second readout
+output with event-level load sharing. None of the known issues below is a data corruption, a hang or a
+missing feature.
 
 ## Features
 
@@ -57,13 +62,23 @@ known issues below is a data corruption, a hang or a missing feature.
 - Event buffer with zero suppression on the read side, a descriptor queue kept in two SECDED copies, and
   `throttle_o` with programmable hysteresis.
 - Event builder: header, crossing words, stub words, trailer with word count and CRC-32 (zlib byte order),
-  truncation at a programmable limit, an expected-event-counter check, AXI4-Stream with backpressure.
+  truncation at a programmable limit, an expected-event-counter check, and a 2-bit count of
+  event-counter restarts in the header and trailer flags.
+- Output sharing over two AXI4-Stream outputs: each fragment is given at its first word to the enabled
+  output that holds fewer words, has room for the largest fragment and holds fewer than 16 window
+  credits and no run entry, a tie going to the output not chosen last. Each output has a 512-word FIFO in
+  two two-port macros, with SECDED on the data and the last flag and return kind as one of four code
+  words at distance 6. Credits and run entries return when a fragment's last word is accepted at its
+  port. A disabled output still sends what it holds, and a flush of a disabled output drops its
+  fragments and returns their credits. Each output has its own level, credit, fragment and
+  dropped-fragment status, and the DAQ merges the two streams in event order from the restart count and
+  the event counter.
 - Fast-command decoder: extended Hamming (8,4) with single-error correction, triplicated crossing-phase
   flywheel that re-phases by stretching a crossing, crossing and event counters, shadow-register apply.
 - I2C target (standard, fast and fast-mode-plus, oversampled in the core clock), triplicated register file
   with background correction, indirect access to the pattern memories, the coordinate tables, the spy
   memory and every counter.
-- Monitor with 36 event counters, an 18-bit sticky alarm register and `irq_o`.
+- Monitor with 40 event counters, an 18-bit sticky alarm register and `irq_o`.
 - Every state machine and all control state triplicated through one voted register primitive (353
   registers of 3,446 bits in `make elab`), a voted copy of the crossing strobe for every unit and link
   receiver, and reset synchronizers that assert at once, so every output is 0 from the first core edge
