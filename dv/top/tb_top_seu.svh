@@ -542,7 +542,7 @@ task automatic seu_spy_upsets();
   end
 endtask
 
-// row ring and descriptors: three accepts behind a stalled output, and an upset of the last one,
+// row ring and descriptors: three accepts with both outputs disabled, and an upset of the last one,
 // whose descriptor and rows the builder has not reached
 
 task automatic seu_episode(input int kind);
@@ -550,12 +550,19 @@ task automatic seu_episode(input int kind);
   logic [63:0] earlier[], later[];
   int address, link, first, second, index, hits, copy, known;
   int saved_ppm;
+  logic [1:0] saved_enable;
   saved_ppm  = accept_ppm;
   accept_ppm = 0;
   wait_x(sm_active(ActWindow) + 8);
   drain();
-  tready_stall = 1;
+
+  // the builder waits at the first fragment's first word while no output is enabled; a stalled
+  // ready would not hold it, because the empty output FIFOs take the three fragments whole
+  saved_enable = 2'(sm_output_enable());
+  set_outputs(2'b00);
   first_accept = w_now + 4;
+  check(u_i2c.write_sampled_w + 1 < first_accept, $sformatf(
+        "outputs disabled before the accept in crossing %0d", first_accept));
   last_accept  = first_accept + 2 * SeuEpisodeGap;
   for (int i = 0; i < 3; i++) at(first_accept + i * SeuEpisodeGap, 1, CmdIdleCode);
   // the last window closes in T + K + N - 1
@@ -656,7 +663,7 @@ task automatic seu_episode(input int kind);
     end
   end
   wait_x(2);
-  tready_stall = 0;
+  set_outputs(saved_enable);
   drain();
   accept_ppm = saved_ppm;
 endtask
