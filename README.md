@@ -111,7 +111,7 @@ ran for 16. The SEU campaign now runs as one test for each upset group on a test
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, undriven or multiply driven nets and lost triplicated copies |
 | `make formal` | every SymbiYosys task in `formal/` but the deep ones, failing on anything but a pass |
 | `make coverage` | the coverage data that `make test` left, 90% of lines and branches per unit and every cover point hit |
-| `make mutants` | the 41 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
+| `make mutants` | the 51 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
 | `make regress` | the top-level tests of `TOP_SEEDED_TESTS` in `dv/mk/top.mk` and the SEU groups of `dv/mk/top_seu.mk` again at seeds 2 and 3, and `top_soak` with eight rounds at seeds 4 and 5 |
 | `make formal_deep` | the deep readout proofs (`*_deep.sby` in `formal/readout/`) |
 | `make synth` | full-design synthesis with the stock OpenROAD flow and a timing estimate before placement |
@@ -152,10 +152,10 @@ row. The targets are the specification's.
 | output sharing (`sey_output_share` with its 512-word FIFOs): every fragment once, on the output the assignment rule picks, words in order, each credit and run entry returned once, eligibility, drain | proved | bounded to depth 10 with one flipped data bit and two flipped framing bits on any read: the port words and last flags against the words given to each output, the assignment and the builder's wait against the eligibility rule, returns at last words and flushes, held counts, status and both counters, a held word kept until accepted, `tvalid` low after a flush, a port with ready high stalled at most 3 cycles; 10 of 10 reach conditions covered, the credit limit and the flush of 16 credits at steps 18 and 19 of a steered run | `make formal` |
 | the readout proofs deeper | proved | since the credit return moved to the outputs, the unbounded queue-delivery and matcher proofs pass again (1,821 s and 1,083 s with 1 job) and the five bounded `readout_deep` tasks have not been rerun; before that, 7 of 7 tasks passed in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
 | line and branch coverage | 90% per unit | every unit at or above 96.3% of lines and branches (the aligner's branches the lowest; the coordinate tables 100%), 50 of 50 cover points | `make coverage` |
-| mutants, 41 deliberate one-line faults | every mutant killed, at most two waived | 40 killed (the 8 of the coordinate tables among them), 1 waived (m27), no survivor | `make mutants` |
-| synthesis of the full design | none set | 364,460 cells (192,156 after buffering), 12.18 mm2 with 69 SRAM macros (16 of them the coordinate tables), all 353 triplicated registers keep three copies | `make synth` |
-| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.79 / +6.75 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis | `make synth` |
-| netlist from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass; the 1,497 trigger frames and 280 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus | `make gls_reset` |
+| mutants, 51 deliberate one-line faults | every mutant killed, at most two waived | 40 killed (the 8 of the coordinate tables among them), 1 waived (m27), no survivor; the 10 rows of the output share (m45 to m54) run alone: 10 of 10 killed | `make mutants` |
+| synthesis of the full design | none set | 374,895 cells (197,556 after buffering), 12.79 mm2 with 73 SRAM macros (16 of them the coordinate tables, 4 the output FIFOs), all 368 triplicated registers keep three copies | `make synth` |
+| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.81 / +6.61 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis | `make synth` |
+| netlist from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | not run on the netlist with both outputs: the Icarus build of the elaborated RTL lacks the two-port macro model and fails; before the output share, 6 of 6 checks pass; the 1,497 trigger frames and 280 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus | `make gls_reset` |
 | `top_smoke` on the netlist (cell functions in Verilator) | pass | 55,177 passed, 0 failed | `make gls_smoke` |
 | RTL from random state, reset pins low from power-up, then a reset between two edges | every output 0 from the first core edge with `rst_core_ni` low | 384 passed, 0 failed at seeds 1, 2 and 3 | `make reset_edge` |
 
@@ -164,7 +164,7 @@ row. The targets are the specification's.
 Each unit is laid out through its wrapper in `syn/wrap/` by the stock OpenROAD flow to a routed layout
 with extracted parasitics, from one config (`syn/config.mk`) and SDC (`syn/constraint.sdc`), at 80 MHz
 with 4 ns maximum and 1 ns minimum delay on every port (`make pnr UNIT=<unit>`). The full top is past
-the 40,000-cell limit for one layout (192,156 cells after buffering and 69 SRAM macros in `make synth`). The aligner
+the 40,000-cell limit for one layout (197,556 cells after buffering and 73 SRAM macros in `make synth`). The aligner
 and the pattern unit are laid out with their `Links` parameter at 4 of 16 in the wrapper, so every
 per-link path is there and only the trees across links are narrower. The coordinate tables are laid out
 with the full selector and 8 of their 16 tables (`SEY_COORD_LINKS`, default 8). Their worst path runs
@@ -185,6 +185,7 @@ DRC or antenna violation.
 | event_buffer (15 macros) | this release | 25,329 | +0.77 / +2.96 ns | +0.46 / +0.19 ns | 0 | 0 |
 | event_builder | this release | 4,172 | +1.44 / +3.99 ns | +0.46 / +0.19 ns | 0 | 0 |
 | fast_cmd | this release | 1,232 | +3.26 / +4.02 ns | +0.73 / +0.30 ns | 0 | 0 |
+| output_share (4 macros) | this release | 7,718 | +0.66 / +2.97 ns | +0.11 / +0.05 ns | 0 | 0 |
 | control (slow control and monitor) | this release | 20,512 | +3.00 / +6.26 ns | +0.48 / +0.20 ns | 0 | 0 |
 
 No antenna violation remained in any row. The latency buffer, event buffer, aligner and pattern unit place
@@ -225,5 +226,9 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The latency-buffer checker compares rows by an 8-bit tag per link and skips words a double error made errored, and the fast-command checker stops checking the crossing counter after a lost crossing until the next crossing-counter reset.
 - The trigger matcher keeps one triplicated window slot more than it can use (at most K + N - 1 are in use).
 - The PRBS unit test's earlier failure in its coverage build no longer occurs, and its cause was not confirmed.
+- `make gls_reset` fails on the netlist with both outputs, because its Icarus build of the elaborated RTL has no model of the two-port SRAM macros, so the reset behaviour of `m1_axis_*` is checked only in RTL (`make reset_edge`).
+- `top_share_stall` (the stalled-output test) and `top_share_reset` (each reset alone with both outputs busy) fail and are listed in `dv/known_issues.txt` with what is known of each. The other sharing tests pass.
+- `make regress` has not been run as a whole on this RTL, the coordinate and sharing runs included, and the SEU groups ran at seed 1 only.
+- The output-share unit is not laid out within the full chip, and its FIFO depth is fixed at the 512-word macros.
 - A clean-clone CI run takes about 40 minutes, over the half hour aimed at, because `top_seu` and its testbench build take 31 minutes of it.
 - Test and proof limits are wall-clock times (2,000 s a top-level test, 3,000 s a formal task), so a heavily loaded machine can fail a run that passes on a quiet one.
