@@ -73,10 +73,12 @@ run_one() {
     return
   fi
 
-  # the line as drawn, or the one line with its text if the line moved
+  # the line as drawn, or the one line with its text if the line moved; runs of blanks
+  # compare as one, so that a line realigned by the formatter is still found
   copy_tree "$dir"
   target=$(awk -v n="$line" -v old="$old" '
-    { t = $0; sub(/^[ \t]+/, "", t); sub(/[ \t]*\/\/.*$/, "", t); sub(/[ \t]+$/, "", t) }
+    BEGIN { gsub(/[ \t]+/, " ", old) }
+    { t = $0; sub(/^[ \t]+/, "", t); sub(/[ \t]*\/\/.*$/, "", t); sub(/[ \t]+$/, "", t); gsub(/[ \t]+/, " ", t) }
     t == old { hits++; found = FNR; if (FNR == n) exact = FNR }
     END { print exact ? exact : (hits == 1 ? found : 0) }' "$dir/$file")
   if [[ $target -eq 0 ]]; then
