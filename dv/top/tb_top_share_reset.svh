@@ -4,6 +4,7 @@ localparam int ResetAcceptPpm = 30000;
 localparam int ResetReadyLowPct = 30;
 localparam int ResetCoreResets = 2;
 localparam int ResetAcceptsAfter = 3;
+localparam int ResetFillAccepts = 2;
 localparam logic [31:0] ResetStatusOutput0 = 32'h0100_0000;
 
 // each reset alone with both outputs busy, and a register access in the first cycle after it
@@ -52,15 +53,19 @@ task automatic test_share_reset();
   check(int'(sent[0][15:0]) == share_count(0) && int'(sent[1][15:0]) == share_count(1) &&
         dropped[0] == 0 && dropped[1] == 0, "output counters after the rx reset");
 
-  // core resets, each with both ports stopped and holding words
+  // core resets, each with both outputs enabled, both ports stopped and holding words
   for (int k = 0; k < ResetCoreResets; k++) begin
     share_clear();
+    // the core reset before this one left output 0 alone enabled
+    wr(RegOutputEnable, 32'h3);
     set_tready(0, ResetReadyLowPct, 1'b0);
     set_tready(1, ResetReadyLowPct, 1'b0);
     accept_ppm = ResetAcceptPpm;
     wait_x(600);
     set_tready(0, 0, 1'b1);
     set_tready(1, 0, 1'b1);
+    // an empty output takes a fragment before one holding words, so two built now fill both ports
+    for (int i = 0; i < ResetFillAccepts; i++) at(w_now + 2 + 4 * i, 1, CmdIdleCode);
     wait_x(300);
     accept_ppm = 0;
     check(tvalid && tvalid1, $sformatf(
