@@ -487,8 +487,8 @@ module sey_share_formal
         logic [KeptW-1:0] offset;
         offset = slot_t'(entry) - slot_t'(read_pointer);
         stored_match[entry] = pointer_t'(offset) >= write_pointer - read_pointer || {
-            u_share.gen_output[out].u_fifo.u_ram.gen_narrow[0].u_macro.memory[entry],
-            u_share.gen_output[out].u_fifo.u_ram.gen_wide[0].u_macro.memory[entry]
+            u_share.gen_output[out].u_fifo.u_ram.gen_narrow[0].u_macro.u_core.memory[entry],
+            u_share.gen_output[out].u_fifo.u_ram.gen_wide[0].u_macro.u_core.memory[entry]
         } == expected_code[entry];
       end
 
@@ -572,12 +572,12 @@ module sey_share_formal
     logic [3:0] index_b;
     logic [2:0] data_flips;
 
-    assign wide_a = u_share.gen_output[out].u_fifo.u_ram.gen_wide[0].u_macro.flip_a;
-    assign wide_b = u_share.gen_output[out].u_fifo.u_ram.gen_wide[0].u_macro.flip_b;
-    assign narrow_a = u_share.gen_output[out].u_fifo.u_ram.gen_narrow[0].u_macro.flip_a;
-    assign narrow_b = u_share.gen_output[out].u_fifo.u_ram.gen_narrow[0].u_macro.flip_b;
-    assign index_a = u_share.gen_output[out].u_fifo.u_ram.gen_narrow[0].u_macro.flip_index_a;
-    assign index_b = u_share.gen_output[out].u_fifo.u_ram.gen_narrow[0].u_macro.flip_index_b;
+    assign wide_a = u_share.gen_output[out].u_fifo.u_ram.gen_wide[0].u_macro.u_core.flip_a;
+    assign wide_b = u_share.gen_output[out].u_fifo.u_ram.gen_wide[0].u_macro.u_core.flip_b;
+    assign narrow_a = u_share.gen_output[out].u_fifo.u_ram.gen_narrow[0].u_macro.u_core.flip_a;
+    assign narrow_b = u_share.gen_output[out].u_fifo.u_ram.gen_narrow[0].u_macro.u_core.flip_b;
+    assign index_a = u_share.gen_output[out].u_fifo.u_ram.gen_narrow[0].u_macro.u_core.flip_index_a;
+    assign index_b = u_share.gen_output[out].u_fifo.u_ram.gen_narrow[0].u_macro.u_core.flip_index_b;
     assign data_flips = 3'(wide_a) + 3'(narrow_a && index_a < 4'(NarrowDataBits)) +
         3'(narrow_b && index_b < 4'(NarrowDataBits));
 

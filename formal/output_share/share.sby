@@ -21,9 +21,9 @@ smtbmc bitwuzla
 # The FIFOs keep the specification's 512 words, because the room rule of the unit takes the
 # largest fragment from the package. The builder side keeps each output below 31 words.
 # Each step past the eighth takes minutes, so the bounded proof stops at depth 10.
-bmc: read_slang sey_pkg.sv sey_cfg_if.sv sey_frag_if.sv sey_return_if.sv sey_share_stat_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_2p.sv RM_IHPSG13_2P_512x32_c2_bm_bist.sv RM_IHPSG13_2P_512x16_c2_bm_bist.sv sey_output_fifo.sv sey_output_share.sv sey_share_formal.sv --top sey_share_formal
-cover: read_slang sey_pkg.sv sey_cfg_if.sv sey_frag_if.sv sey_return_if.sv sey_share_stat_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_2p.sv RM_IHPSG13_2P_512x32_c2_bm_bist.sv RM_IHPSG13_2P_512x16_c2_bm_bist.sv sey_output_fifo.sv sey_output_share.sv sey_share_formal.sv --top sey_share_formal -G CoverMask=1014
-cover_steer: read_slang sey_pkg.sv sey_cfg_if.sv sey_frag_if.sv sey_return_if.sv sey_share_stat_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_2p.sv RM_IHPSG13_2P_512x32_c2_bm_bist.sv RM_IHPSG13_2P_512x16_c2_bm_bist.sv sey_output_fifo.sv sey_output_share.sv sey_share_formal.sv --top sey_share_formal -G Steer=1 -G CoverMask=9
+bmc: read_slang sey_pkg.sv sey_cfg_if.sv sey_frag_if.sv sey_return_if.sv sey_share_stat_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_2p.sv sey_sram_2p_formal.sv RM_IHPSG13_2P_512x32_c2_bm_bist.sv RM_IHPSG13_2P_512x16_c2_bm_bist.sv sey_output_fifo.sv sey_output_share.sv sey_share_formal.sv --top sey_share_formal
+cover: read_slang sey_pkg.sv sey_cfg_if.sv sey_frag_if.sv sey_return_if.sv sey_share_stat_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_2p.sv sey_sram_2p_formal.sv RM_IHPSG13_2P_512x32_c2_bm_bist.sv RM_IHPSG13_2P_512x16_c2_bm_bist.sv sey_output_fifo.sv sey_output_share.sv sey_share_formal.sv --top sey_share_formal -G CoverMask=1014
+cover_steer: read_slang sey_pkg.sv sey_cfg_if.sv sey_frag_if.sv sey_return_if.sv sey_share_stat_if.sv sey_secded_enc.sv sey_secded_dec.sv sey_tmr_reg.sv sey_ram_2p.sv sey_sram_2p_formal.sv RM_IHPSG13_2P_512x32_c2_bm_bist.sv RM_IHPSG13_2P_512x16_c2_bm_bist.sv sey_output_fifo.sv sey_output_share.sv sey_share_formal.sv --top sey_share_formal -G Steer=1 -G CoverMask=9
 # the macro models leave their upset signals undriven, which makes them free in every cycle
 setundef -anyseq
 prep -top sey_share_formal
@@ -38,6 +38,7 @@ rtl/prim/sey_secded_enc.sv
 rtl/prim/sey_secded_dec.sv
 rtl/prim/sey_tmr_reg.sv
 rtl/prim/sey_ram_2p.sv
+formal/output_share/sey_sram_2p_formal.sv
 formal/output_share/RM_IHPSG13_2P_512x32_c2_bm_bist.sv
 formal/output_share/RM_IHPSG13_2P_512x16_c2_bm_bist.sv
 rtl/readout/output_share/sey_output_fifo.sv
