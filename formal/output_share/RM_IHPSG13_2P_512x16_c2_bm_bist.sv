@@ -1,3 +1,7 @@
+`ifndef SEY_KEPT_WORDS
+`define SEY_KEPT_WORDS 32
+`endif
+
 module RM_IHPSG13_2P_512x16_c2_bm_bist (
     input  logic        A_CLK,
     input  logic        A_MEN,
@@ -38,11 +42,11 @@ module RM_IHPSG13_2P_512x16_c2_bm_bist (
   // port A is never read
   assign A_DOUT = '0;
 
-  // The harness keeps fewer than 32 words in each FIFO, so the model keeps 32 words and drops the
-  // high address bits.
+  // The harness keeps at most SEY_KEPT_WORDS words in each FIFO, 32 unless a task sets it, so the
+  // model keeps as many and drops the high address bits.
   sey_sram_2p_formal #(
       .AddrW(9),
-      .Words(32),
+      .Words(`SEY_KEPT_WORDS),
       .Bits (16)
   ) u_core (
       .a_clk_i        (A_CLK),

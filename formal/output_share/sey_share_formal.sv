@@ -2,6 +2,7 @@ module sey_share_formal
   import sey_pkg::*;
 #(
     parameter int Depth = OutFifoDepth,
+    parameter int FragmentWords = FragmentMax,
     parameter int MaxLength = 3,
     parameter bit Upsets = 1'b1,
     parameter bit Flushes = 1'b1,
@@ -19,20 +20,28 @@ module sey_share_formal
 
   localparam int LengthW = 4;
   localparam int IdW = 8;
-  localparam int PointerW = OutFifoAddrW + 1;
-  localparam int LevelLimit = Depth - FragmentMax;
+  localparam int PointerW = $clog2(Depth) + 1;
+  localparam int PadW = StreamW - IdW - 2 * LengthW - 2 - PointerW;
+  localparam int LevelLimit = Depth - FragmentWords;
   localparam int SentBase = 0;
   localparam int DroppedBase = NumOutputs;
   localparam int FlipsCorrected = 2;
 
-  // The harness keeps the last 32 words given to each output, and the builder waits while an
-  // output holds 30 words. The macro models keep as many words.
-  localparam int Kept = 32;
+  // The harness keeps the last 32 words given to each output, or all of a smaller FIFO. With a
+  // deeper FIFO the builder waits while an output holds 30 words. The macro models keep as many
+  // words.
+  localparam int Kept = Depth < 32 ? Depth : 32;
   localparam int KeptW = $clog2(Kept);
+  localparam bit Bounded = Depth > Kept;
+  localparam int Held = Bounded ? Kept - 2 : Depth;
 
   // A word accepted with ready held high follows the one before it at once, and the first word
   // into an empty output is at its port DrainLead cycles after the builder offered it.
   localparam int DrainLead = 4;
+
+  if (MaxLength > FragmentWords) begin : gen_length_check
+    $error("sey_share_formal builds fragments longer than the %0d words given", FragmentWords);
+  end
 
   typedef logic [LengthW-1:0] length_t;
   typedef logic [IdW-1:0] id_t;
@@ -46,7 +55,7 @@ module sey_share_formal
     length_t             length;
     logic [1:0]          kind;
     logic [PointerW-1:0] position;
-    logic [3:0]          pad;
+    logic [PadW-1:0]     pad;
   } tag_t;
 
   // a word in the prefetch stages, as the FIFO keeps it
@@ -168,7 +177,7 @@ module sey_share_formal
     offered.length = length_now;
     offered.kind = 2'(kind_now);
     offered.position = taken_q[target];
-    offered.pad = 4'b1010;
+    offered.pad = PadW'(4'b1010);
   end
 
   assign frag.valid = rst_n && (valid_in || waiting_q);
@@ -287,7 +296,8 @@ module sey_share_formal
   end
 
   sey_output_share #(
-      .Depth(Depth)
+      .Depth        (Depth),
+      .FragmentWords(FragmentWords)
   ) u_share (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
@@ -311,7 +321,9 @@ module sey_share_formal
   always_comb begin
     assume (length_in != '0 && length_in <= length_t'(MaxLength));
     assume (kind_in != return_e'(2'd3));
-    assume (!rst_n || !frag.valid || level[target] < pointer_t'(Kept - 2));
+    if (Bounded) begin
+      assume (!rst_n || !frag.valid || level[target] < pointer_t'(Held));
+    end
   end
 
   // stalls of an output whose ready is high, and words left waiting at a port
@@ -514,7 +526,7 @@ module sey_share_formal
     // pointers, pipeline shape and the drain
     assign part[0] = write_pointer == taken_q[out] &&
         read_pointer == issue_position + pointer_t'(issued) &&
-        write_pointer - read_pointer <= level[out] && level[out] < pointer_t'(Kept - 1) &&
+        write_pointer - read_pointer <= level[out] && level[out] <= pointer_t'(Held) &&
         (!slots[1] || slots[0]) && (!slots[2] || slots[1]) &&
         3'(issued) + 3'(fetched) + 3'(port) + 3'(slots[0]) + 3'(slots[1]) + 3'(slots[2]) <=
         3'(Slots + 1);
@@ -605,7 +617,7 @@ module sey_share_formal
   end
 
   // reachability of the cases the assertions are about
-  localparam int Reaches = 10;
+  localparam int Reaches = 12;
 
   logic [Reaches-1:0] reach;
   logic               alternated_q;
@@ -636,6 +648,11 @@ module sey_share_formal
   assign reach[8] = accept_last[0] && !enable_in[0] && fragments_q[0] > OutLevelW'(1);
   // a flush that drops a fragment partly sent
   assign reach[9] = flush[1] && level[1] != '0 && head[1].index != '0;
+  // an output passed over for want of room alone, and a full FIFO
+  assign reach[10] = start && choice && enable_in[0] &&
+      credits_q[0] < (OutCreditsW + 1)'(OutCreditsMax) && !run_q[0] &&
+      OutLevelW'(level[0]) > OutLevelW'(LevelLimit);
+  assign reach[11] = level[0] == pointer_t'(Depth);
 
   always @(posedge clk_i) begin
     if (rst_n) begin
@@ -649,6 +666,8 @@ module sey_share_formal
       if (CoverMask[7]) cover (reach[7]);
       if (CoverMask[8]) cover (reach[8]);
       if (CoverMask[9]) cover (reach[9]);
+      if (CoverMask[10]) cover (reach[10]);
+      if (CoverMask[11]) cover (reach[11]);
     end
   end
 

@@ -11,6 +11,8 @@ module sey_ram_2p #(
     output logic [        Width-1:0] rdata_o
 );
 
+  localparam int MacroDepth = 512;
+  localparam int MacroAddrW = $clog2(MacroDepth);
   localparam int WideW = 32;
   localparam int NarrowW = 16;
   localparam int WideTiles = Width / WideW;
@@ -19,16 +21,21 @@ module sey_ram_2p #(
   localparam int Tiles = WideTiles + ((RestW > NarrowW) ? 1 : 0);
   localparam int PaddedW = Tiles * WideW + NarrowTiles * NarrowW;
 
-  logic [PaddedW-1:0] wdata;
+  logic [MacroAddrW-1:0] waddr;
+  logic [MacroAddrW-1:0] raddr;
+  logic [   PaddedW-1:0] wdata;
   // the pad bits of the last tile are written but never read
   /* verilator lint_off UNUSEDSIGNAL */
   logic [PaddedW-1:0] rdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  if (Depth != 512) begin : gen_depth_check
+  if (Depth > MacroDepth) begin : gen_depth_check
     $error("sey_ram_2p has no macro of depth %0d", Depth);
   end
 
+  // a shallower RAM uses the low addresses of the macros
+  assign waddr = MacroAddrW'(waddr_i);
+  assign raddr = MacroAddrW'(raddr_i);
   assign wdata = PaddedW'(wdata_i);
 
   // 32-bit tiles, port A writes and port B reads
@@ -45,7 +52,7 @@ module sey_ram_2p #(
         .A_MEN      (we_i),
         .A_WEN      (we_i),
         .A_REN      (1'b0),
-        .A_ADDR     (waddr_i),
+        .A_ADDR     (waddr),
         .A_DIN      (wdata[Low+:WideW]),
         .A_DLY      (1'b1),
         .A_DOUT     (write_side),
@@ -62,7 +69,7 @@ module sey_ram_2p #(
         .B_MEN      (re_i),
         .B_WEN      (1'b0),
         .B_REN      (re_i),
-        .B_ADDR     (raddr_i),
+        .B_ADDR     (raddr),
         .B_DIN      ('0),
         .B_DLY      (1'b1),
         .B_DOUT     (rdata[Low+:WideW]),
@@ -92,7 +99,7 @@ module sey_ram_2p #(
         .A_MEN      (we_i),
         .A_WEN      (we_i),
         .A_REN      (1'b0),
-        .A_ADDR     (waddr_i),
+        .A_ADDR     (waddr),
         .A_DIN      (wdata[Low+:NarrowW]),
         .A_DLY      (1'b1),
         .A_DOUT     (write_side),
@@ -109,7 +116,7 @@ module sey_ram_2p #(
         .B_MEN      (re_i),
         .B_WEN      (1'b0),
         .B_REN      (re_i),
-        .B_ADDR     (raddr_i),
+        .B_ADDR     (raddr),
         .B_DIN      ('0),
         .B_DLY      (1'b1),
         .B_DOUT     (rdata[Low+:NarrowW]),

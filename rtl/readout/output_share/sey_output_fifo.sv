@@ -36,6 +36,11 @@ module sey_output_fifo
   localparam int CodeCredit = 1;
   localparam int CodeRun = 2;
 
+  // the pointers wrap at a power of two
+  if (Depth != 2 ** AddrW) begin : gen_depth_check
+    $error("sey_output_fifo needs a power of two words, not %0d", Depth);
+  end
+
   typedef struct packed {
     logic [FramingW-1:0] framing;
     logic [StreamW-1:0]  data;

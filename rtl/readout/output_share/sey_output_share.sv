@@ -1,7 +1,8 @@
 module sey_output_share
   import sey_pkg::*;
 #(
-    parameter int Depth = OutFifoDepth
+    parameter int Depth = OutFifoDepth,
+    parameter int FragmentWords = FragmentMax
 ) (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
@@ -21,13 +22,17 @@ module sey_output_share
     output logic                                                 seu_o
 );
 
-  localparam int LevelLimit = Depth - FragmentMax;
+  localparam int LevelLimit = Depth - FragmentWords;
   localparam int FragmentsW = OutLevelW;
   localparam int SentBase = 0;
   localparam int DroppedBase = NumOutputs;
 
   if (NumOutputs != 2) begin : gen_outputs_check
     $error("sey_output_share chooses between exactly two outputs, not %0d", NumOutputs);
+  end
+
+  if (FragmentWords > Depth) begin : gen_room_check
+    $error("sey_output_share has no room for a fragment of %0d words in %0d", FragmentWords, Depth);
   end
 
   typedef struct packed {

@@ -149,7 +149,7 @@ row. The targets are the specification's.
 | randomized soak: word errors, lock loss, slips, link disable and enable, accept bursts with the output stalled, credits run out with resets queued, truncation and window changes, pattern playback, backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model | 340,995 checks, 0 failed; eight rounds at seeds 4 and 5: 498,004 and 567,689 checks, 0 failed | `make top_soak`, `make regress` |
 | the top-level tests at seeds 2 and 3 | pass | 24 of 24 runs pass: the register-timing, orbit-change, order-slip, PRBS, SEU, phase-restart, ring-error, soak and receiver FIFO slip tests at seeds 2 and 3, and the eight-round soak runs at seeds 4 and 5. The coordinate runs added since (`top_coord`, `top_coord_access` and `top_coord_stretch` at seeds 2 and 3, `top_coord_long_seed4`) passed in runs of their own, and `make regress` has not been run as a whole with them | `make regress` |
 | readout ordering, ownership, nothing lost or duplicated (matcher and event buffer at 2 links) | proved | 13 of 13 tasks pass, with every credit and run entry given back by a free output side in any cycle after the builder has read its fragment, several in one cycle: the item framing of the readout and the event buffer's credit and run ownership proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1; the matcher's descriptors (accept order, event counter, restart count and mark, row count) unbounded with up to 6 accepts outstanding; descriptor order after the queue, row count and a watched row's data bounded to depth 18 (1,727 s with 2 jobs on a machine at load 18) | `make formal` |
-| output sharing (`sey_output_share` with its 512-word FIFOs): every fragment once, on the output the assignment rule picks, words in order, each credit and run entry returned once, eligibility, drain | proved | bounded to depth 10 with one flipped data bit and two flipped framing bits on any read: the port words and last flags against the words given to each output, the assignment and the builder's wait against the eligibility rule, returns at last words and flushes, held counts, status and both counters, a held word kept until accepted, `tvalid` low after a flush, a port with ready high stalled at most 3 cycles; 10 of 10 reach conditions covered, the credit limit and the flush of 16 credits at steps 18 and 19 of a steered run | `make formal` |
+| output sharing (`sey_output_share`): every fragment once, on the output the assignment rule picks, words in order, each credit and run entry returned once, eligibility with the room rule, drain | proved | 5 of 5 tasks pass (451 s with 2 jobs). With the 512-word FIFOs, bounded to depth 10 (179 s) with one flipped data bit and two flipped framing bits on any read: the port words and last flags against the words given to each output, the assignment and the builder's wait against the eligibility rule, returns at last words and flushes, held counts, status and both counters, a held word kept until accepted, `tvalid` low after a flush, a port with ready high stalled at most 3 cycles; 10 of 10 reach conditions covered, the credit limit and the flush of 16 credits at steps 18 and 19 of a steered run. With 8-word FIFOs and 3 words as the longest fragment, the same properties with the same upsets bounded to depth 12 (356 s), an output passed over for want of room at step 8 and a full FIFO at step 10 covered within that bound | `make formal` |
 | the readout proofs deeper | proved | since the credit return moved to the outputs, the unbounded queue-delivery and matcher proofs pass again (1,821 s and 1,083 s with 1 job) and the five bounded `readout_deep` tasks have not been rerun; before that, 7 of 7 tasks passed in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
 | line and branch coverage | 90% per unit | every unit at or above 96.3% of lines and branches (the aligner's branches the lowest; the coordinate tables 100%), 50 of 50 cover points | `make coverage` |
 | mutants, 51 deliberate one-line faults | every mutant killed, at most two waived | 40 killed (the 8 of the coordinate tables among them), 1 waived (m27), no survivor; the 10 rows of the output share (m45 to m54) run alone: 10 of 10 killed | `make mutants` |
@@ -210,7 +210,7 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - Two-copy upsets of readout control state and of the strobe copies can lose, duplicate or merge fragments or stop the readout until a core reset, as the specification states, and are not tested.
 - `top_seu_double_copy` holds every assertion of the design off for its upset windows, because Verilator 5.052 ignores the scope given to `$assertoff`, and the model then checks fragment form, CRC, count and order only. After a two-copy upset of a configuration register it writes the register back (with a Resync for an active shadow value), and after one of the crossing counter it sends a crossing-counter reset, as the specification's restore column says, so it checks recovery and not the wrong behaviour in between. Its two-copy upsets of the coordinate voters run with the tables neither filled nor enabled, so they check only that readout and the access port go on working.
 - End-to-end order at the builder port is proved unbounded only in two parts (the matcher writes in accept order, the queue delivers what was written); as a whole it is bounded to depth 18, and the data of a watched row is bounded.
-- The output-share proof keeps the FIFOs at 512 words and lets each output hold at most 30 words, because the unit takes its room limit from the package's largest fragment and the two-port RAM wrapper has only the 512-word macros. The room rule is therefore never reached, and the proof is bounded to depth 10. The harness carries auxiliary invariants for k-induction, which did not finish within the time of a CI task.
+- The output-share proof at 512 words lets each output hold at most 30 words, so it never reaches the room rule and is bounded to depth 10. The room rule and full FIFOs are proved only with 8-word FIFOs and fragments of at most 3 words, bounded to depth 12. A 16-word FIFO with 6-word fragments fills at step 18, past the depth that a bounded proof reaches in the time of a CI task. The harness carries auxiliary invariants for k-induction, which did not finish within the time of a CI task at 512 words and fail the induction step of depth 4 at 16 words.
 - The matcher's descriptor proof allows at most 6 accepts outstanding (14 in `make formal_deep`), and the general bounded proofs with 4 credits stop at depth 21 (23 without upsets), short of the drain of four windows at step 32 that only the steered proof reaches.
 - The unbounded event buffer proof leaves every macro read free, and its drain and offer bounds stay bounded, because they are not inductive without a measure of the ring's remaining work.
 - Mutant m27 is waived: its line acts only in a crossing without a row strobe, which the latency buffer never produces.
@@ -229,6 +229,6 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - `make gls_reset` fails on the netlist with both outputs, because its Icarus build of the elaborated RTL has no model of the two-port SRAM macros, so the reset behaviour of `m1_axis_*` is checked only in RTL (`make reset_edge`).
 - `top_share_stall` (the stalled-output test) and `top_share_reset` (each reset alone with both outputs busy) fail and are listed in `dv/known_issues.txt` with what is known of each. The other sharing tests pass.
 - `make regress` has not been run as a whole on this RTL, the coordinate and sharing runs included, and the SEU groups ran at seed 1 only.
-- The output-share unit is not laid out within the full chip, and its FIFO depth is fixed at the 512-word macros.
+- The output-share unit is not laid out within the full chip. A FIFO of fewer than 512 words still takes whole 512-word macros.
 - A clean-clone CI run takes about 40 minutes, over the half hour aimed at, because `top_seu` and its testbench build take 31 minutes of it.
 - Test and proof limits are wall-clock times (2,000 s a top-level test, 3,000 s a formal task), so a heavily loaded machine can fail a run that passes on a quiet one.
