@@ -1,5 +1,6 @@
 bind sey_output_share sey_output_share_chk #(
-    .Depth(Depth)
+    .Depth        (Depth),
+    .FragmentWords(FragmentWords)
 ) u_output_share_chk (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),

@@ -2,6 +2,7 @@ module sey_output_share_chk
   import sey_pkg::*;
 #(
     parameter int Depth = OutFifoDepth,
+    parameter int FragmentWords = FragmentMax,
     parameter int PrefetchSlots = 3
 ) (
     input logic                                            clk_i,
@@ -36,7 +37,7 @@ module sey_output_share_chk
     input logic    [    NumOutputs-1:0][PrefetchSlots-1:0] prefetch_valid_i
 );
 
-  localparam int LevelLimit = Depth - FragmentMax;
+  localparam int LevelLimit = Depth - FragmentWords;
 
   logic    [    NumOutputs-1:0] accept;
   logic    [    NumOutputs-1:0] eligible;
