@@ -18,6 +18,8 @@ localparam int SeuDelayReach = 80;
 localparam int SeuPatternLink = 3;
 localparam int SeuPatternWords = 2;
 localparam int SeuEpisodeGap = 12;
+// tries after the campaign for a kind with no upset, each of which may be skipped
+localparam int SeuMakeUpAttempts = 4;
 localparam int SeuCounterDescError = CounterBaseMonitor + MonDescError;
 localparam longint SeuCoreEdgePs = CorePeriodPs / 2;
 // core cycles between upsets, so that an rx-side mismatch has crossed into the core counter before
@@ -803,6 +805,19 @@ task automatic seu_check_counters();
         "ALARM %05x, descriptor-error bit", v));
 endtask
 
+task automatic seu_inject(input int kind);
+  case (kind)
+    SeuDelaySingle, SeuDelayDouble: seu_delay_upset(kind == SeuDelaySingle ? 1 : 2);
+    SeuLatencySingle, SeuLatencyDouble: seu_latency_upset(kind == SeuLatencySingle ? 1 : 2);
+    SeuCoordSingle, SeuCoordDouble: seu_coord_upset(kind == SeuCoordSingle ? 1 : 2);
+    SeuFifoDataSingle, SeuFifoDataDouble, SeuFifoFramingSingle, SeuFifoFramingDouble:
+    seu_fifo_upset(kind);
+    default: seu_episode(kind);
+  endcase
+  wait_x(SeuDelayReach + int'(xorshift(seu_rng) % 80));
+  void'(sm_seu_delay_open(w_now));
+endtask
+
 // single-bit upsets in every macro kind, double-bit upsets at a lower rate, and a single-copy upset
 // of every triplicated register, under the throughput traffic; +seu_group picks some of them
 task automatic test_seu();
@@ -918,16 +933,18 @@ task automatic test_seu();
       pick = int'(xorshift(seu_rng) % kinds.size());
       kind = kinds[pick];
       kinds.delete(pick);
-      case (kind)
-        SeuDelaySingle, SeuDelayDouble: seu_delay_upset(kind == SeuDelaySingle ? 1 : 2);
-        SeuLatencySingle, SeuLatencyDouble: seu_latency_upset(kind == SeuLatencySingle ? 1 : 2);
-        SeuCoordSingle, SeuCoordDouble: seu_coord_upset(kind == SeuCoordSingle ? 1 : 2);
-        SeuFifoDataSingle, SeuFifoDataDouble, SeuFifoFramingSingle, SeuFifoFramingDouble:
-        seu_fifo_upset(kind);
-        default: seu_episode(kind);
-      endcase
-      wait_x(SeuDelayReach + int'(xorshift(seu_rng) % 80));
-      void'(sm_seu_delay_open(w_now));
+      seu_inject(kind);
+    end
+  end
+
+  // Kinds that the rounds never reached or only skipped are injected here until each has one upset.
+  // The descriptor episodes each take two OUTPUT_ENABLE writes, so the shortened desc campaign ends
+  // after about two of them.
+  foreach (selected[k]) begin
+    for (int attempt = 0; attempt < SeuMakeUpAttempts && seu_done[selected[k]] == 0; attempt++) begin
+      $display("[tb] %s: no upset in the campaign, injected in crossing %0d",
+               seu_kind_names[selected[k]], w_now);
+      seu_inject(selected[k]);
     end
   end
   // every voted register once before the campaign stops

@@ -218,7 +218,7 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The model places each credit or run-entry return in the crossing of its fragment's last-word handshake, or of the flush that dropped it. A flush that drops no word at the port shows no crossing, so the model bounds it to the 160 crossings after the command. A run of no events returns its entry when the builder takes its descriptor, which no pin shows, and the model models neither such a run nor one of 16,777,215 events.
 - The model takes the crossing of a receiver FIFO slip from the frames and checks it only against the FIFO growth it implies, because it does not model the FIFO.
 - The SEU campaign's output FIFO upsets take the address of a waiting word from the FIFO pointers in the design, because the specification gives no FIFO address. Few framing upsets land on a last word (one of six at seed 1), and three-flip framing upsets are not tested. The split groups ran at seed 1 only.
-- `top_seu_desc` fails at seed 1 (71,512 checks passed, 1 failed): its episodes now disable both outputs to hold the builder, and the descriptor upsets it injected were seen, but the two `OUTPUT_ENABLE` writes of each episode leave room for only two episodes in the group's campaign, so the double upset in both copies is never injected (`dv/known_issues.txt`). `make top_seu_rows` passes with the same episodes (91,945 checks).
+- Each descriptor episode of the SEU campaign takes two `OUTPUT_ENABLE` writes, so the shortened campaign of `top_seu_desc` reaches only about two episodes and injects each kind it did not reach after it. Each descriptor kind therefore sees one upset a seed (seeds 1 to 3 pass, about 76,200 checks each). `make top_seu_rows` passes with the same episodes (91,945 checks).
 - The SEU campaign finds each word in a memory by searching the contents, because the specification gives no memory word layout, and skipped 3 descriptor upsets over seeds 1 to 3 where the descriptor could not be picked out.
 - Spy captures are compared only through an I2C read-back (about 265,000 crossings a capture), so each seed reads two of its five captures in full (one at seed 3) and a few words around the trigger of the others; `+spy_read_all` reads all five.
 - A ring row that the event buffer reads ahead relies on the SRAM macro holding its output across write cycles, which the datasheet's timing diagram shows but its text does not state, and an upset of such a row is neither seen nor counted.
