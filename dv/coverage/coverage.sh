@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Merges the coverage data that the tests left in build/coverage/data/ and reports line and branch
-# coverage per unit. A test that left no data runs first.
+# coverage per unit. A test that left no data runs first, unless the known-issues list names it.
 #   coverage.sh test...
 set -uo pipefail
 cd "$(dirname "$0")/../.."
@@ -26,10 +26,10 @@ fi
 mkdir -p "$data"
 rm -f "$out/merged.dat" "$out/merged.info" "$out/summary.txt" "$out/report.txt"
 
-# tests without data
+# tests without data, except those of the known-issues list, which a failure leaves without data
 missing=()
 for test in "${tests[@]}"; do
-  compgen -G "$data/$test.*.dat" > /dev/null || missing+=("$test")
+  compgen -G "$data/$test.*.dat" > /dev/null || grep -qE "^$test( |$)" "$known" || missing+=("$test")
 done
 echo "coverage: ${#tests[@]} tests, ${#missing[@]} without data run now, $jobs at a time"
 if [[ ${#missing[@]} -gt 0 ]]; then
