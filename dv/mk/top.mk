@@ -123,3 +123,7 @@ top_model:
 	  dv/model/sey_model_coord.c dv/model/sey_model_guard.c dv/model/sey_model_rx.c dv/model/sey_model_prbs.c dv/model/sey_model_spy.c \
 	  dv/model/sey_model_seu.c dv/model/sey_model_test.c -lz -lm -o $(TOP_BUILD)/model_test
 	@$(TOP_BUILD)/model_test
+
+# a parallel make test builds each testbench as a job of its own before its runs start, so that the
+# unit tests use the other job slots instead of runs that wait on the build lock
+$(addprefix $(BUILD)/test/,$(addsuffix .result,$(TOP_TESTS) $(TOP_SEEDED_IN_TEST))): $(TOP_SIM)

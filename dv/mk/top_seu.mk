@@ -37,3 +37,6 @@ $(foreach test,$(TOP_SEU_SPLIT),$(foreach seed,$(TOP_EXTRA_SEEDS),$(eval $(call 
 
 # the FIFO upsets sit in a file of their own that the campaign includes
 $(TOP_SIM) $(TOP_SEU_BUILD)/obj/sim: dv/top/tb_top_seu_fifo.svh
+
+# built as a job of its own in a parallel make test, as the top testbench is
+$(addprefix $(BUILD)/test/,$(addsuffix .result,$(TOP_SEU_TESTS))): $(TOP_SEU_BUILD)/obj/sim

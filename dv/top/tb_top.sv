@@ -7,6 +7,7 @@ module tb_top;
   localparam int CmdBcrCode = 2;
   localparam int CmdEcrCode = 3;
   localparam int CmdResyncCode = 4;
+  localparam int TestGroups = 7;
 
   logic                     clk_core;
   logic                     rst_core_n;
@@ -38,6 +39,8 @@ module tb_top;
   logic                     irq;
 
   string                    test;
+  bit                       test_started;
+  bit     [ TestGroups-1:0] test_claimed;
   longint                   w_release;
   longint                   t_release;
   logic   [           31:0] last_reference;
@@ -77,32 +80,32 @@ module tb_top;
   );
 
   sey_roc_top u_dut (
-      .clk_core_i     (clk_core),
-      .rst_core_ni    (rst_core_n),
-      .rx_clk_i       (rx_clk),
-      .rx_rst_ni      (rx_rst_n),
-      .rx_data_i      (rx_data),
-      .rx_dv_i        (rx_dv),
-      .rx_er_i        (rx_er),
-      .rx_sd_i        (rx_sd),
-      .fcmd_i         (fcmd),
-      .fcmd_strobe_i  (fcmd_strobe),
-      .trig_frame_o   (trig_frame),
-      .trig_strobe_o  (trig_strobe),
-      .m_axis_tdata_o (tdata),
-      .m_axis_tvalid_o(tvalid),
-      .m_axis_tready_i(tready),
-      .m_axis_tlast_o (tlast),
+      .clk_core_i      (clk_core),
+      .rst_core_ni     (rst_core_n),
+      .rx_clk_i        (rx_clk),
+      .rx_rst_ni       (rx_rst_n),
+      .rx_data_i       (rx_data),
+      .rx_dv_i         (rx_dv),
+      .rx_er_i         (rx_er),
+      .rx_sd_i         (rx_sd),
+      .fcmd_i          (fcmd),
+      .fcmd_strobe_i   (fcmd_strobe),
+      .trig_frame_o    (trig_frame),
+      .trig_strobe_o   (trig_strobe),
+      .m_axis_tdata_o  (tdata),
+      .m_axis_tvalid_o (tvalid),
+      .m_axis_tready_i (tready),
+      .m_axis_tlast_o  (tlast),
       .m1_axis_tdata_o (tdata1),
       .m1_axis_tvalid_o(tvalid1),
       .m1_axis_tready_i(tready1),
       .m1_axis_tlast_o (tlast1),
-      .throttle_o     (throttle),
-      .i2c_scl_i      (scl),
-      .i2c_sda_i      (sda_line),
-      .i2c_sda_oe_o   (sda_oe),
-      .i2c_addr_i     (i2c_addr),
-      .irq_o          (irq)
+      .throttle_o      (throttle),
+      .i2c_scl_i       (scl),
+      .i2c_sda_i       (sda_line),
+      .i2c_sda_oe_o    (sda_oe),
+      .i2c_addr_i      (i2c_addr),
+      .irq_o           (irq)
   );
 
   tb_axis_sink #(
@@ -238,8 +241,12 @@ module tb_top;
       read_output_status(1, s1);
       if ((s0 & 32'h0040_03FF) == 0 && (s1 & 32'h0040_03FF) == 0 && !tvalid && !tvalid1) break;
       if (w_now - start > max_crossings) begin
-        check(0, $sformatf("outputs still busy after %0d crossings (OUTPUT_STATUS %08x %08x)",
-                           max_crossings, s0, s1));
+        check(0, $sformatf(
+              "outputs still busy after %0d crossings (OUTPUT_STATUS %08x %08x)",
+              max_crossings,
+              s0,
+              s1
+              ));
         break;
       end
       wait_x(16);
@@ -264,8 +271,8 @@ module tb_top;
                                 input longint throttle_crossings, input longint frag0[2]);
     $display(
         "[tb] %s: %0d crossings, fragments on output 0 %0d, on output 1 %0d, throttle in %0d crossings (%.3f%%)",
-        tag, crossings, smd_output_stat(0, OutFragments) - frag0[0], smd_output_stat(
-        1, OutFragments) - frag0[1], throttle_crossings, 100.0 * real'(throttle_crossings) / real'(crossings));
+        tag, crossings, smd_output_stat(0, OutFragments) - frag0[0], smd_output_stat(1, OutFragments
+        ) - frag0[1], throttle_crossings, 100.0 * real'(throttle_crossings) / real'(crossings));
   endtask
 
   task automatic core_reset_assert();
@@ -456,7 +463,7 @@ module tb_top;
 
   task automatic finish_test();
     int p, f;
-    accept_ppm   = 0;
+    accept_ppm = 0;
     tready_stall = 0;
     tready1_stall = 0;
     drain();
@@ -1358,6 +1365,18 @@ module tb_top;
     end
     sm_init();
     $display("[tb] test %s, seed %0d", test, seed);
+    test_started = 1'b1;
+    #1;
+    check(test_claimed != 0, $sformatf("unknown test %s", test));
+    if (test_claimed == 0) finish_test();
+  end
+
+  // The tests are dispatched from one process per group. Verilator inlines every task a process
+  // calls into one function, and a single process for all tests made a function that took the C++
+  // compiler most of the testbench build.
+  initial begin : run_core
+    wait (test_started);
+    test_claimed[0] = 1'b1;
     case (test)
       "smoke": test_smoke();
       "throughput": test_throughput();
@@ -1369,6 +1388,15 @@ module tb_top;
       "backpressure": test_backpressure();
       "overload": test_overload();
       "truncation": test_truncation();
+      default: test_claimed[0] = 1'b0;
+    endcase
+    if (test_claimed[0]) finish_test();
+  end
+
+  initial begin : run_readout
+    wait (test_started);
+    test_claimed[1] = 1'b1;
+    case (test)
       "shadow": test_shadow();
       "trunc_change": test_trunc_change();
       "lost_window": test_lost_window();
@@ -1379,9 +1407,17 @@ module tb_top;
       "frozen": test_frozen();
       "reset_core": test_reset_core();
       "reset_rx": test_reset_rx();
+      default: test_claimed[1] = 1'b0;
+    endcase
+    if (test_claimed[1]) finish_test();
+  end
+
+  initial begin : run_alignment
+    wait (test_started);
+    test_claimed[2] = 1'b1;
+    case (test)
       "rephase": test_rephase();
       "rephase_write": test_rephase_write();
-      "pattern": test_pattern();
       "near_edge": test_near_edge();
       "relock_latest": test_relock_latest();
       "phase_restart": test_phase_restart();
@@ -1392,16 +1428,53 @@ module tb_top;
       "shadow_stretch": test_shadow_stretch();
       "orbit_end": test_orbit_end();
       "order_slip": test_order_slip();
+      default: test_claimed[2] = 1'b0;
+    endcase
+    if (test_claimed[2]) finish_test();
+  end
+
+  initial begin : run_links
+    wait (test_started);
+    test_claimed[3] = 1'b1;
+    case (test)
+      "pattern": test_pattern();
       "prbs": test_prbs();
       "spy": test_spy();
-      "seu": test_seu();
-      "seu_double_copy": test_seu_double_copy();
       "link_disabled": test_link_disabled();
       "soak": test_soak();
       "rx_overflow": test_rx_overflow();
+      default: test_claimed[3] = 1'b0;
+    endcase
+    if (test_claimed[3]) finish_test();
+  end
+
+  initial begin : run_seu
+    wait (test_started);
+    test_claimed[4] = 1'b1;
+    case (test)
+      "seu": test_seu();
+      "seu_double_copy": test_seu_double_copy();
+      default: test_claimed[4] = 1'b0;
+    endcase
+    if (test_claimed[4]) finish_test();
+  end
+
+  initial begin : run_coord
+    wait (test_started);
+    test_claimed[5] = 1'b1;
+    case (test)
       "coord": test_coord();
       "coord_access": test_coord_access();
       "coord_stretch": test_coord_stretch();
+      default: test_claimed[5] = 1'b0;
+    endcase
+    if (test_claimed[5]) finish_test();
+  end
+
+  initial begin : run_share
+    wait (test_started);
+    test_claimed[6] = 1'b1;
+    case (test)
       "share": test_share(1'b1);
       "share_single": test_share(1'b0);
       "throughput_both": test_throughput_both();
@@ -1409,9 +1482,9 @@ module tb_top;
       "share_restarts": test_share_restarts();
       "share_reset": test_share_reset();
       "share_enable": test_share_enable();
-      default: check(0, $sformatf("unknown test %s", test));
+      default: test_claimed[6] = 1'b0;
     endcase
-    finish_test();
+    if (test_claimed[6]) finish_test();
   end
 
 endmodule
