@@ -31,7 +31,8 @@
 #define REPHASE_RUN 4
 #define SAMPLED 8
 #define HIST 8192
-#define ROWS 4096
+/* rows kept for the fragments an output holds through a pause of several thousand crossings */
+#define ROWS 16384
 #define ACCEPTS 16384
 #define MAX_ORBIT 4096
 #define NEVER INT64_MAX
@@ -40,6 +41,10 @@
 #define RESETS 256
 /* complete fragments waiting at one output for the accepts before them */
 #define PORT_QUEUE 1024
+/* fragments the DAQ holds back from the merge while the other output holds earlier ones */
+#define MERGE_QUEUE 65536
+/* accepts judged at their turn whose fragments an output still holds; a FIFO holds at most 102 */
+#define DEFERRED 256
 #define FRAGMENT_WORDS (SM_MAX_FRAGMENT + 8)
 /* A flush of a disabled output waits for the builder to finish the fragment it writes there, at most
    141 words. When the port shows no dropped word the crossing it acted in is bounded by this wait. */
@@ -148,6 +153,15 @@ typedef struct {
 
 enum { Q_FRAGMENT = 0, Q_FLUSH };
 
+/* an accept judged against the credits and runs before its fragment arrived */
+typedef struct {
+  accept_t a;
+  int64_t index;
+  int seen;
+  uint32_t evt;
+  int rc;
+} deferred_t;
+
 /* a fragment received whole, or the place of a flush in the output's sequence */
 typedef struct {
   int kind;
@@ -159,7 +173,7 @@ typedef struct {
 } qent_t;
 
 typedef struct {
-  int64_t seq;
+  int64_t seq; /* accept number */
   uint32_t evt;
   int rc;
 } daq_t;
@@ -172,10 +186,12 @@ typedef struct {
   int frag_overrun;
   int may_hold;     /* enabled at some time since the last core reset or flush */
   int64_t flush_at; /* crossing a taken flush is pending from, -1 none */
+  deferred_t held[DEFERRED];
+  int64_t held_head, held_tail;
   long fragments, dropped, words, flushes;
   long counter_sent, counter_dropped;
   int64_t counter_hold; /* events up to this crossing are cleared */
-  daq_t daq[PORT_QUEUE];
+  daq_t daq[MERGE_QUEUE];
   int64_t daq_head, daq_tail;
 } port_t;
 
@@ -189,6 +205,7 @@ typedef struct {
 typedef struct {
   int64_t end_lo, end_hi;
   int64_t ret_lo, ret_hi;
+  int64_t tag; /* accept number plus 1 while its return is still to be seen, else 0 */
 } held_t;
 
 typedef struct {
@@ -266,6 +283,8 @@ static struct {
   int run_unknown; /* after an undecodable descriptor the next accept is taken as seen */
   uint32_t run_next;
   int64_t run_last_lo, run_last_hi;
+  int64_t run_last_tag;
+  int64_t commit_tag;
   int run_rc;
   int last_rc; /* restart count of the fragment before, in accept order */
   int restarts;
@@ -273,7 +292,7 @@ static struct {
   int out_enable;
   port_t ports[SM_PORTS];
   int64_t dropped_since_reset;
-  int64_t merge_next, merge_expect;
+  int64_t merge_last;
   int merge_rc;
   int64_t judged_T;
   int64_t resets[RESETS];
@@ -541,6 +560,7 @@ void sm_core_reset(int64_t w, int64_t t_ps) {
   m.ra_done = 0;
   /* fragments not completely received are gone with the core state */
   m.stat[SM_STAT_RESET_CLEARED] += m.acc_tail - m.acc_head;
+  for (int p = 0; p < SM_PORTS; p++) m.stat[SM_STAT_RESET_CLEARED] += m.ports[p].held_tail - m.ports[p].held_head;
   m.acc_head = m.acc_tail;
   m.acc_open = m.acc_tail;
   m.accepts_since_reset = 0;
@@ -1398,6 +1418,7 @@ static void runs_clear(void) {
   m.nruns = 0;
   m.run_open = 0;
   m.run_unknown = 0;
+  m.run_last_tag = 0;
   m.judged_T = -1;
   m.resets_head = m.resets_tail = 0;
   m.last_rc = 0;
@@ -1506,13 +1527,18 @@ static int run_outcomes(const accept_t *a, int64_t *first_reset, int64_t *last_r
   return out;
 }
 
+/* a return known only within bounds that reach into the crossings from to to */
+static int held_open_in(const held_t *h, int64_t from, int64_t to) {
+  return h->ret_lo <= to && h->ret_hi > from && h->ret_lo != h->ret_hi;
+}
+
 /* The crossing in which an open run ended, searched from the crossing after the last accept judged.
    Returns -1 when a return or an earlier run end is known only within bounds. */
 static int64_t run_end_exact(int64_t from, int64_t to) {
   for (int i = 0; i < m.nwindows; i++)
-    if (m.windows[i].ret_lo != m.windows[i].ret_hi) return -1;
+    if (held_open_in(&m.windows[i], from, to)) return -1;
   for (int i = 0; i < m.nruns; i++)
-    if (m.runs[i].ret_lo != m.runs[i].ret_hi || m.runs[i].end_lo != m.runs[i].end_hi) return -1;
+    if (held_open_in(&m.runs[i], from, to) || m.runs[i].end_lo != m.runs[i].end_hi) return -1;
   for (int64_t c = from; c <= to; c++) {
     int reset = 0;
     for (int64_t i = m.resets_head; i < m.resets_tail; i++) reset |= m.resets[i % RESETS] == c;
@@ -1541,7 +1567,8 @@ static void run_commit(const accept_t *a, int seen, uint32_t evt, int64_t first_
     /* returned with the run's last fragment */
     h.ret_lo = m.run_last_lo;
     h.ret_hi = m.run_last_hi;
-    m.stat[h.ret_lo == h.ret_hi ? SM_STAT_RETURNS_EXACT : SM_STAT_RETURNS_BOUNDED]++;
+    h.tag = m.run_last_tag;
+    if (!h.tag) m.stat[h.ret_lo == h.ret_hi ? SM_STAT_RETURNS_EXACT : SM_STAT_RETURNS_BOUNDED]++;
     held_add(m.runs, &m.nruns, h);
   }
   if (seen == OUT_WINDOW) {
@@ -1549,7 +1576,8 @@ static void run_commit(const accept_t *a, int seen, uint32_t evt, int64_t first_
     h.end_lo = h.end_hi = a->T;
     h.ret_lo = done_lo;
     h.ret_hi = done_hi;
-    m.stat[h.ret_lo == h.ret_hi ? SM_STAT_RETURNS_EXACT : SM_STAT_RETURNS_BOUNDED]++;
+    h.tag = m.commit_tag;
+    if (!h.tag) m.stat[h.ret_lo == h.ret_hi ? SM_STAT_RETURNS_EXACT : SM_STAT_RETURNS_BOUNDED]++;
     held_add(m.windows, &m.nwindows, h);
     m.run_open = 0;
     m.run_unknown = 0;
@@ -1560,9 +1588,39 @@ static void run_commit(const accept_t *a, int seen, uint32_t evt, int64_t first_
     m.run_next = (evt + 1) & 0xFFFFFF;
     m.run_last_lo = done_lo;
     m.run_last_hi = done_hi;
+    m.run_last_tag = m.commit_tag;
     m.last_rc = m.run_rc;
   }
   run_judged(a->T);
+}
+
+/* The return of a deferred accept has been seen, or its fragment dropped, in done_lo to done_hi. Until
+   then it cannot come before the crossing in progress, since every last word is seen as it is accepted. */
+static void held_settle(int64_t tag, int64_t done_lo, int64_t done_hi) {
+  held_t *lists[2] = {m.windows, m.runs};
+  int counts[2] = {m.nwindows, m.nruns};
+  for (int k = 0; k < 2; k++)
+    for (int i = 0; i < counts[k]; i++) {
+      held_t *h = &lists[k][i];
+      if (h->tag != tag) continue;
+      h->ret_lo = done_lo;
+      h->ret_hi = done_hi;
+      h->tag = 0;
+      m.stat[done_lo == done_hi ? SM_STAT_RETURNS_EXACT : SM_STAT_RETURNS_BOUNDED]++;
+    }
+  if (m.run_last_tag == tag) {
+    m.run_last_lo = done_lo;
+    m.run_last_hi = done_hi;
+    m.run_last_tag = 0;
+  }
+}
+
+static void held_refresh(void) {
+  for (int i = 0; i < m.nwindows; i++)
+    if (m.windows[i].tag && m.windows[i].ret_lo < m.w_last) m.windows[i].ret_lo = m.w_last;
+  for (int i = 0; i < m.nruns; i++)
+    if (m.runs[i].tag && m.runs[i].ret_lo < m.w_last) m.runs[i].ret_lo = m.w_last;
+  if (m.run_last_tag && m.run_last_lo < m.w_last) m.run_last_lo = m.w_last;
 }
 
 /* crossing phase */
@@ -2479,6 +2537,7 @@ static void run_skip(const accept_t *a, int64_t done_lo, int64_t done_hi) {
   h.end_lo = h.end_hi = a->T;
   h.ret_lo = done_lo;
   h.ret_hi = done_hi;
+  h.tag = 0;
   held_add(m.windows, &m.nwindows, h);
   m.run_unknown = 1;
   m.run_open = 0;
@@ -2501,14 +2560,23 @@ static int ring_expected(const accept_t *a) {
   return 0;
 }
 
-/* the fragment of accept a, whose last word was accepted in crossing done */
-static int check_fragment(const accept_t *a, const uint32_t *f, int n, int64_t done) {
+/* a fragment not placed in the run rules: a deferred accept only has its return placed */
+static void judge_skip(const accept_t *a, const deferred_t *d, int64_t done) {
+  if (d)
+    held_settle(d->index + 1, done, done);
+  else
+    run_skip(a, done, done);
+}
+
+/* the fragment of accept a, whose last word was accepted in crossing done; d is set when the accept
+   was judged before */
+static int check_fragment(const accept_t *a, const deferred_t *d, const uint32_t *f, int n, int64_t done) {
   int fails = 0;
   m.stat[SM_STAT_FRAGMENTS]++;
 
   /* form */
   if (n < 5) {
-    run_skip(a, done, done);
+    judge_skip(a, d, done);
     return failf("evt %u: fragment of %d words", a->evt, n);
   }
   if ((f[0] >> 28) != 0xA) fails += failf("evt %u: header tag %x", a->evt, f[0] >> 28);
@@ -2517,7 +2585,7 @@ static int check_fragment(const accept_t *a, const uint32_t *f, int n, int64_t d
   uint32_t crc = sm_crc32_words(f, n - 1);
   if (crc != f[n - 1]) fails += failf("evt %u: CRC %08x, zlib gives %08x", a->evt, f[n - 1], crc);
   if (sm_seu_relaxed()) {
-    run_skip(a, done, done);
+    judge_skip(a, d, done);
     sm_seu_relaxed_fragment(a->evt, f, n);
     if (!fails) sm_pass();
     return fails;
@@ -2529,7 +2597,7 @@ static int check_fragment(const accept_t *a, const uint32_t *f, int n, int64_t d
   if (!(tail_flags & FLAG_RING) != !ring_expected(a))
     fails += failf("evt %u: ring-error flag %d in trailer 0, model %d", a->evt, (tail_flags >> 5) & 1, ring_expected(a));
   if (a->descriptor_error) {
-    run_skip(a, done, done);
+    judge_skip(a, d, done);
     uint32_t exp[5];
     build_descriptor_error(a, m.last_rc, exp);
     m.last_rc = (int)((f[2] >> 14) & 3);
@@ -2553,10 +2621,21 @@ static int check_fragment(const accept_t *a, const uint32_t *f, int n, int64_t d
 
   /* window or lost event, against the credits and runs */
   int64_t first_reset, last_reset;
-  int outcomes = run_outcomes(a, &first_reset, &last_reset);
+  int outcomes = d ? d->seen : run_outcomes(a, &first_reset, &last_reset);
   int seen = OUT_WINDOW;
   uint32_t evt = a->evt;
-  if (flags & FLAG_LOST) {
+  int rc = a->rc;
+  if (d) {
+    uint32_t got = f[0] & 0xFFFFFF;
+    int lost = (flags & FLAG_LOST) != 0;
+    seen = d->seen;
+    evt = d->evt;
+    rc = d->rc;
+    if (lost != (seen != OUT_WINDOW) || (lost && got != evt))
+      fails += failf("accept of crossing %lld (evt %u) seen as %s evt %u, judged at its turn as %s evt %u", (long long)a->T,
+                     a->evt, lost ? "lost" : "window", got, seen == OUT_WINDOW ? "window" : "lost", evt);
+    held_settle(d->index + 1, done, done);
+  } else if (flags & FLAG_LOST) {
     uint32_t got = f[0] & 0xFFFFFF;
     if ((outcomes & OUT_LOST_RUN) && got == m.run_next) {
       seen = OUT_LOST_RUN;
@@ -2573,9 +2652,11 @@ static int check_fragment(const accept_t *a, const uint32_t *f, int n, int64_t d
   } else if (!(outcomes & OUT_WINDOW)) {
     fails += run_fail(a, outcomes, 0, f[0] & 0xFFFFFF);
   }
-  m.stat[(outcomes & (outcomes - 1)) ? SM_STAT_RUN_OPEN : SM_STAT_RUN_EXACT]++;
-  int rc = seen == OUT_LOST_RUN ? m.run_rc : a->rc;
-  run_commit(a, seen, evt, first_reset, last_reset, done, done);
+  if (!d) {
+    m.stat[(outcomes & (outcomes - 1)) ? SM_STAT_RUN_OPEN : SM_STAT_RUN_EXACT]++;
+    rc = seen == OUT_LOST_RUN ? m.run_rc : a->rc;
+    run_commit(a, seen, evt, first_reset, last_reset, done, done);
+  }
 
   /* restart count, the run's first for a lost event joining a run */
   m.stat[SM_STAT_RESTART_FLAGS]++;
@@ -2658,7 +2739,7 @@ static void outputs_reset(int64_t w) {
   m.out_enable = 1;
   P(0)->may_hold = 1;
   m.dropped_since_reset = 0;
-  m.merge_expect = m.merge_next;
+  m.merge_last = -1;
   m.merge_rc = 0;
 }
 
@@ -2738,6 +2819,8 @@ static int port_quiet(int port) {
 
 static int port_empty(int port) { return P(port)->head >= P(port)->tail; }
 
+static int64_t port_deferred(int port) { return P(port)->held_tail - P(port)->held_head; }
+
 /* whether a fragment can be the one of accept a, taken in accept order */
 static int fragment_is(const accept_t *a, const qent_t *e, int in_order) {
   const uint32_t *f = e->w;
@@ -2770,13 +2853,13 @@ static int merge_step(void) {
   int fails = 0;
   for (;;) {
     port_t *o0 = P(0), *o1 = P(1);
-    daq_t *h0 = o0->daq_head < o0->daq_tail ? &o0->daq[o0->daq_head % PORT_QUEUE] : NULL;
-    daq_t *h1 = o1->daq_head < o1->daq_tail ? &o1->daq[o1->daq_head % PORT_QUEUE] : NULL;
+    daq_t *h0 = o0->daq_head < o0->daq_tail ? &o0->daq[o0->daq_head % MERGE_QUEUE] : NULL;
+    daq_t *h1 = o1->daq_head < o1->daq_tail ? &o1->daq[o1->daq_head % MERGE_QUEUE] : NULL;
     int take;
     if (h0 && h1) {
       int64_t k0 = merge_key(h0->rc, h0->evt, m.merge_rc), k1 = merge_key(h1->rc, h1->evt, m.merge_rc);
       int rule = k0 <= k1 ? 0 : 1;
-      take = h0->seq == m.merge_expect ? 0 : 1;
+      take = h0->seq <= h1->seq ? 0 : 1;
       m.stat[SM_STAT_MERGE_RULE]++;
       if (rule != take) {
         m.stat[SM_STAT_MERGE_WRONG]++;
@@ -2788,28 +2871,33 @@ static int merge_step(void) {
     } else if (h0 || h1) {
       take = h0 ? 0 : 1;
       int other = 1 - take;
-      if (P(other)->frag_len > 0 || !port_empty(other)) break;
+      const daq_t *h = take ? h1 : h0;
+      port_t *o = P(other);
+      if (o->frag_len > 0 || !port_empty(other)) break;
+      if (port_deferred(other) && o->held[o->held_head % DEFERRED].index < h->seq) break;
       m.stat[SM_STAT_MERGE_STATUS]++;
     } else {
       break;
     }
     daq_t *h = take ? h1 : h0;
-    if (h->seq != m.merge_expect) {
-      fails += failf("merge: fragment %lld at the head of output %d, %lld expected", (long long)h->seq, take,
-                     (long long)m.merge_expect);
-      m.merge_expect = h->seq;
-    }
+    if (h->seq < m.merge_last)
+      fails += failf("merge: the fragment of accept %lld at the head of output %d, after accept %lld passed on",
+                     (long long)h->seq, take, (long long)m.merge_last);
     m.merge_rc = h->rc;
-    m.merge_expect++;
+    m.merge_last = h->seq;
     P(take)->daq_head++;
   }
   return fails;
 }
 
-static void merge_push(int port, const qent_t *e) {
+static void merge_push(int port, const qent_t *e, int64_t index) {
   port_t *o = P(port);
-  daq_t *d = &o->daq[o->daq_tail++ % PORT_QUEUE];
-  d->seq = m.merge_next++;
+  if (o->daq_tail - o->daq_head >= MERGE_QUEUE) {
+    sm_fail("model queue of the merge full");
+    return;
+  }
+  daq_t *d = &o->daq[o->daq_tail++ % MERGE_QUEUE];
+  d->seq = index;
   d->evt = e->n >= 3 ? e->w[0] & 0xFFFFFF : 0;
   d->rc = e->n >= 3 ? (int)((e->w[2] >> 14) & 3) : 0;
 }
@@ -2817,17 +2905,96 @@ static void merge_push(int port, const qent_t *e) {
 static void take_fragment(int port, qent_t *e) {
   port_t *o = P(port);
   while (&o->q[o->head % PORT_QUEUE] != e) o->head++;
-  accept_t *a = &m.acc[m.acc_head++ % ACCEPTS];
+  int64_t index = m.acc_head++;
+  accept_t *a = &m.acc[index % ACCEPTS];
   fail_kind = 1;
   if (e->overrun) {
     failf("evt %u: fragment longer than %d words", a->evt, SM_MAX_FRAGMENT);
     run_skip(a, e->done, e->done);
   } else {
-    check_fragment(a, e->w, e->n, e->done);
+    check_fragment(a, NULL, e->w, e->n, e->done);
   }
   fail_kind = 2;
-  merge_push(port, e);
+  merge_push(port, e, index);
   o->head++;
+}
+
+/* The head accept's fragment is held by the other output while this one shows a later fragment. It is
+   judged at its turn, with its return still to be seen, so that the outputs' later fragments are
+   judged as they arrive however long the other output holds it. Only an accept with a single outcome
+   allowed is taken this way. */
+static int defer(int port) {
+  const accept_t *a = &m.acc[m.acc_head % ACCEPTS];
+  port_t *o = P(port);
+  if (!a->closed || a->descriptor_error || sm_seu_relaxed() || port_deferred(port) >= DEFERRED) return 0;
+  int64_t first_reset, last_reset;
+  int outcomes = run_outcomes(a, &first_reset, &last_reset);
+  if (!outcomes || (outcomes & (outcomes - 1))) return 0;
+  deferred_t *d = &o->held[o->held_tail++ % DEFERRED];
+  d->a = *a;
+  d->index = m.acc_head++;
+  d->seen = outcomes;
+  d->evt = outcomes == OUT_LOST_RUN ? m.run_next : a->evt;
+  d->rc = outcomes == OUT_LOST_RUN ? m.run_rc : a->rc;
+  m.stat[SM_STAT_RUN_EXACT]++;
+  if (outcomes == OUT_LOST_RUN) {
+    if (credits_min(a->T) >= 1) m.stat[SM_STAT_RUN_JOINED]++;
+    if (d->evt != a->evt) m.stat[SM_STAT_RUN_CARRIED]++;
+  }
+  m.commit_tag = d->index + 1;
+  run_commit(a, outcomes, d->evt, first_reset, last_reset, m.w_last, NEVER);
+  m.commit_tag = 0;
+  return 1;
+}
+
+static void drop_deferred(int port, const deferred_t *d, const qent_t *flush) {
+  port_t *o = P(port);
+  o->dropped++;
+  m.dropped_since_reset++;
+  m.stat[SM_STAT_DROPPED]++;
+  if (flush->flush_hi > o->counter_hold) o->counter_dropped++;
+  held_settle(d->index + 1, flush->flush_lo, flush->flush_hi);
+}
+
+/* An output with deferred accepts gives their fragments first, in accept order, and a flush before
+   them drops them all. */
+static int deferred_step(void) {
+  for (int p = 0; p < SM_PORTS; p++) {
+    port_t *o = P(p);
+    if (!port_deferred(p) || port_empty(p)) continue;
+    qent_t *e = &o->q[o->head % PORT_QUEUE];
+    if (e->kind == Q_FLUSH) {
+      while (port_deferred(p)) drop_deferred(p, &o->held[o->held_head++ % DEFERRED], e);
+      return 1;
+    }
+    deferred_t *d = &o->held[o->held_head % DEFERRED];
+    fail_kind = 1;
+    if (e->overrun) {
+      failf("evt %u: fragment longer than %d words", d->a.evt, SM_MAX_FRAGMENT);
+      held_settle(d->index + 1, e->done, e->done);
+    } else {
+      check_fragment(&d->a, d, e->w, e->n, e->done);
+    }
+    fail_kind = 2;
+    merge_push(p, e, d->index);
+    o->held_head++;
+    o->head++;
+    return 1;
+  }
+  return 0;
+}
+
+/* deferred accepts whose fragments never came */
+static void deferred_missing(void) {
+  for (int p = 0; p < SM_PORTS; p++) {
+    port_t *o = P(p);
+    while (port_deferred(p)) {
+      const deferred_t *d = &o->held[o->held_head++ % DEFERRED];
+      m.stat[SM_STAT_MISSING]++;
+      failf("accept of crossing %lld (evt %u, count %d): no fragment on output %d, which held it", (long long)d->a.T,
+            d->a.evt, d->a.rc, p);
+    }
+  }
 }
 
 /* an accept whose fragment a flush dropped, returned in the crossing the flush acted in */
@@ -2861,7 +3028,9 @@ static void take_missing(void) {
    once both outputs show later fragments, or hold nothing more. */
 static int resolve(void) {
   int before = m.failed;
+  held_refresh();
   for (;;) {
+    if (deferred_step()) continue;
     qent_t *flush[SM_PORTS], *e[SM_PORTS];
     for (int p = 0; p < SM_PORTS; p++) e[p] = port_next(p, &flush[p]);
     if (m.acc_head >= m.acc_tail) {
@@ -2873,7 +3042,7 @@ static int resolve(void) {
           m.stat[SM_STAT_FRAGMENTS]++;
           failf("output %d: fragment with no accept outstanding (evt %u)", p, e[p]->n ? e[p]->w[0] & 0xFFFFFF : 0);
           fail_kind = 2;
-          merge_push(p, e[p]);
+          merge_push(p, e[p], m.acc_head);
           while (&P(p)->q[P(p)->head % PORT_QUEUE] != e[p]) P(p)->head++;
           P(p)->head++;
         }
@@ -2901,7 +3070,14 @@ static int resolve(void) {
     if (pick < 0) {
       int blocked = 1;
       for (int p = 0; p < SM_PORTS; p++) blocked &= e[p] != NULL || port_quiet(p);
-      if (!blocked) break;
+      if (!blocked) {
+        int held_by = -1;
+        for (int p = 0; p < SM_PORTS; p++)
+          if (e[p] && !flush[p] && !e[1 - p] && !flush[1 - p] && !port_quiet(1 - p) && later_accept_is(e[p]))
+            held_by = 1 - p;
+        if (held_by >= 0 && defer(held_by)) continue;
+        break;
+      }
       if (flush[0] || flush[1]) {
         int p = !flush[0] ? 1 : !flush[1] ? 0 : flush[0]->flush_hi <= flush[1]->flush_hi ? 0 : 1;
         take_dropped(p, flush[p]);
@@ -2989,6 +3165,7 @@ int sm_outputs_idle(void) {
     P(p)->may_hold = 0;
   }
   resolve();
+  deferred_missing();
   for (int p = 0; p < SM_PORTS; p++) P(p)->may_hold = (m.out_enable >> p) & 1;
   return m.failed - before;
 }
@@ -3029,7 +3206,7 @@ int sm_output_check_counters(int port, uint32_t sent, uint32_t dropped) {
 
 int sm_outputs_account(void) {
   long received = m.stat[SM_STAT_FRAGMENTS], dropped = m.stat[SM_STAT_DROPPED], missing = m.stat[SM_STAT_MISSING];
-  long cleared = m.stat[SM_STAT_RESET_CLEARED], pending = (long)(m.acc_tail - m.acc_head);
+  long cleared = m.stat[SM_STAT_RESET_CLEARED], pending = (long)(m.acc_tail - m.acc_head + port_deferred(0) + port_deferred(1));
   long accepts = m.stat[SM_STAT_ACCEPTS];
   printf("[model] accepts %ld: fragments received %ld, dropped by flushes %ld, missing %ld, cleared by core resets %ld, "
          "pending %ld\n",
@@ -3059,13 +3236,22 @@ int sm_throttle(int64_t w, int throttle) {
   return 0;
 }
 
+/* the accepts still to come from acc_head on, then the deferred ones of each output */
+static accept_t *accept_or_deferred(int64_t i) {
+  if (i < m.acc_tail) return &m.acc[i % ACCEPTS];
+  i -= m.acc_tail;
+  if (i < port_deferred(0)) return &P(0)->held[(P(0)->held_head + i) % DEFERRED].a;
+  i -= port_deferred(0);
+  return &P(1)->held[(P(1)->held_head + i) % DEFERRED].a;
+}
+
 /* a ring word read with a double error: every fragment still to come whose window holds the row */
 int sm_ring_error(int64_t w, int link) {
   /* link -1 only counts the windows */
   if (link < -1 || link >= SM_LINKS) return 0;
   int hit = 0;
-  for (int64_t i = m.acc_head; i < m.acc_tail; i++) {
-    accept_t *a = &m.acc[i % ACCEPTS];
+  for (int64_t i = m.acc_head; i < m.acc_tail + port_deferred(0) + port_deferred(1); i++) {
+    accept_t *a = accept_or_deferred(i);
     for (int j = 0; j < a->nrows; j++)
       if (a->rows[j] == w) {
         if (link >= 0) a->ring_error[j] |= (uint16_t)(1u << link);
@@ -3087,8 +3273,8 @@ int sm_row_errored(int64_t w, int link) {
 /* a descriptor lost in both copies; returns the number of outstanding accepts of crossing T */
 int sm_descriptor_error(int64_t T) {
   int hit = 0;
-  for (int64_t i = m.acc_head; i < m.acc_tail; i++) {
-    accept_t *a = &m.acc[i % ACCEPTS];
+  for (int64_t i = m.acc_head; i < m.acc_tail + port_deferred(0) + port_deferred(1); i++) {
+    accept_t *a = accept_or_deferred(i);
     if (a->T == T) {
       a->descriptor_error = 1;
       hit++;
@@ -3106,7 +3292,7 @@ int sm_row_status(int64_t w, int link, uint32_t *stub) {
 
 /* queries */
 
-int sm_pending(void) { return (int)(m.acc_tail - m.acc_head); }
+int sm_pending(void) { return (int)(m.acc_tail - m.acc_head + port_deferred(0) + port_deferred(1)); }
 int sm_outstanding(void) {
   return (int)(m.accepts_since_reset - m.completed_since_reset - m.dropped_since_reset);
 }

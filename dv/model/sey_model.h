@@ -85,7 +85,8 @@ int sm_throttle(int64_t w, int throttle);
 
 /* Two outputs: port 0 is m_axis, port 1 m1_axis. A word is reported in the cycle of its handshake,
    after the crossing of that cycle has been reported. Each output's fragments are assembled apart
-   and taken in accept order across both. */
+   and taken in accept order across both. An accept whose fragment one output still holds while the
+   other shows a later one is judged at its turn, and its fragment is checked when it arrives. */
 #define SM_PORTS 2
 int sm_axis_word_port(int port, uint32_t data, int last, int64_t t_ps);
 void sm_axis_present_port(int port, int last);

@@ -1990,7 +1990,9 @@ static void test_two_outputs(void) {
   long merged = sm_stat(SM_STAT_MERGE_RULE);
   int before = sm_failed();
   for (int i = 1; i < 8; i += 2) feed_port(1, f[i], n[i]);
-  expect(sm_pending() == 8, "fragments of output 1 wait for the accepts before them");
+  expect(sm_failed() == before && sm_pending() == 4,
+         "fragments of output 1 judged at once, the accepts of output 0 waiting for theirs");
+  expect(sm_stat(SM_STAT_MERGE_RULE) == merged, "the merge waits for the fragments output 0 holds");
   for (int i = 0; i < 8; i += 2) feed_port(0, f[i], n[i]);
   expect(sm_failed() == before && sm_pending() == 0, "fragments taken in accept order across two outputs");
   expect(sm_stat(SM_STAT_MERGE_RULE) - merged >= 4 && sm_stat(SM_STAT_MERGE_WRONG) == 0,
@@ -2009,6 +2011,38 @@ static void test_two_outputs(void) {
   feed_port(0, f[2], n[2]);
   expect(sm_failed() > before, "a fragment sent twice, and two out of order on one output, are reported");
   sm_set_verbose(0);
+}
+
+/* Output 1 holds two fragments for good while output 0 sends more fragments than the model queues at
+   one output, then output 1 is disabled and flushed */
+static void test_stall(void) {
+  runs_start();
+  uint32_t f[300];
+  int64_t T;
+  sm_reg_write(SEY_REG_OUTPUT_ENABLE, 3, w_now + 1, w_now + 1);
+  quiet(4);
+  uint32_t evt = 0;
+  for (int i = 0; i < 2; i++) send_window(&T, evt++, f);
+  int before = sm_failed();
+  long exact = sm_stat(SM_STAT_FRAGMENTS_EXACT);
+  for (int i = 0; i < 1100; i++) {
+    int n = send_window(&T, evt++, f);
+    feed_port(0, f, n);
+  }
+  expect(sm_failed() == before && sm_pending() == 2 && sm_stat(SM_STAT_FRAGMENTS_EXACT) - exact == 1100,
+         "fragments of output 0 judged exactly as they arrive while output 1 holds two");
+  sm_reg_write(SEY_REG_OUTPUT_ENABLE, 1, w_now + 1, w_now + 1);
+  quiet(2);
+  sm_reg_write(SEY_REG_COMMAND, 1u << 8, w_now + 1, w_now + 1);
+  quiet(2);
+  sm_output_flushed(1, w_now - 1);
+  int n = send_window(&T, evt++, f);
+  feed_port(0, f, n);
+  expect(sm_failed() == before && sm_pending() == 0 && sm_output_stat(1, SM_OUT_DROPPED) == 2 &&
+             sm_output_stat(0, SM_OUT_FRAGMENTS) == 1101,
+         "the two held by output 1 dropped by its flush, the rest received");
+  sm_outputs_idle();
+  expect(sm_failed() == before && sm_outputs_account() == 0, "every accept received or dropped after the stall");
 }
 
 /* Output 1 disabled and flushed while it holds two fragments: they are dropped, counted and their
@@ -2095,6 +2129,7 @@ int main(void) {
   test_flush();
   test_coord();
   test_coord_stretch();
+  test_stall();
   sm_report();
   printf("%d passed, %d failed\n", passed, failed + 0);
   return failed ? 1 : 0;
