@@ -90,6 +90,7 @@ icarus_trace() {
   if ! iverilog -g2012 -DFUNCTIONAL -s tb_gls_reset -o "$dir/$name.vvp" \
     rtl/pkg/sey_pkg.sv dv/gls/tb_gls_reset.sv "$@" \
     "$libs/sg13g2_sram/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v" \
+    "$libs/sg13g2_sram/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v" \
     "${macro_models[@]}" > "$dir/${name}_build.log" 2>&1; then
     grep -v 'ifnone with an edge-sensitive path' "$dir/${name}_build.log" | head -n 30
     echo "gls: reset: Icarus build of $what failed, see ${dir#$root/}/${name}_build.log"

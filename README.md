@@ -155,7 +155,7 @@ row. The targets are the specification's.
 | mutants, 51 deliberate one-line faults | every mutant killed, at most two waived | 40 killed (the 8 of the coordinate tables among them), 1 waived (m27), no survivor; the 10 rows of the output share (m45 to m54) run alone: 10 of 10 killed | `make mutants` |
 | synthesis of the full design | none set | 374,895 cells (197,556 after buffering), 12.79 mm2 with 73 SRAM macros (16 of them the coordinate tables, 4 the output FIFOs), all 368 triplicated registers keep three copies | `make synth` |
 | timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.81 / +6.61 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis | `make synth` |
-| netlist from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | not run on the netlist with both outputs: the Icarus build of the elaborated RTL lacks the two-port macro model and fails; before the output share, 6 of 6 checks pass; the 1,497 trigger frames and 280 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus | `make gls_reset` |
+| netlist from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass on the netlist with both outputs (137 s in Icarus); its 1,497 trigger frames and 280 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus with the kit's macro models; `m1_axis_*` are left unconnected and not checked | `make gls_reset` |
 | `top_smoke` on the netlist (cell functions in Verilator) | pass | 55,177 passed, 0 failed | `make gls_smoke` |
 | RTL from random state, reset pins low from power-up, then a reset between two edges | every output 0 from the first core edge with `rst_core_ni` low | 384 passed, 0 failed at seeds 1, 2 and 3 | `make reset_edge` |
 
@@ -226,7 +226,7 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The latency-buffer checker compares rows by an 8-bit tag per link and skips words a double error made errored, and the fast-command checker stops checking the crossing counter after a lost crossing until the next crossing-counter reset.
 - The trigger matcher keeps one triplicated window slot more than it can use (at most K + N - 1 are in use).
 - The PRBS unit test's earlier failure in its coverage build no longer occurs, and its cause was not confirmed.
-- `make gls_reset` fails on the netlist with both outputs, because its Icarus build of the elaborated RTL has no model of the two-port SRAM macros, so the reset behaviour of `m1_axis_*` is checked only in RTL (`make reset_edge`).
+- The testbench of `make gls_reset` leaves `m1_axis_*` unconnected, with output 1 disabled from reset, so the reset behaviour of `m1_axis_*` is checked only in RTL (`make reset_edge`).
 - `top_share_stall` (the stalled-output test) and `top_share_reset` (each reset alone with both outputs busy) fail and are listed in `dv/known_issues.txt` with what is known of each. The other sharing tests pass.
 - `make regress` has not been run as a whole on this RTL, the coordinate and sharing runs included, and the SEU groups ran at seed 1 only.
 - The output-share unit is not laid out within the full chip, and its FIFO depth is fixed at the 512-word macros.
