@@ -42,7 +42,9 @@ endfunction
 
 // The specification gives no FIFO address for a word, so the pointers are read from the design.
 // The read pointer leads the words already taken into the prefetch stage.
+// The flattened netlist of gls_smoke has no such hierarchy, so SEY_GLS leaves the reads out.
 function automatic void seu_fifo_pointers(input int port, output int read, output int write);
+`ifndef SEY_GLS
   if (port == 0) begin
     read  = int'(u_dut.u_output_share.gen_output[0].u_fifo.pointers_q.read);
     write = int'(u_dut.u_output_share.gen_output[0].u_fifo.pointers_q.write);
@@ -50,6 +52,11 @@ function automatic void seu_fifo_pointers(input int port, output int read, outpu
     read  = int'(u_dut.u_output_share.gen_output[1].u_fifo.pointers_q.read);
     write = int'(u_dut.u_output_share.gen_output[1].u_fifo.pointers_q.write);
   end
+`else
+  $fatal(1, "seu_fifo_pointers reads the output FIFO pointers, which a netlist build does not have");
+  read  = 0;
+  write = 0;
+`endif
 endfunction
 
 function automatic bit seu_fifo_framing_known(input logic [FramingW-1:0] framing);
