@@ -226,7 +226,7 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The latency-buffer checker compares rows by an 8-bit tag per link and skips words a double error made errored, and the fast-command checker stops checking the crossing counter after a lost crossing until the next crossing-counter reset.
 - The trigger matcher keeps one triplicated window slot more than it can use (at most K + N - 1 are in use).
 - The PRBS unit test's earlier failure in its coverage build no longer occurs, and its cause was not confirmed.
-- The testbench of `make gls_reset` leaves `m1_axis_*` unconnected, with output 1 disabled from reset, so the reset behaviour of `m1_axis_*` is checked only in RTL (`make reset_edge`).
+- Neither gate-level run uses output 1. The testbench of `make gls_reset` leaves `m1_axis_*` unconnected, and `top_smoke` keeps output 1 disabled from reset, so the reset behaviour of `m1_axis_*` is checked only in RTL (`make reset_edge`) and no fragment leaves the netlist on output 1.
 - `top_share_stall` (the stalled-output test) and `top_share_reset` (each reset alone with both outputs busy) fail and are listed in `dv/known_issues.txt` with what is known of each. The other sharing tests pass.
 - `make regress` has not been run as a whole on this RTL, the coordinate and sharing runs included, and the SEU groups ran at seed 1 only.
 - The output-share unit is not laid out within the full chip, and its FIFO depth is fixed at the 512-word macros.
