@@ -155,8 +155,8 @@ row. The targets are the specification's.
 | mutants, 51 deliberate one-line faults | every mutant killed, at most two waived | 40 killed (the 8 of the coordinate tables among them), 1 waived (m27), no survivor; the 10 rows of the output share (m45 to m54) run alone: 10 of 10 killed | `make mutants` |
 | synthesis of the full design | none set | 374,895 cells (197,556 after buffering), 12.79 mm2 with 73 SRAM macros (16 of them the coordinate tables, 4 the output FIFOs), all 368 triplicated registers keep three copies | `make synth` |
 | timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.81 / +6.61 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis | `make synth` |
-| netlist from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass on the netlist with both outputs (137 s in Icarus); its 1,497 trigger frames and 280 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus with the kit's macro models; `m1_axis_*` are left unconnected and not checked | `make gls_reset` |
-| `top_smoke` on the netlist (cell functions in Verilator) | pass | 55,230 passed, 0 failed on the netlist with both outputs, in a 78 s run after 1,297 s to flatten and build; the test leaves output 1 disabled, so all 68 fragments leave on output 0 | `make gls_smoke` |
+| netlist from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass on the netlist with both outputs (137 s in Icarus); its 1,497 trigger frames and 280 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus with the kit's macro models; `m1_axis_*` are left unconnected and not checked; `make gls` gave the same results | `make gls_reset`, `make gls` |
+| `top_smoke` on the netlist (cell functions in Verilator) | pass | 55,230 passed, 0 failed on the netlist with both outputs, in a 78 s run after 1,297 s to flatten and build; the test leaves output 1 disabled, so all 68 fragments leave on output 0; `make gls` gave the same count | `make gls_smoke`, `make gls` |
 | RTL from random state, reset pins low from power-up, then a reset between two edges | every output 0 from the first core edge with `rst_core_ni` low | 384 passed, 0 failed at seeds 1, 2 and 3 | `make reset_edge` |
 
 ## Layout
