@@ -32,12 +32,15 @@ module tb_gls_reset;
   logic                            tvalid;
   logic                            tready;
   logic                            tlast;
+  logic   [           StreamW-1:0] tdata1;
+  logic                            tvalid1;
+  logic                            tlast1;
   logic                            throttle;
   logic                            sda_oe;
   logic                            sda_line;
   logic                            irq;
-  logic   [          NumSlots+4:0] control;
-  logic   [    FrameW+StreamW+6:0] outputs;
+  logic   [          NumSlots+5:0] control;
+  logic   [  FrameW+2*StreamW+8:0] outputs;
 
   int                              reset_cycles;
   int                              check_cycles;
@@ -116,28 +119,32 @@ module tb_gls_reset;
   assign sda_line = ~sda_oe;
 
   sey_roc_top u_dut (
-      .clk_core_i     (clk_core),
-      .rst_core_ni    (rst_core_n),
-      .rx_clk_i       (rx_clk),
-      .rx_rst_ni      (rx_rst_n),
-      .rx_data_i      (rx_data),
-      .rx_dv_i        (rx_dv),
-      .rx_er_i        (rx_er),
-      .rx_sd_i        (rx_sd),
-      .fcmd_i         (fcmd),
-      .fcmd_strobe_i  (fcmd_strobe),
-      .trig_frame_o   (trig_frame),
-      .trig_strobe_o  (trig_strobe),
-      .m_axis_tdata_o (tdata),
-      .m_axis_tvalid_o(tvalid),
-      .m_axis_tready_i(tready),
-      .m_axis_tlast_o (tlast),
-      .throttle_o     (throttle),
-      .i2c_scl_i      (1'b1),
-      .i2c_sda_i      (sda_line),
-      .i2c_sda_oe_o   (sda_oe),
-      .i2c_addr_i     (3'b000),
-      .irq_o          (irq)
+      .clk_core_i      (clk_core),
+      .rst_core_ni     (rst_core_n),
+      .rx_clk_i        (rx_clk),
+      .rx_rst_ni       (rx_rst_n),
+      .rx_data_i       (rx_data),
+      .rx_dv_i         (rx_dv),
+      .rx_er_i         (rx_er),
+      .rx_sd_i         (rx_sd),
+      .fcmd_i          (fcmd),
+      .fcmd_strobe_i   (fcmd_strobe),
+      .trig_frame_o    (trig_frame),
+      .trig_strobe_o   (trig_strobe),
+      .m_axis_tdata_o  (tdata),
+      .m_axis_tvalid_o (tvalid),
+      .m_axis_tready_i (tready),
+      .m_axis_tlast_o  (tlast),
+      .m1_axis_tdata_o (tdata1),
+      .m1_axis_tvalid_o(tvalid1),
+      .m1_axis_tready_i(tready),
+      .m1_axis_tlast_o (tlast1),
+      .throttle_o      (throttle),
+      .i2c_scl_i       (1'b1),
+      .i2c_sda_i       (sda_line),
+      .i2c_sda_oe_o    (sda_oe),
+      .i2c_addr_i      (3'b000),
+      .irq_o           (irq)
   );
 
   function automatic logic [NumSlots-1:0] slot_valid(input logic [FrameW-1:0] frame);
@@ -149,13 +156,16 @@ module tb_gls_reset;
   endfunction
 
   // control outputs, and every output, all of which are 0 while the core reset is held
-  assign control = {tvalid, slot_valid(trig_frame), trig_strobe, throttle, sda_oe, irq};
-  assign outputs = {trig_frame, trig_strobe, tdata, tvalid, tlast, throttle, sda_oe, irq};
+  assign control = {tvalid1, tvalid, slot_valid(trig_frame), trig_strobe, throttle, sda_oe, irq};
+  assign outputs = {
+    trig_frame, trig_strobe, tdata, tvalid, tlast, tdata1, tvalid1, tlast1, throttle, sda_oe, irq
+  };
 
   function automatic string control_text();
     return $sformatf(
-        "tvalid %b slot valid %b strobe %b throttle %b sda_oe %b irq %b",
+        "tvalid %b %b slot valid %b strobe %b throttle %b sda_oe %b irq %b",
         tvalid,
+        tvalid1,
         slot_valid(
             trig_frame
         ),
@@ -215,6 +225,10 @@ module tb_gls_reset;
         if (tvalid === 1'b1 && unknown(FrameW'({tlast, tdata}))) begin
           payload_errors++;
           report($sformatf("stream word unknown while valid: tdata %h tlast %b", tdata, tlast));
+        end
+        if (tvalid1 === 1'b1 && unknown(FrameW'({tlast1, tdata1}))) begin
+          payload_errors++;
+          report($sformatf("output 1 word unknown while valid: tdata %h tlast %b", tdata1, tlast1));
         end
         if (trig_strobe === 1'b1) begin
           if (trace != 0) $fdisplay(trace, "%0d frame %h", cycle - release_cycle, trig_frame);
