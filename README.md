@@ -136,6 +136,12 @@ row. The targets are the specification's.
 | the same traffic with both outputs enabled, ready low 10% of cycles on each | none lost, `throttle_o` under 1% | 1,286 fragments on each output, none lost, throttle 0.000% | `make top_throughput_both` |
 | the same traffic shared by both outputs, each ready in only 30% of cycles at random | every fragment once, exact against the model, `throttle_o` under 1% | 2,572 of 2,572 exact (1,285 on output 0, 1,287 on output 1), every return in its crossing, 1,925 merge-rule decisions all in accept order, throttle 0.000% | `make top_share` |
 | the same traffic on output 0 alone at 30% ready, output 1 disabled | every fragment once and exact (throttle reported) | 2,559 of 2,559 exact, 756 of them lost events, each accept's window or lost outcome decided exactly; throttle 48.417% | `make top_share_single` |
+| output 1's ready low for good while output 0 pauses and resumes, then output 1 disabled and flushed | output 1 holds at most 16 credits, `throttle_o` released, runs end on freed credits, everything else exact, every accept accounted for | 462,575 passed, 0 failed: output 1 held 16 credits, `throttle_o` released 252 and 300 crossings after the two resumes, 1,126 fragments (593 exact, 533 lost events), the flush dropped 16 and the dropped counter shows 16, no accept without its outcome | `make top_share_stall` |
+| back-to-back Resyncs and event-counter resets while both outputs hold fragments | the two streams merged by the specification's rule equal the model's one sequence | 48,161 passed, 0 failed: 81 fragments (41 and 40) merged in the expected order, 41 decisions between two heads, none against accept order, 81 restart counts checked | `make top_share_restarts` |
+| each reset alone in mid-traffic with both outputs busy, and an access in the first cycle after each reset | as the specification and the model | 177,397 passed, 0 failed; seeds 2 and 3 passed in runs of their own | `make top_share_reset` |
+| output enable changes mid-run, both outputs disabled | as the specification and the model | 100,129 passed, 0 failed: 483 fragments merged (381 and 102), both outputs enabled again 7,600 crossings after both were disabled | `make top_share_enable` |
+| output FIFO upsets, one and two bits of data and framing words, and upsets of every voted register of the output share | single data errors corrected, double ones counted, framing flips never change the fragment count or the credits | 131,570 passed, 0 failed | `make top_seu_fifo` |
+| output share unit: every ready pattern on both outputs, ties, no eligible output, enable changes inside a fragment, flush, one to three framing flips in first, middle and last words, data single and double errors, two returns in one cycle | as the unit testbench's reference | 48 of 48 checks pass | `make output_share` |
 | trigger latency, guard and offset 0, from the rx edge of a stub's second word to its frame, every rx phase, 10 ps steps within 100 ps of each core edge, 20 ps jitter | constant, at most 4 crossings | constant per link; latest link 3.0012 to 3.4972 crossings, other links less their skew 2.9976 to 3.4972 | `make top_latency` |
 | trigger latency after receiver restarts, 15 links moved to rx phases near the row edge, near the mid-crossing edge and far from both, 20 ps jitter | at most 4 crossings | at most 3.5008 crossings, no link step over the bound at seeds 1 to 3 | `make top_phase_restart` |
 | coordinate conversion at the top: one table loaded over I2C with auto-increment, conversion on for some links, random traffic with accepts and pattern playback, enable changes mid-run, a core reset with conversion on, single and double table upsets | every frame as the model, bit 31 giving each slot's format, fragments raw and exact, table counters and `COORD_STATUS` as the model | 934,566 passed, 0 failed (68,634 converted and 824,889 raw slots); seeds 2 and 3 and both tables loaded over I2C at seed 4 (`make regress`) pass | `make top_coord` |
@@ -151,11 +157,11 @@ row. The targets are the specification's.
 | readout ordering, ownership, nothing lost or duplicated (matcher and event buffer at 2 links) | proved | 13 of 13 tasks pass, with every credit and run entry given back by a free output side in any cycle after the builder has read its fragment, several in one cycle: the item framing of the readout and the event buffer's credit and run ownership proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1; the matcher's descriptors (accept order, event counter, restart count and mark, row count) unbounded with up to 6 accepts outstanding; descriptor order after the queue, row count and a watched row's data bounded to depth 18 (1,727 s with 2 jobs on a machine at load 18) | `make formal` |
 | output sharing (`sey_output_share`): every fragment once, on the output the assignment rule picks, words in order, each credit and run entry returned once, eligibility with the room rule, drain | proved | 5 of 5 tasks pass (451 s with 2 jobs). With the 512-word FIFOs, bounded to depth 10 (179 s) with one flipped data bit and two flipped framing bits on any read: the port words and last flags against the words given to each output, the assignment and the builder's wait against the eligibility rule, returns at last words and flushes, held counts, status and both counters, a held word kept until accepted, `tvalid` low after a flush, a port with ready high stalled at most 3 cycles; 10 of 10 reach conditions covered, the credit limit and the flush of 16 credits at steps 18 and 19 of a steered run. With 8-word FIFOs and 3 words as the longest fragment, the same properties with the same upsets bounded to depth 12 (356 s), an output passed over for want of room at step 8 and a full FIFO at step 10 covered within that bound | `make formal` |
 | the readout proofs deeper | proved | since the credit return moved to the outputs, the unbounded queue-delivery and matcher proofs pass again (1,821 s and 1,083 s with 1 job) and the five bounded `readout_deep` tasks have not been rerun; before that, 7 of 7 tasks passed in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
-| line and branch coverage | 90% per unit | every unit at or above 96.3% of lines and branches (the aligner's branches the lowest; the coordinate tables 100%), 50 of 50 cover points | `make coverage` |
+| line and branch coverage | 90% per unit | every unit at or above 96.3% of lines and branches (the aligner's branches the lowest; the output share 97.1% of lines and 100% of branches), 85 of 85 cover points | `make coverage` |
 | mutants, 51 deliberate one-line faults | every mutant killed, at most two waived | 40 killed (the 8 of the coordinate tables among them), 1 waived (m27), no survivor; the 10 rows of the output share (m45 to m54) run alone: 10 of 10 killed | `make mutants` |
 | synthesis of the full design | none set | 374,895 cells (197,556 after buffering), 12.79 mm2 with 73 SRAM macros (16 of them the coordinate tables, 4 the output FIFOs), all 368 triplicated registers keep three copies | `make synth` |
 | timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.81 / +6.61 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis | `make synth` |
-| netlist from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass on the netlist with both outputs (137 s in Icarus); its 1,497 trigger frames and 280 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus with the kit's macro models; `m1_axis_*` are left unconnected and not checked; `make gls` gave the same results | `make gls_reset`, `make gls` |
+| netlist from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass on the netlist with both outputs, `m1_axis_*` among the outputs checked (150 s in Icarus); its 1,497 trigger frames and 280 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus with the kit's macro models; `m1_axis_*` are left unconnected and not checked; `make gls` gave the same results | `make gls_reset`, `make gls` |
 | `top_smoke` on the netlist (cell functions in Verilator) | pass | 55,230 passed, 0 failed on the netlist with both outputs, in a 78 s run after 1,297 s to flatten and build; the test leaves output 1 disabled, so all 68 fragments leave on output 0; `make gls` gave the same count | `make gls_smoke`, `make gls` |
 | RTL from random state, reset pins low from power-up, then a reset between two edges | every output 0 from the first core edge with `rst_core_ni` low | 384 passed, 0 failed at seeds 1, 2 and 3 | `make reset_edge` |
 
@@ -216,19 +222,19 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - Mutant m27 is waived: its line acts only in a crossing without a row strobe, which the latency buffer never produces.
 - The model does not predict the rows between the earliest end of a realign-all and its hand-over after a core reset, a re-phase or a receiver restart, and checks `throttle_o` within 11 crossings.
 - The model places each credit or run-entry return in the crossing of its fragment's last-word handshake, or of the flush that dropped it. A flush that drops no word at the port shows no crossing, so the model bounds it to the 160 crossings after the command. A run of no events returns its entry when the builder takes its descriptor, which no pin shows, and the model models neither such a run nor one of 16,777,215 events.
+- The model's own unit test depends on the order of its cases: the coordinate case fails when the stalled-output case runs before it, because its expected frames count the crossings before it. The stalled-output case runs last, and the cause is not traced.
 - The model takes the crossing of a receiver FIFO slip from the frames and checks it only against the FIFO growth it implies, because it does not model the FIFO.
-- The SEU campaign's output FIFO upsets take the address of a waiting word from the FIFO pointers in the design, because the specification gives no FIFO address. Few framing upsets land on a last word (one of six at seed 1), and three-flip framing upsets are not tested. The split groups ran at seed 1 only.
+- The SEU campaign's output FIFO upsets take the address of a waiting word from the FIFO pointers in the design, because the specification gives no FIFO address. Few framing upsets land on a last word (one of six at seed 1), and three-flip framing upsets are not tested. The split groups ran at seed 1 in `make test`.
 - Each descriptor episode of the SEU campaign takes two `OUTPUT_ENABLE` writes, so the shortened campaign of `top_seu_desc` reaches only about two episodes and injects each kind it did not reach after it. Each descriptor kind therefore sees one upset a seed (seeds 1 to 3 pass, about 76,200 checks each). `make top_seu_rows` passes with the same episodes (91,945 checks).
-- The SEU campaign finds each word in a memory by searching the contents, because the specification gives no memory word layout, and skipped 3 descriptor upsets over seeds 1 to 3 where the descriptor could not be picked out.
+- The SEU campaign finds each word in a memory by searching the contents, because the specification gives no memory word layout, and skips a descriptor upset where the descriptor cannot be picked out (none in `top_seu_desc` at seeds 1 to 3).
 - Spy captures are compared only through an I2C read-back (about 265,000 crossings a capture), so each seed reads two of its five captures in full (one at seed 3) and a few words around the trigger of the others; `+spy_read_all` reads all five.
 - A ring row that the event buffer reads ahead relies on the SRAM macro holding its output across write cycles, which the datasheet's timing diagram shows but its text does not state, and an upset of such a row is neither seen nor counted.
 - A ring double error past the truncation limit is checked only in the model's own test, a run whose count fills only by forcing the count, and only single-bit upsets of the ring's held code word are tested.
 - The latency-buffer checker compares rows by an 8-bit tag per link and skips words a double error made errored, and the fast-command checker stops checking the crossing counter after a lost crossing until the next crossing-counter reset.
 - The trigger matcher keeps one triplicated window slot more than it can use (at most K + N - 1 are in use).
 - The PRBS unit test's earlier failure in its coverage build no longer occurs, and its cause was not confirmed.
-- Neither gate-level run uses output 1. The testbench of `make gls_reset` leaves `m1_axis_*` unconnected, and `top_smoke` keeps output 1 disabled from reset, so the reset behaviour of `m1_axis_*` is checked only in RTL (`make reset_edge`) and no fragment leaves the netlist on output 1.
-- `top_share_stall` (the stalled-output test) and `top_share_reset` (each reset alone with both outputs busy) fail and are listed in `dv/known_issues.txt` with what is known of each. The other sharing tests pass.
-- `make regress` has not been run as a whole on this RTL, the coordinate and sharing runs included, and the SEU groups ran at seed 1 only.
+- No fragment leaves the netlist on output 1. `make gls_reset` checks `m1_axis_*` through reset and after it, but output 1 stays disabled from reset there, as it does in `top_smoke`.
+- `make regress` has not been run as a whole on this RTL, the coordinate and sharing runs included.
 - The output-share unit is not laid out within the full chip. A FIFO of fewer than 512 words still takes whole 512-word macros.
 - A clean-clone CI run takes about 40 minutes, over the half hour aimed at, because `top_seu` and its testbench build take 31 minutes of it.
 - Test and proof limits are wall-clock times (2,000 s a top-level test, 3,000 s a formal task), so a heavily loaded machine can fail a run that passes on a quiet one.
