@@ -103,7 +103,10 @@ elab:
 TESTS :=
 REGRESS_TESTS :=
 COVERAGE_NONE :=
-# tests that a parallel make test starts ahead of the others, because they wait on the longest builds
+# testbench builds that a parallel make test starts before any test, and the tests that run on them,
+# which start after the tests that need no such build, the longest of them (TESTS_FIRST) first
+TEST_BUILDS :=
+TESTS_ON_BUILDS :=
 TESTS_FIRST :=
 include $(sort $(wildcard dv/mk/*.mk))
 
@@ -136,8 +139,8 @@ $(TESTS) $(REGRESS_TESTS): export COVERAGE_TEST ?= $@
 
 # every registered target runs through the judge, which never stops make, so
 # the summary always sees every result
-TEST_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(filter $(TESTS_FIRST),$(TESTS)) \
-  $(filter-out $(TESTS_FIRST),$(TESTS))))
+TEST_RESULTS := $(addprefix $(BUILD)/test/,$(addsuffix .result,$(filter-out $(TESTS_ON_BUILDS),$(TESTS)) \
+  $(filter $(TESTS_FIRST),$(TESTS)) $(filter-out $(TESTS_FIRST),$(filter $(TESTS_ON_BUILDS),$(TESTS)))))
 REGRESS_RESULTS := $(addprefix $(BUILD)/regress/,$(addsuffix .result,$(REGRESS_TESTS)))
 
 .PHONY: $(TEST_RESULTS) $(REGRESS_RESULTS)
@@ -145,7 +148,7 @@ $(TEST_RESULTS) $(REGRESS_RESULTS): %.result:
 	@rm -f $(COVERAGE_DATA)/$(notdir $*).*.dat
 	@bash dv/mk/judge.sh $(notdir $*) $@ $(MAKE) --no-print-directory $(notdir $*)
 
-test: $(TEST_RESULTS)
+test: $(TEST_BUILDS) $(TEST_RESULTS)
 	@bash dv/mk/summary.sh $(BUILD)/test dv/known_issues.txt $(TESTS)
 
 regress: $(REGRESS_RESULTS)

@@ -19,10 +19,9 @@ TESTS += top_model $(TOP_TESTS) $(TOP_SEEDED_IN_TEST)
 REGRESS_TESTS += $(filter-out $(TOP_SEEDED_IN_TEST), \
   $(foreach test,$(TOP_SEEDED_TESTS),$(foreach seed,$(TOP_EXTRA_SEEDS),$(test)_seed$(seed))))
 
-# the longest runs start first, so that both testbench builds begin while the unit tests run; top_coord
-# writes one table and four entries of the next over I2C, 260 writes, and took about four minutes of
-# wall time at seed 1 with coverage
-TESTS_FIRST += top_spy top_spy_seed2 top_near_edge top_coord
+# the longest runs start first among the top-level tests; top_coord writes one table and four entries
+# of the next over I2C, 260 writes, and took about four minutes of wall time at seed 1 with coverage
+TESTS_FIRST += top_spy top_spy_seed2 top_spy_seed3 top_coord top_coord_access top_coord_stretch
 
 TOP_BUILD := $(BUILD)/top
 TOP_SIM := $(TOP_BUILD)/obj/sim
@@ -127,3 +126,5 @@ top_model:
 # a parallel make test builds each testbench as a job of its own before its runs start, so that the
 # unit tests use the other job slots instead of runs that wait on the build lock
 $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TOP_TESTS) $(TOP_SEEDED_IN_TEST))): $(TOP_SIM)
+TEST_BUILDS += $(TOP_SIM)
+TESTS_ON_BUILDS += $(TOP_TESTS) $(TOP_SEEDED_IN_TEST)

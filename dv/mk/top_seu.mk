@@ -6,7 +6,7 @@ TOP_SEU_GROUPS := rows desc readback coord tmr fifo
 TOP_SEU_SPLIT := $(addprefix top_seu_,$(TOP_SEU_GROUPS))
 TOP_SEU_TESTS := $(TOP_SEU_SPLIT) top_seu_double_copy
 TESTS += $(TOP_SEU_TESTS)
-# the split runs start first, so that the SEU build begins while the unit tests run
+# the split runs start first among the runs on a testbench build
 TESTS_FIRST += $(TOP_SEU_SPLIT)
 # each group again at the seeds of make regress
 REGRESS_TESTS += $(foreach test,$(TOP_SEU_SPLIT),$(foreach seed,$(TOP_EXTRA_SEEDS),$(test)_seed$(seed)))
@@ -40,3 +40,5 @@ $(TOP_SIM) $(TOP_SEU_BUILD)/obj/sim: dv/top/tb_top_seu_fifo.svh
 
 # built as a job of its own in a parallel make test, as the top testbench is
 $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TOP_SEU_TESTS))): $(TOP_SEU_BUILD)/obj/sim
+TEST_BUILDS += $(TOP_SEU_BUILD)/obj/sim
+TESTS_ON_BUILDS += $(TOP_SEU_TESTS)
