@@ -112,7 +112,7 @@ ran for 16. The SEU campaign now runs as one test for each upset group on a test
 | `make formal` | every SymbiYosys task in `formal/` but the deep ones, failing on anything but a pass |
 | `make coverage` | the coverage data that `make test` left, 90% of lines and branches per unit and every cover point hit |
 | `make mutants` | the 51 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
-| `make regress` | the top-level tests of `TOP_SEEDED_TESTS` in `dv/mk/top.mk` and the SEU groups of `dv/mk/top_seu.mk` again at seeds 2 and 3, and `top_soak` with eight rounds at seeds 4 and 5 |
+| `make regress` | the top-level tests of `TOP_SEEDED_TESTS` in `dv/mk/top.mk`, the SEU groups of `dv/mk/top_seu.mk` and the output share unit test again at seeds 2 and 3, `top_soak` with eight rounds at seeds 4 and 5, and `top_coord` with both tables loaded over I2C at seed 4 |
 | `make formal_deep` | the deep readout proofs (`*_deep.sby` in `formal/readout/`) |
 | `make synth` | full-design synthesis with the stock OpenROAD flow and a timing estimate before placement |
 | `make pnr UNIT=<unit>` | layout of one unit through a wrapper in `syn/wrap/`, from one config and SDC |
@@ -152,8 +152,8 @@ row. The targets are the specification's.
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met for slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
 | readmission after a receiver FIFO overflow and an underflow (rx clocks 2 to 4% off, then back) | within two orbits of clean data, other links exact | 3,579 to 3,580 crossings (1.004 orbits) from the slip at seeds 1 to 3, one slip counted each, other links exact | `make top_rx_overflow` |
-| randomized soak: word errors, lock loss, slips, link disable and enable, accept bursts with the output stalled, credits run out with resets queued, truncation and window changes, pattern playback, backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model | 340,995 checks, 0 failed; eight rounds at seeds 4 and 5: 498,004 and 567,689 checks, 0 failed | `make top_soak`, `make regress` |
-| the top-level tests at seeds 2 and 3 | pass | 24 of 24 runs pass: the register-timing, orbit-change, order-slip, PRBS, SEU, phase-restart, ring-error, soak and receiver FIFO slip tests at seeds 2 and 3, and the eight-round soak runs at seeds 4 and 5. The coordinate runs added since (`top_coord`, `top_coord_access` and `top_coord_stretch` at seeds 2 and 3, `top_coord_long_seed4`) passed in runs of their own, and `make regress` has not been run as a whole with them | `make regress` |
+| randomized soak: word errors, lock loss, slips, link disable and enable, accept bursts with the output stalled, credits run out with resets queued, truncation and window changes, pattern playback, backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model | 340,995 checks, 0 failed; eight rounds at seeds 4 and 5: 498,758 and 565,388 checks, 0 failed | `make top_soak`, `make regress` |
+| the longer runs: the seeded top-level tests, the SEU groups and the output share unit test at seeds 2 and 3, the eight-round soak at seeds 4 and 5, both coordinate tables over I2C at seed 4 | pass | 43 of 43 runs pass in one run of the whole target (37 minutes with 6 jobs); eight-round soak 498,758 and 565,388 checks, both tables over I2C 1,505,287 checks | `make regress` |
 | readout ordering, ownership, nothing lost or duplicated (matcher and event buffer at 2 links) | proved | 13 of 13 tasks pass, with every credit and run entry given back by a free output side in any cycle after the builder has read its fragment, several in one cycle: the item framing of the readout and the event buffer's credit and run ownership proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1; the matcher's descriptors (accept order, event counter, restart count and mark, row count) unbounded with up to 6 accepts outstanding; descriptor order after the queue, row count and a watched row's data bounded to depth 18 (1,727 s with 2 jobs on a machine at load 18) | `make formal` |
 | output sharing (`sey_output_share`): every fragment once, on the output the assignment rule picks, words in order, each credit and run entry returned once, eligibility with the room rule, drain | proved | 5 of 5 tasks pass (451 s with 2 jobs). With the 512-word FIFOs, bounded to depth 10 (179 s) with one flipped data bit and two flipped framing bits on any read: the port words and last flags against the words given to each output, the assignment and the builder's wait against the eligibility rule, returns at last words and flushes, held counts, status and both counters, a held word kept until accepted, `tvalid` low after a flush, a port with ready high stalled at most 3 cycles; 10 of 10 reach conditions covered, the credit limit and the flush of 16 credits at steps 18 and 19 of a steered run. With 8-word FIFOs and 3 words as the longest fragment, the same properties with the same upsets bounded to depth 12 (356 s), an output passed over for want of room at step 8 and a full FIFO at step 10 covered within that bound | `make formal` |
 | the readout proofs deeper | proved | since the credit return moved to the outputs, the unbounded queue-delivery and matcher proofs pass again (1,821 s and 1,083 s with 1 job) and the five bounded `readout_deep` tasks have not been rerun; before that, 7 of 7 tasks passed in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
@@ -234,7 +234,6 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The trigger matcher keeps one triplicated window slot more than it can use (at most K + N - 1 are in use).
 - The PRBS unit test's earlier failure in its coverage build no longer occurs, and its cause was not confirmed.
 - No fragment leaves the netlist on output 1. `make gls_reset` checks `m1_axis_*` through reset and after it, but output 1 stays disabled from reset there, as it does in `top_smoke`.
-- `make regress` has not been run as a whole on this RTL, the coordinate and sharing runs included.
 - The output-share unit is not laid out within the full chip. A FIFO of fewer than 512 words still takes whole 512-word macros.
 - A clean-clone CI run takes about 40 minutes, over the half hour aimed at, because `top_seu` and its testbench build take 31 minutes of it.
 - Test and proof limits are wall-clock times (2,000 s a top-level test, 3,000 s a formal task), so a heavily loaded machine can fail a run that passes on a quiet one.
