@@ -78,7 +78,15 @@ module sey_control_wrap
     input logic [6:0] in_use_i,
     input logic throttle_i,
     input logic pattern_playing_i,
-    input logic quiet_i
+    input logic quiet_i,
+    // output share status and counters
+    input logic [NumOutputs-1:0][OutLevelW-1:0] output_level_i,
+    input logic [NumOutputs-1:0][OutCreditsW-1:0] output_credits_i,
+    input logic [NumOutputs-1:0] output_run_held_i,
+    input logic [NumOutputs-1:0] output_receiving_i,
+    input logic [NumOutputs-1:0] output_flush_pending_i,
+    input logic [OutputCounters-1:0][CounterW-1:0] output_counter_i,
+    output logic [OutputCounters-1:0] output_counter_clear_o
 );
 
   sey_timing_if timing ();
@@ -91,6 +99,7 @@ module sey_control_wrap
   sey_spy_if spy ();
   sey_mon_if mon ();
   sey_status_if status ();
+  sey_share_stat_if share_stat ();
 
   timing_t timing_fields;
 
@@ -177,6 +186,14 @@ module sey_control_wrap
   assign status.pattern_playing       = pattern_playing_i;
   assign status.quiet                 = quiet_i;
 
+  assign share_stat.level             = output_level_i;
+  assign share_stat.credits           = output_credits_i;
+  assign share_stat.run_held          = output_run_held_i;
+  assign share_stat.receiving         = output_receiving_i;
+  assign share_stat.flush_pending     = output_flush_pending_i;
+  assign share_stat.counter           = output_counter_i;
+  assign output_counter_clear_o       = share_stat.counter_clear;
+
   sey_slow_control u_slow_control (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -194,6 +211,7 @@ module sey_control_wrap
       .spy           (spy),
       .mon           (mon),
       .status        (status),
+      .share_stat    (share_stat),
       .seu_o         (seu_o)
   );
 
