@@ -43,12 +43,12 @@ else
 SIM_VERILATOR := $(VERILATOR)
 endif
 
-.PHONY: all lint lint-verilator lint-slang test regress elab format clean help
+.PHONY: all lint lint-verilator lint-slang lint-wrap test regress elab format clean help
 
 all: lint test elab
 
 help:
-	@echo "make lint     Verilator -Wall and slang on $(FILELIST), top $(TOP)"
+	@echo "make lint     Verilator -Wall and slang on $(FILELIST), top $(TOP), and slang on every layout wrapper"
 	@echo "make test     every test of TESTS in dv/mk/*.mk, then a summary"
 	@echo "make regress  the longer runs of REGRESS_TESTS, outside CI, then a summary"
 	@echo "make elab     Yosys elaboration checks on $(FILELIST), top $(TOP)"
@@ -65,7 +65,7 @@ help:
 
 # lint
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-wrap
 
 lint-verilator:
 	@mkdir -p $(BUILD)/lint
@@ -82,6 +82,20 @@ lint-slang:
 	  > $(BUILD)/lint/slang.log 2>&1 \
 	  || { cat $(BUILD)/lint/slang.log; echo "lint: slang failed"; exit 1; }
 	@echo "lint: slang clean"
+
+# each layout wrapper with the files that syn/config.mk gives the flow, the macros from their models
+lint-wrap:
+	@mkdir -p $(BUILD)/lint
+	@echo "lint: slang, every layout wrapper in syn/wrap/"
+	@failed=""; for wrap in syn/wrap/sey_*_wrap.sv; do \
+	  unit=$$(basename $$wrap _wrap.sv); unit=$${unit#sey_}; \
+	  files=$$($(MAKE) -s --no-print-directory -f syn/config.mk --eval='files: ; @echo $$(VERILOG_FILES)' \
+	    SEY_ROOT=$(ROOT) UNIT=$$unit files); \
+	  $(SLANG) --quiet -Werror --top sey_$${unit}_wrap -Irtl/pkg $$files $(MODEL_FILES) \
+	    > $(BUILD)/lint/wrap_$$unit.log 2>&1 || { cat $(BUILD)/lint/wrap_$$unit.log; failed="$$failed $$unit"; }; \
+	done; \
+	if [[ -n $$failed ]]; then echo "lint: slang failed on wrappers$$failed"; exit 1; fi
+	@echo "lint: slang clean on every layout wrapper"
 
 # elaboration
 
