@@ -10,6 +10,7 @@ module sey_timing_unpack
   assign timing.bx           = timing_i.bx;
   assign timing.l1a          = timing_i.l1a;
   assign timing.evt          = timing_i.evt;
+  assign timing.restarts     = timing_i.restarts;
   assign timing.bc0          = timing_i.bc0;
   assign timing.bcr          = timing_i.bcr;
   assign timing.ecr          = timing_i.ecr;

@@ -8,6 +8,7 @@ module sey_trigger_matcher_wrap
     input  logic         [      BxW-1:0] bx_i,
     input  logic                         l1a_i,
     input  logic         [     EvtW-1:0] evt_i,
+    input  logic         [RestartsW-1:0] restarts_i,
     input  logic                         ecr_i,
     input  logic                         resync_i,
     output logic                         quiet_o,
@@ -42,13 +43,14 @@ module sey_trigger_matcher_wrap
 
   // timing fields the unit reads, others tied
   always_comb begin
-    timing_fields        = '0;
-    timing_fields.xing   = xing_i;
-    timing_fields.bx     = bx_i;
-    timing_fields.l1a    = l1a_i;
-    timing_fields.evt    = evt_i;
-    timing_fields.ecr    = ecr_i;
-    timing_fields.resync = resync_i;
+    timing_fields          = '0;
+    timing_fields.xing     = xing_i;
+    timing_fields.bx       = bx_i;
+    timing_fields.l1a      = l1a_i;
+    timing_fields.evt      = evt_i;
+    timing_fields.restarts = restarts_i;
+    timing_fields.ecr      = ecr_i;
+    timing_fields.resync   = resync_i;
   end
 
   sey_timing_unpack u_timing_unpack (

@@ -37,18 +37,19 @@ package sey_wrap_pkg;
 
   // the sey_timing_if fields that a unit reads, in its order
   typedef struct packed {
-    logic            phase;
-    logic            xing;
-    logic [BxW-1:0]  bx;
-    logic            l1a;
-    logic [EvtW-1:0] evt;
-    logic            bc0;
-    logic            bcr;
-    logic            ecr;
-    logic            resync;
-    logic            test_pulse;
-    logic            rephase;
-    logic            apply_shadow;
+    logic                 phase;
+    logic                 xing;
+    logic [BxW-1:0]       bx;
+    logic                 l1a;
+    logic [EvtW-1:0]      evt;
+    logic [RestartsW-1:0] restarts;
+    logic                 bc0;
+    logic                 bcr;
+    logic                 ecr;
+    logic                 resync;
+    logic                 test_pulse;
+    logic                 rephase;
+    logic                 apply_shadow;
   } timing_t;
 
   // every sey_aligned_if field, in its order
