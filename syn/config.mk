@@ -49,12 +49,12 @@ export HOLD_SLACK_MARGIN = 0.2
 # units whose macros are placed by hand (below)
 SEY_MACRO_UNITS = latency_buffer event_buffer aligner pattern coord
 
-# the control wrapper brings every link, aligner and monitor counter out to a
-# port (about 3,600 pins), so its die is sized by the pins at two tracks
-# apart on the edge, not by its cells
+# the control wrapper brings every link, aligner, monitor and output counter
+# out to a port (about 4,460 pins), so its die is sized by the pins at two
+# tracks apart on the edge, not by its cells
 ifeq ($(UNIT),control)
-export DIE_AREA = 0 0 1000 1000
-export CORE_AREA = 17.76 18.9 982.08 979.02
+export DIE_AREA = 0 0 1050 1050
+export CORE_AREA = 17.76 18.9 1032.00 1028.16
 else ifeq ($(filter $(SEY_MACRO_UNITS),$(UNIT)),)
 export CORE_UTILIZATION ?= 25
 endif
