@@ -182,7 +182,7 @@ DRC or antenna violation.
 | coordinate tables with the selector, 8 of 16 tables (8 macros) | this release | 12,482 | +0.65 / +3.18 ns | +0.42 / +0.20 ns | 0 | 0 |
 | latency_buffer (11 macros) | this release | 17,369 | +0.30 / +5.22 ns | +0.45 / +0.10 ns | 0 | 0 |
 | trigger_matcher | this release | 17,394 | +2.68 / +3.79 ns | +0.46 / +0.19 ns | 0 | 0 |
-| event_buffer (15 macros) | before the second readout output, layout of this release not run | 25,329 | +0.77 / +2.96 ns | +0.46 / +0.19 ns | 0 | 0 |
+| event_buffer (15 macros) | this release | 25,781 | +0.12 / +2.65 ns | +0.46 / +0.16 ns | 0 | 0 |
 | event_builder | this release | 4,339 | +1.22 / +4.27 ns | +0.47 / +0.19 ns | 0 | 0 |
 | fast_cmd | this release | 1,232 | +3.26 / +4.02 ns | +0.73 / +0.30 ns | 0 | 0 |
 | output_share (4 macros) | this release | 7,718 | +0.66 / +2.97 ns | +0.11 / +0.05 ns | 0 | 0 |
