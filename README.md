@@ -106,7 +106,7 @@ ran for 16. The SEU campaign now runs as one test for each upset group on a test
 
 | target | what it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the whole design with its checkers |
+| `make lint` | Verilator `-Wall` and slang on the whole design with its checkers, and slang on every layout wrapper with the file set of its layout |
 | `make test` | every unit and top-level test, self-checking on fixed seeds from random initial state with assertions and line and user coverage on |
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, undriven or multiply driven nets and lost triplicated copies |
 | `make formal` | every SymbiYosys task in `formal/` but the deep ones, failing on anything but a pass |
@@ -185,12 +185,12 @@ DRC or antenna violation.
 | aligner, 4 of 16 links (4 macros) | this release | 19,321 | +0.42 / +2.86 ns | +0.07 / +0.08 ns | 0 | 0 |
 | pattern, 4 of 16 links (4 macros) | this release | 8,401 | +2.80 / +4.29 ns | +0.10 / +0.06 ns | 0 | 0 |
 | selector | this release | 7,441 | +1.15 / +5.70 ns | +0.51 / +0.21 ns | 0 | 0 |
-| coordinate tables with the selector, 8 of 16 tables (8 macros) | this release | 12,482 | +0.65 / +3.18 ns | +0.42 / +0.20 ns | 0 | 0 |
+| coordinate tables with the selector, 8 of 16 tables (8 macros) | before the coordinate port held its code word, layout of this release not run | 12,482 | +0.65 / +3.18 ns | +0.42 / +0.20 ns | 0 | 0 |
 | latency_buffer (11 macros) | this release | 17,369 | +0.30 / +5.22 ns | +0.45 / +0.10 ns | 0 | 0 |
-| trigger_matcher | this release | 17,394 | +2.68 / +3.79 ns | +0.46 / +0.19 ns | 0 | 0 |
+| trigger_matcher | before the second readout output, layout of this release not run | 17,394 | +2.68 / +3.79 ns | +0.46 / +0.19 ns | 0 | 0 |
 | event_buffer (15 macros) | this release | 25,781 | +0.12 / +2.65 ns | +0.46 / +0.16 ns | 0 | 0 |
 | event_builder | this release | 4,339 | +1.22 / +4.27 ns | +0.47 / +0.19 ns | 0 | 0 |
-| fast_cmd | this release | 1,232 | +3.26 / +4.02 ns | +0.73 / +0.30 ns | 0 | 0 |
+| fast_cmd | before the second readout output, layout of this release not run | 1,232 | +3.26 / +4.02 ns | +0.73 / +0.30 ns | 0 | 0 |
 | output_share (4 macros) | this release | 7,718 | +0.66 / +2.97 ns | +0.11 / +0.05 ns | 0 | 0 |
 | control (slow control and monitor) | before the second readout output, layout of this release not run | 20,512 | +3.00 / +6.26 ns | +0.48 / +0.20 ns | 0 | 0 |
 
@@ -199,7 +199,8 @@ their macros by hand (`syn/macro_place.tcl`) in rows whose pin edges face a shar
 tie the fields that their unit does not read in shared modules (`syn/wrap/sey_timing_unpack.sv`,
 `syn/wrap/sey_aligned_unpack.sv`). An equivalence check of every flattened wrapper before and after
 that move, run once with Yosys and the SRAM macros cut out (not a make target), found every netlist
-unchanged, so the latency buffer, matcher, selector and fast-command rows stand for this release's RTL.
+unchanged at that time. The matcher and fast-command wrappers have since taken the event-counter restart
+count of the timing fields, and a row whose RTL column names an earlier design was not laid out again.
 
 ## Known issues
 
