@@ -98,11 +98,12 @@ make coverage mutants              # side by side, after make test
 
 Every test build carries Verilator line and user coverage, and every run writes its own data file into
 `build/coverage/data/`, so `make coverage` only merges what `make test` left and judges it. A
-clean-clone `.ci/run` with an empty HOME passed in 40 minutes (2,386 s) on this 8-core machine: 31
-minutes for lint, test and elab with `make formal` beside them (3 minutes), then 9 minutes for coverage
-and mutants. The longest test was then `top_seu`, which waited 14 minutes for its testbench build and
-ran for 16. The SEU campaign now runs as one test for each upset group on a testbench build of its own
-(`dv/mk/top_seu.mk`), so that the groups run side by side.
+clean-clone `.ci/run` with an empty HOME passed in 48 minutes (2,854 s) on this 8-core machine while
+two unit layouts at a time ran beside it: 33 minutes for lint, test and elab with `make formal` beside them
+(18 minutes), then 14 minutes for mutants and 7 s for coverage. `make test` starts both testbench builds
+first, then the unit tests, then the longest top-level runs. Each top-level testbench compiles in about a
+minute, because the tests are dispatched from one process per group in `dv/top/tb_top.sv`. With every test
+in one process, Verilator made it one function that took the C++ compiler about 15 minutes.
 
 | target | what it runs |
 | --- | --- |
@@ -158,7 +159,7 @@ row. The targets are the specification's.
 | output sharing (`sey_output_share`): every fragment once, on the output the assignment rule picks, words in order, each credit and run entry returned once, eligibility with the room rule, drain | proved | 5 of 5 tasks pass (451 s with 2 jobs). With the 512-word FIFOs, bounded to depth 10 (179 s) with one flipped data bit and two flipped framing bits on any read: the port words and last flags against the words given to each output, the assignment and the builder's wait against the eligibility rule, returns at last words and flushes, held counts, status and both counters, a held word kept until accepted, `tvalid` low after a flush, a port with ready high stalled at most 3 cycles; 10 of 10 reach conditions covered, the credit limit and the flush of 16 credits at steps 18 and 19 of a steered run. With 8-word FIFOs and 3 words as the longest fragment, the same properties with the same upsets bounded to depth 12 (356 s), an output passed over for want of room at step 8 and a full FIFO at step 10 covered within that bound | `make formal` |
 | the readout proofs deeper | proved | since the credit return moved to the outputs, the unbounded queue-delivery and matcher proofs pass again (1,821 s and 1,083 s with 1 job) and the five bounded `readout_deep` tasks have not been rerun; before that, 7 of 7 tasks passed in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
 | line and branch coverage | 90% per unit | every unit at or above 96.3% of lines and branches (the aligner's branches the lowest; the output share 97.1% of lines and 100% of branches), 85 of 85 cover points | `make coverage` |
-| mutants, 51 deliberate one-line faults | every mutant killed, at most two waived | 40 killed (the 8 of the coordinate tables among them), 1 waived (m27), no survivor; the 10 rows of the output share (m45 to m54) run alone: 10 of 10 killed | `make mutants` |
+| mutants, 51 deliberate one-line faults | every mutant killed, at most two waived | 50 killed (the 10 rows of the output share, m45 to m54, among them), 1 waived (m27), no survivor | `make mutants` |
 | synthesis of the full design | none set | 374,895 cells (197,556 after buffering), 12.79 mm2 with 73 SRAM macros (16 of them the coordinate tables, 4 the output FIFOs), all 368 triplicated registers keep three copies | `make synth` |
 | timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.81 / +6.61 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis | `make synth` |
 | netlist from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass on the netlist with both outputs, `m1_axis_*` among the outputs checked (150 s in Icarus); its 1,497 trigger frames and 280 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus with the kit's macro models; `m1_axis_*` are left unconnected and not checked; `make gls` gave the same results | `make gls_reset`, `make gls` |
@@ -190,7 +191,7 @@ DRC or antenna violation.
 | trigger_matcher | before the second readout output, layout of this release not run | 17,394 | +2.68 / +3.79 ns | +0.46 / +0.19 ns | 0 | 0 |
 | event_buffer (15 macros) | this release | 25,781 | +0.12 / +2.65 ns | +0.46 / +0.16 ns | 0 | 0 |
 | event_builder | this release | 4,339 | +1.22 / +4.27 ns | +0.47 / +0.19 ns | 0 | 0 |
-| fast_cmd | before the second readout output, layout of this release not run | 1,232 | +3.26 / +4.02 ns | +0.73 / +0.30 ns | 0 | 0 |
+| fast_cmd | this release | 1,223 | +3.23 / +4.00 ns | +0.75 / +0.30 ns | 0 | 0 |
 | output_share (4 macros) | this release | 7,718 | +0.66 / +2.97 ns | +0.11 / +0.05 ns | 0 | 0 |
 | control (slow control and monitor) | before the second readout output, layout of this release not run | 20,512 | +3.00 / +6.26 ns | +0.48 / +0.20 ns | 0 | 0 |
 
@@ -236,5 +237,5 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The PRBS unit test's earlier failure in its coverage build no longer occurs, and its cause was not confirmed.
 - No fragment leaves the netlist on output 1. `make gls_reset` checks `m1_axis_*` through reset and after it, but output 1 stays disabled from reset there, as it does in `top_smoke`.
 - The output-share unit is not laid out within the full chip. A FIFO of fewer than 512 words still takes whole 512-word macros.
-- A clean-clone CI run takes about 40 minutes, over the half hour aimed at, because `top_seu` and its testbench build take 31 minutes of it.
+- A clean-clone CI run took 48 minutes with layouts running beside it, over the half hour aimed at. The top-level runs under coverage take most of it, the three spy runs about 8 minutes each.
 - Test and proof limits are wall-clock times (2,000 s a top-level test, 3,000 s a formal task), so a heavily loaded machine can fail a run that passes on a quiet one.
