@@ -182,7 +182,7 @@ DRC or antenna violation.
 
 | unit | RTL | standard cells | setup slow / fast | hold slow / fast | unrouted nets | router DRC |
 | --- | --- | --- | --- | --- | --- | --- |
-| link_rx, one instance | this release | 4,460 | +3.54 / +4.12 ns | +0.43 / +0.19 ns | 0 | 0 |
+| link_rx, one instance | this release | 4,439 | +3.90 / +4.26 ns | +0.47 / +0.19 ns | 0 | 0 |
 | aligner, 4 of 16 links (4 macros) | this release | 19,321 | +0.42 / +2.86 ns | +0.07 / +0.08 ns | 0 | 0 |
 | pattern, 4 of 16 links (4 macros) | this release | 8,401 | +2.80 / +4.29 ns | +0.10 / +0.06 ns | 0 | 0 |
 | selector | this release | 7,441 | +1.15 / +5.70 ns | +0.51 / +0.21 ns | 0 | 0 |
