@@ -188,7 +188,7 @@ DRC or antenna violation.
 | selector | this release | 7,441 | +1.15 / +5.70 ns | +0.51 / +0.21 ns | 0 | 0 |
 | coordinate tables with the selector, 8 of 16 tables (8 macros) | before the coordinate port held its code word, layout of this release not run | 12,482 | +0.65 / +3.18 ns | +0.42 / +0.20 ns | 0 | 0 |
 | latency_buffer (11 macros) | this release | 17,369 | +0.30 / +5.22 ns | +0.45 / +0.10 ns | 0 | 0 |
-| trigger_matcher | before the second readout output, layout of this release not run | 17,394 | +2.68 / +3.79 ns | +0.46 / +0.19 ns | 0 | 0 |
+| trigger_matcher | this release | 17,783 | +2.02 / +3.62 ns | +0.47 / +0.19 ns | 0 | 0 |
 | event_buffer (15 macros) | this release | 25,781 | +0.12 / +2.65 ns | +0.46 / +0.16 ns | 0 | 0 |
 | event_builder | this release | 4,339 | +1.22 / +4.27 ns | +0.47 / +0.19 ns | 0 | 0 |
 | fast_cmd | this release | 1,223 | +3.23 / +4.00 ns | +0.75 / +0.30 ns | 0 | 0 |
