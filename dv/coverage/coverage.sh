@@ -26,10 +26,14 @@ fi
 mkdir -p "$data"
 rm -f "$out/merged.dat" "$out/merged.info" "$out/summary.txt" "$out/report.txt"
 
+listed() {
+  grep -qE "^$1( |$)" "$known"
+}
+
 # tests without data, except those of the known-issues list, which a failure leaves without data
 missing=()
 for test in "${tests[@]}"; do
-  compgen -G "$data/$test.*.dat" > /dev/null || grep -qE "^$test( |$)" "$known" || missing+=("$test")
+  compgen -G "$data/$test.*.dat" > /dev/null || listed "$test" || missing+=("$test")
 done
 echo "coverage: ${#tests[@]} tests, ${#missing[@]} without data run now, $jobs at a time"
 if [[ ${#missing[@]} -gt 0 ]]; then
@@ -66,7 +70,7 @@ blocking=0
   echo "tests without coverage data: ${#empty[@]}"
 } >> "$out/report.txt"
 for test in "${empty[@]}"; do
-  if grep -qE "^$test( |$)" "$known"; then
+  if listed "$test"; then
     echo "  $test, listed as a known issue" >> "$out/report.txt"
   else
     echo "  $test" >> "$out/report.txt"
