@@ -27,14 +27,25 @@ foreach port $rx_ports {
   lappend rx_clocks $name
 }
 
-# the recovered clocks are asynchronous to the core and to each other, and the
-# receive sides reach the core only through the FIFO's Gray pointers and synchronizers
-set clock_groups [list -group [get_clocks clk_core]]
-foreach rx $rx_clocks {
-  lappend clock_groups -group [get_clocks $rx]
+# The recovered clocks are asynchronous to the core and to each other, and the
+# receive sides reach the core only through the FIFO's Gray pointers and
+# synchronizers. Paths between two receive clocks are cut. Every path between a
+# receive clock and the core is bounded instead as a data path, without clock
+# latency, so that the skew of a Gray pointer's bits stays far below a cycle and
+# the latency budget of the trigger path holds with the crossing delay added.
+set crossing_max 6.0
+if {[llength $rx_clocks] > 1} {
+  set rx_groups {}
+  foreach rx $rx_clocks {
+    lappend rx_groups -group [get_clocks $rx]
+  }
+  set_clock_groups -asynchronous {*}$rx_groups
 }
-if {[llength $rx_clocks] > 0} {
-  set_clock_groups -asynchronous {*}$clock_groups
+foreach rx $rx_clocks {
+  foreach {from to} [list $rx clk_core clk_core $rx] {
+    set_max_delay $crossing_max -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to]
+    set_min_delay 0 -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to]
+  }
 }
 
 # design rule limits for the resizer at every step, before placement too.

@@ -32,3 +32,27 @@ foreach corner $::env(CORNERS) {
 }
 report_checks -path_delay max -corner slow -fields {fanout slew} -digits 2
 report_checks -path_delay min -corner fast -fields {fanout slew} -digits 2
+
+# crossing paths between the core and the receive clocks, bounded by the SDC
+set rx_clocks [get_clocks -quiet clk_rx_*]
+if {[llength $rx_clocks] > 0} {
+  set core [get_clocks clk_core]
+  foreach corner $::env(CORNERS) {
+    foreach {name from to} [list "rx to core" $rx_clocks $core "core to rx" $core $rx_clocks] {
+      set slack {}
+      foreach delay {max min} {
+        set paths [find_timing_paths -path_delay $delay -from $from -to $to -corner $corner \
+          -group_path_count 1 -endpoint_path_count 1]
+        if {[llength $paths] == 0} {
+          error "timing: no $name path at the $corner corner"
+        }
+        lappend slack [get_property [lindex $paths 0] slack]
+      }
+      puts [format "timing: %s corner, crossing %s, %d endpoints, worst max-delay slack %.3f ns, worst min-delay slack %.3f ns" \
+        $corner $name [llength [find_timing_paths -path_delay max -from $from -to $to -corner $corner \
+        -group_path_count 100000 -endpoint_path_count 1]] {*}$slack]
+    }
+  }
+  report_checks -path_delay max -from $rx_clocks -to $core -corner slow -fields {fanout slew} -digits 2
+  report_checks -path_delay max -from $core -to $rx_clocks -corner slow -fields {fanout slew} -digits 2
+}
