@@ -593,14 +593,24 @@ receiver can choose, with the receive clock jitter included, and with coordinate
 The guard and the global offset add to it, a crossing each.
 
 The budget below counts core cycles from the sampling receive clock edge for a link with a total delay
-of 0. The receive clock phase is the time from the FIFO write to the next core edge, more than 0 and up
-to one cycle. The read point and the wait for the row edge are fixed for each link when its FIFO starts
+of 0. The crossing delay is the delay of the write pointer from its flop to the first synchronizer flop.
+The receive clock phase is the time from the FIFO write plus the crossing delay to the next core edge,
+more than 0 and up to one cycle. The read point and the wait for the row edge are fixed for each link when its FIFO starts
 (see `Link receiver`_), so only the sum of the phase and the wait varies between links, and the total
-lies above 5 and at most 7 cycles. A read point kept over a receiver start, or one chosen afresh from
+lies above 5 and at most 7.48 cycles. A read point kept over a receiver start, or one chosen afresh from
 samples that all landed late, can lie one cycle later than the budget. That happens only to a link
-whose receive clock edge lies within the jitter of a core edge, and the budget of such a link ends
-no more than the jitter after 6 cycles. Its latency therefore stays within 7 cycles plus the jitter,
-inside the bound of 8 cycles.
+whose write pointer reaches its synchronizer within the jitter of a core edge, and the budget of such a
+link ends no more than the jitter after 6.48 cycles. Its latency therefore stays within 7.48 cycles plus
+the jitter, inside the bound of 8 cycles.
+
+Every path between a receive clock and the core is constrained for layout as a data path of at most
+6 ns (0.48 cycles) from its launching flop to its capturing flop, without clock latency, at both corners
+(``make synth`` and ``make pnr UNIT=link_rx`` report them). This bounds the crossing delay of the budget
+and also the FIFO storage into the read word, the write state and event counts into their synchronizers,
+and the read pointer, read state, ``order_slip`` and ``PRBS_ENABLE`` into the receive side. The bits of a
+Gray pointer or count therefore reach their synchronizer within 6 ns of one another, inside one cycle
+of either clock. An entry's data reaches the read register within 6 ns of its write, and the entry is
+read at least one cycle after its write pointer reaches the first synchronizer flop.
 
 .. list-table:: Latency budget (core cycles from the sampling receive clock edge)
    :header-rows: 1
@@ -610,6 +620,8 @@ inside the bound of 8 cycles.
    * - status decode and word pairing from the pins, the entry is written into the FIFO at the
        sampling edge
      - 0
+   * - crossing delay, at most 6 ns
+     - 0 to 0.48
    * - receive clock phase, up to the first synchronizer flop of the write pointer
      - 0 to 1
    * - second synchronizer flop, after which the entry is seen written
@@ -879,8 +891,8 @@ marker set enters the delay line.
 A realign-all runs after every core reset, on the realign command bit and after a re-phase. It waits until
 every enabled link is locked (words with normal status and its FIFO running) or until ``align_timeout``
 crossings have passed. A timeout is shown in ``ALIGN_STATUS`` and raises the timeout alarm, and the links
-not locked are left masked. It then records one arrival per locked link. The reference ``R`` is found as
-follows.
+not locked are left masked. It then confirms one arrival per locked link (see `Realign-all timing`_). The
+reference ``R`` is found as follows.
 
 1. For each locked link ``i``, its span contains every locked link ``j`` with
    ``(p(j) - p(i)) mod orbit`` below 64.
@@ -931,6 +943,7 @@ aligned links.
    * - receiver slip or FIFO restart
      - at once
    * - in one orbit, the marker missing at aligned crossing 0 and present at exactly one other crossing
+       (an orbit whose crossing 0 came before the link was admitted is not judged)
      - at that orbit's end
    * - ``err_consecutive`` consecutive errored crossings
      - at the last of them
@@ -947,21 +960,46 @@ Isolated errors, such as corrupted words at 1e-3, reach neither count. A transmi
 of four crossings keeps the crossing LSBs matching, so it is seen only at the next BC0 marker and the
 words before it are not flagged.
 
-A masked link searches again using the reference it already has. Its new arrival is measured at the
-delay-line input and its delay becomes ``(R - p(n)) mod orbit`` plus the global offset, so no other
-link's delay changes. Clean data is counted at the input as a run of words with normal status and
-consecutive crossing LSBs, where the crossing after the last of the orbit is crossing 0, so its LSBs are 00
-whatever the orbit length. The link is readmitted when its new arrival is known, its automatic delay is
-between 0 and ``63 + g``, with the guard of the last realign-all, and the run has reached one orbit. That
-happens within two orbits of the start of clean data. A link whose new delay is out of range stays
-masked, reports it in ``LINK_OUT_OF_RANGE`` and ``LINK_STATUS``, and is counted by monitor event 31 in
-the crossing in which it is found. It stays so until a realign-all, a Resync or a new clean run restarts
-its search, and a search that finds it out of range again counts again. A Resync in crossing ``R``
-restarts the search of every masked link as a ``LINK_ENABLE`` set that takes effect in crossing
-``R + 2`` does (see `Configuration timing`_). The run and the arrival found before are dropped, the
-clean run starts with the word that enters the delay line in ``R + 2``, and only a marker entering in
-``R + 2`` or later gives the arrival. A disabled link is masked and takes no part in alignment. A link
-in PRBS mode is masked in the same way and shows state 3 in ``LINK_STATUS`` (see `PRBS mode`_).
+A masked link searches again using the reference it already has. It is judged by the clean run and the
+arrival that are tracked at its delay-line input in every crossing, whatever the link's state.
+
+The clean run counts the words that enter the delay line, one a crossing. A word is clean when both of
+its word statuses are normal and it has no order error, no FIFO parity error and no restart or slip flag,
+so a clean word passes the receiver status, order, parity and FIFO checks of the word check table. A
+clean word continues the run when the word before it was clean and its crossing LSBs are those of that
+word plus one. At the end of an orbit whose length is no multiple of four the LSBs do not step by one,
+so a word that carries the marker and LSBs 00 also continues the run when the word before it carries the
+LSBs of crossing ``orbit - 1``. A word that is not clean ends the run, and a clean word that does not
+continue it starts a new run.
+
+The first marker of a run gives the run's arrival. Every later word of the run is checked against it.
+The word that enters in a crossing whose arrival counter equals the arrival must carry the marker, and no
+other word may carry it. A word that fails this check starts a new run. If it carries the marker, its
+crossing is the new run's arrival, and otherwise the new run has no arrival until its first marker. The
+arrival is confirmed once its run has lasted one orbit, that is once ``orbit`` words with no other marker
+between them have entered, so every word of that orbit agrees with it. A single corrupted marker, or a
+marker lost in a corrupted word, therefore never gives a confirmed arrival.
+
+While a link is masked its delay follows the arrival of its run, ``(R - p(n)) mod orbit`` plus the
+global offset, so no other link's delay changes. A masked link is judged only on a confirmed arrival,
+and never in a crossing in which the entering word ends the run or starts a new one. The link is
+readmitted when its automatic delay is between 0 and ``63 + g``, with the guard of the last realign-all,
+and its delay has followed the confirmed arrival since the crossing before. The first row with the link
+is the row after the crossing of its readmission. Readmission happens within two orbits of the start of
+clean data, and within two orbits of the last corrupted word when corrupted words come in the clean data
+and leave the transmitter timing unchanged. A link whose confirmed arrival gives a delay out of range is
+found out of range. It stays masked, reports it in ``LINK_OUT_OF_RANGE`` and ``LINK_STATUS``, and is
+counted by monitor event 31 in the crossing in which it is found. It stays so while its run goes on, and
+searches again when its run ends or a new run starts, or when a Resync or a realign-all acts. A search
+that finds it out of range again counts again.
+
+A Resync in crossing ``R`` restarts the search of every link that is out of range in crossing ``R + 1``
+as a ``LINK_ENABLE`` set that takes effect in crossing ``R + 2`` does (see `Configuration timing`_). Its
+run and its arrival are dropped, the clean run starts with the word that enters the delay line in
+``R + 2``, and only a marker entering in ``R + 2`` or later gives the arrival. A Resync leaves every other
+link as it is, so a masked link keeps its run and its arrival, and a readmission or an out-of-range
+verdict taken in crossing ``R + 1`` stands. A disabled link is masked and takes no part in alignment. A
+link in PRBS mode is masked in the same way and shows state 3 in ``LINK_STATUS`` (see `PRBS mode`_).
 
 The following details complete the rules above.
 
@@ -979,8 +1017,8 @@ The following details complete the rules above.
   ``A + 1`` is the first to use the new length: ``bx`` is 0 in crossing ``A + 1`` when its value in
   ``A`` is at or above the new length minus 1.
 * A realign-all that records no arrival at all returns to waiting for lock.
-* Lock is judged no earlier than 8 crossings into the wait, and arrivals are measured no earlier than 127
-  crossings after the core reset.
+* Lock is judged no earlier than 8 crossings into the wait, and the measurement of a realign-all ends no
+  earlier than crossing 127 after the core reset.
 * The clean run and the arrival of every link are tracked at the delay-line input all the time, so a link
   whose input stayed clean can be readmitted soon after it was declared out of sync.
 * The aligner's counter 3 counts markers seen at a wrong crossing. A missing marker is counted as an
@@ -1008,19 +1046,23 @@ restarted is not locked. The crossing in which the wait ends is called ``E`` bel
 ``ALIGN_STATUS``, the alarm and monitor event 29 belong to crossing ``E``. The links locked in ``E`` and
 enabled take part, and every other link stays masked.
 
-A link's arrival is recorded when a clean word with the BC0 marker enters its delay line, and is
-forgotten when its clean run at the input restarts. The arrival counter holds ``w mod orbit`` in crossing
-``w`` after a core reset. With a new orbit length taking effect in crossing ``A``, the step from crossing
-``A + 1`` to ``A + 2`` is the first to use it, and a count at or above the new length minus 1 goes to 0
-at that step. Only arrivals recorded in crossing ``E`` or later count. The measurement ends in the first
-crossing ``M`` after ``E``, and no earlier than crossing 127 after the core reset, in which every link
-that takes part and is still enabled has an arrival recorded in a crossing before ``M``, or in crossing
-``E + orbit + 2`` if that comes first. If no arrival is recorded, a new wait starts as if the realign-all
-had started in crossing ``M``. Otherwise the reference is formed from the recorded arrivals, and the links
-in the span are admitted in crossing ``M + 20``, except a link whose clean run restarts before then. A
-link without a recorded arrival when the measurement ends, and a link whose run restarted, stay masked
-and search with the new reference by the rules above. A recorded link outside the span is out of
-range. ``ALIGN_STATUS`` shows done from crossing ``M + 20``, and the row of ``M + 21`` is the first row
+The measurement starts the clean run of every link afresh in crossing ``E``. Each run starts with the
+word that enters the delay line in ``E``, so only a marker entering in ``E`` or later gives an arrival,
+and arrivals are confirmed by the rules of `Alignment`_. The arrival counter holds ``w mod orbit`` in
+crossing ``w`` after a core reset. With a new orbit length taking effect in crossing ``A``, the step from
+crossing ``A + 1`` to ``A + 2`` is the first to use it, and a count at or above the new length minus 1
+goes to 0 at that step. The measurement ends in the first crossing ``M`` after ``E``, and no earlier than
+crossing 127 after the core reset, in which every link that takes part and is still enabled has an
+arrival confirmed in a crossing before ``M``, or in crossing ``E + 2 * orbit + 2`` if that comes first.
+Each link gives the arrival that its run holds at the start of ``M``. Two markers of one run give the
+same arrival or the later one starts a new run, so a link whose markers disagree gives the arrival of
+its latest run, and only once that arrival is confirmed. No marker entering from crossing ``M`` until
+the admission gives an arrival. If no arrival is confirmed, a new wait starts as if the realign-all had
+started in crossing ``M``. Otherwise the reference is formed from the confirmed arrivals, and the links
+in the span are admitted in crossing ``M + 20``, except a link whose clean run ends or starts anew before
+then. A link without a confirmed arrival when the measurement ends, and a link whose run ended or started
+anew, stay masked and search with the new reference by the rules above. A confirmed link outside the
+span is out of range. ``ALIGN_STATUS`` shows done from crossing ``M + 20``, and the row of ``M + 21`` is the first row
 with the admitted links and the first row counted after the discontinuity (see `Stale rows`_).
 
 Readout
