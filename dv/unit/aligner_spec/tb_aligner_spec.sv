@@ -7,10 +7,14 @@ module tb_aligner_spec;
   localparam int CheckLag = 4;
   localparam int Slack = 4;
   localparam int MaxPrint = 12;
-  localparam int MaxPipeline = 2;
   localparam int BlockLen = 64;
   localparam longint WatchdogCycles = 3_000_000;
   localparam int EccLink = 5;
+  // crossings a verdict of the design may come after the one the rules give
+  localparam int VerdictSlack = 0;
+  // realign-all: admission and done this many crossings after the measurement ends
+  localparam int AdmitDelay = 20;
+  localparam int MeasureEndEarliest = 127;
 
   typedef enum int {
     ModeOff,
@@ -34,6 +38,27 @@ module tb_aligner_spec;
     GenFrozen,
     GenDead
   } gen_e;
+
+  typedef enum int {
+    TrigNone,
+    TrigReset,
+    TrigCommand,
+    TrigRephase
+  } trig_e;
+
+  typedef enum int {
+    RaIdle,
+    RaPending,
+    RaWait,
+    RaMeasure,
+    RaAdmit
+  } realign_e;
+
+  typedef enum int {
+    VerdictNone,
+    VerdictReadmit,
+    VerdictOutOfRange
+  } verdict_e;
 
   // expected link_state codes
   localparam int StMasked = 0;
@@ -194,6 +219,9 @@ module tb_aligner_spec;
   logic [NumLinks-1:0] h_enable[HistDepth];
   bit h_reset[HistDepth];
   bit h_trig[HistDepth];
+  trig_e h_trig_kind[HistDepth];
+  int h_timeout[HistDepth];
+  int h_orbit[HistDepth];
   bit h_resync[HistDepth];
   bit h_clear_all[HistDepth];
   logic [NumLinks-1:0][AlignCountersPerLink-1:0] h_counter_clear[HistDepth];
@@ -204,22 +232,45 @@ module tb_aligner_spec;
   logic [BxW-1:0] o_bx[HistDepth];
   bit o_disc[HistDepth];
   logic [BxW-1:0] i_bx[HistDepth];
+  // statuses of each crossing and out-of-range pulses in the tick of their row
+  logic [NumLinks-1:0] o_out_of_range[HistDepth];
+  logic [NumLinks-1:0] o_state_range[HistDepth];
+  bit o_done[HistDepth];
+  bit o_oor_pulse[HistDepth];
+  bit first_cycle;
+
+  // clean run and arrival at the delay-line input, after the word of each crossing
+  int r_len[NumLinks][HistDepth];
+  int r_arrival[NumLinks][HistDepth];
+  int tr_len[NumLinks];
+  int tr_arrival[NumLinks];
+  logic [1:0] tr_lsb[NumLinks];
+  // arrival, modulo the orbit, that the link's delay follows in each crossing
+  int m_follow[NumLinks][HistDepth];
+  logic [NumLinks-1:0] m_oor_row[HistDepth];
+  bit m_pulse_row[HistDepth];
 
   // alarm pulses of the current test
   int p_oos;
   int p_err;
   int p_timeout;
+  int p_oor;
   int p_ecc_single;
   int p_ecc_double;
   bit ecc_allowed;
   int p_seu;
 
-  // realign-all seen in real time
-  bit rl_active;
-  int rl_trig;
-  int rl_wait_end;
-  bit rl_left_aligned;
-  logic [NumLinks-1:0] rl_locked;
+  // realign-all by the specification's timing
+  realign_e ra_phase = RaIdle;
+  int ra_start;
+  int ra_wait_end;
+  int ra_end;
+  int ra_quiet_from = -1;
+  int ra_quiet_to = -1;
+  logic [NumLinks-1:0] ra_part;
+  logic [NumLinks-1:0] ra_dropped;
+  bit ra_restart_all;
+  int m_release;
   bit rl_timeout;
 
   // alignment computed from the specification rules
@@ -234,8 +285,10 @@ module tb_aligner_spec;
   int al_arrival[NumLinks];
   int al_count;
 
-  // constant pipeline part, learned once
-  int pipe = -1;
+  // the row of crossing w holds the words entering in w less their delays, checked once on
+  // the first aligned BC0 row
+  int pipe = 0;
+  bit pipe_seen;
   int disc_count;
   int disc_outside;
   int disc_apply;
@@ -262,13 +315,11 @@ module tb_aligner_spec;
   mode_e m_mode[NumLinks];
   int m_delay[NumLinks];
   int m_delay_old[NumLinks];
-  bit m_old_ok[NumLinks];
   int m_consec[NumLinks];
   int m_span_cnt[NumLinks];
   bit m_seen0[NumLinks];
   bit m_missing0[NumLinks];
   int m_other[NumLinks];
-  int m_resync_k[NumLinks];
   int m_enable_k[NumLinks];
   int m_window_end[NumLinks];
   int m_oos_k[NumLinks];
@@ -278,6 +329,12 @@ module tb_aligner_spec;
   int m_next = 0;
   int m_last_readmit[NumLinks];
   int m_readmit_time[NumLinks];
+  int m_arrival[NumLinks];
+  int m_judge_from[NumLinks];
+  int m_due[NumLinks];
+  bit m_late_told[NumLinks];
+  bit m_oor[NumLinks];
+  logic [NumLinks-1:0] m_restart;
 
   // model counts of the current test
   int m_cnt_err[NumLinks];
@@ -286,7 +343,12 @@ module tb_aligner_spec;
   int m_cnt_admit[NumLinks];
   int m_cnt_misplaced[NumLinks];
   int m_cnt_missing[NumLinks];
+  int m_cnt_oor[NumLinks];
   bit m_diverged[NumLinks];
+  // what the design showed of out-of-range verdicts
+  int d_oor_rise[NumLinks];
+  int d_oor_count[NumLinks];
+  int p_oor_xings;
   int ref_bx_seen = -1;
   int bx_lag = -1;
   int al_tests;
@@ -358,18 +420,18 @@ module tb_aligner_spec;
   endfunction
 
   // crossing 0 follows the last crossing of the orbit, whatever its LSBs
-  function automatic bit lsb_follows(stub_t s, logic [1:0] previous);
+  function automatic bit lsb_follows(stub_t s, logic [1:0] previous, int orbit);
     logic [1:0] lsb;
     lsb = s[StubBxLsbHi:StubBxLsbLo];
     if (lsb == previous + 2'd1) return 1'b1;
-    return s[StubBc0Bit] && lsb == 2'd0 && previous == 2'(c_orbit - 1);
+    return s[StubBc0Bit] && lsb == 2'd0 && previous == 2'(orbit - 1);
   endfunction
 
   function automatic bit word_clean(rx_stub_t w);
     return w.present && !w.rx_error && !w.order_error && !w.parity_error && !w.restart && !w.slip;
   endfunction
 
-  // span rule of the specification
+  // span rule of the specification, on the arrivals the runs hold at the start of crossing M
   function automatic void compute_alignment(int k, logic [NumLinks-1:0] locked);
     int best;
     int best_count;
@@ -377,9 +439,11 @@ module tb_aligner_spec;
     int m;
     int diff;
     int p[NumLinks];
+    int orbit;
+    orbit = h_orbit[mod(k, HistDepth)];
     al_valid = 1'b1;
-    al_k = k;
-    al_orbit = c_orbit;
+    al_k = k + AdmitDelay;
+    al_orbit = orbit;
     al_offset = c_offset;
     al_locked = locked;
     al_span = '0;
@@ -388,7 +452,7 @@ module tb_aligner_spec;
     best = -1;
     best_count = 0;
     for (int n = 0; n < NumLinks; n++) begin
-      p[n] = mod(g_bc0_last[n], c_orbit);
+      p[n] = locked[n] ? mod(r_arrival[n][mod(k-1, HistDepth)], orbit) : 0;
       al_arrival[n] = p[n];
       al_auto[n] = -1;
     end
@@ -396,7 +460,7 @@ module tb_aligner_spec;
       if (!locked[i]) continue;
       count = 0;
       for (int j = 0; j < NumLinks; j++) begin
-        if (locked[j] && mod(p[j] - p[i], c_orbit) < AlignSpan) count++;
+        if (locked[j] && mod(p[j] - p[i], orbit) < AlignSpan) count++;
       end
       if (count > best_count) begin
         best_count = count;
@@ -409,16 +473,16 @@ module tb_aligner_spec;
     end
     m = 0;
     for (int j = 0; j < NumLinks; j++) begin
-      diff = mod(p[j] - p[best], c_orbit);
+      diff = mod(p[j] - p[best], orbit);
       if (locked[j] && diff < AlignSpan) begin
         al_span[j] = 1'b1;
         if (diff > m) m = diff;
       end
     end
     al_guard = rl_guard;
-    al_ref   = mod(p[best] + m + al_guard, c_orbit);
+    al_ref   = mod(p[best] + m + al_guard, orbit);
     for (int n = 0; n < NumLinks; n++) begin
-      if (al_span[n]) al_auto[n] = mod(al_ref - p[n], c_orbit);
+      if (al_span[n]) al_auto[n] = mod(al_ref - p[n], orbit);
     end
   endfunction
 
@@ -480,7 +544,16 @@ module tb_aligner_spec;
     end
   endfunction
 
-  function automatic void step_aligned(int n, int kc, aligned_word_t got);
+  // masked, and judged from crossing first on
+  function automatic void start_search(int n, int first);
+    m_mode[n] = ModeSearch;
+    m_judge_from[n] = first;
+    m_due[n] = -1;
+    m_late_told[n] = 1'b0;
+    m_oor[n] = 1'b0;
+  endfunction
+
+  function automatic void step_aligned(int n, int kc, aligned_word_t got, bit no_oos);
     aligned_word_t e;
     bit err;
     bit oos;
@@ -506,9 +579,9 @@ module tb_aligner_spec;
       m_consec[n] = 0;
     end
     // a receiver slip or restart acts as its flagged word enters the delay line
-    oos = entering.restart || entering.slip || (m_consec[n] >= threshold(c_consecutive)) ||
-        (m_span_cnt[n] >= threshold(c_in_span)) ||
-        (a == m_orbit - 1 && m_seen0[n] && m_missing0[n] && m_other[n] == 1);
+    oos = !no_oos && (entering.restart || entering.slip || (m_consec[n] >= threshold(c_consecutive))
+                      || (m_span_cnt[n] >= threshold(c_in_span)) ||
+                      (a == m_orbit - 1 && m_seen0[n] && m_missing0[n] && m_other[n] == 1));
     if (oos) e.status = StatusErrored;
     if (a == 0 && !is_masked(got)) ref_bx_seen = int'(o_bx[mod(kc, HistDepth)]);
     if (got != e) begin
@@ -531,10 +604,9 @@ module tb_aligner_spec;
            ));
       if (is_masked(got)) begin
         check_masked(n, kc, got);
-        m_mode[n] = ModeSearch;
         m_delay_old[n] = m_delay[n];
         m_oos_k[n] = kc;
-        m_resync_k[n] = -1;
+        start_search(n, kc);
         return;
       end
     end
@@ -543,53 +615,25 @@ module tb_aligner_spec;
     if (!bc0 && a == 0) m_cnt_missing[n]++;
     if (oos) begin
       m_cnt_oos[n]++;
-      m_mode[n] = ModeSearch;
       m_delay_old[n] = m_delay[n];
       m_oos_k[n] = kc;
-      m_resync_k[n] = -1;
+      start_search(n, kc + 1);
     end
   endfunction
 
-  function automatic void step_readmit(int n, int kc, aligned_word_t got);
+  function automatic void step_readmit(int n, int kc, aligned_word_t got, int arrival);
     int t;
-    int cb;
     int rs;
     int auto_delay;
     int clean;
     int ref_delay;
     int late;
-    t  = kc - pipe;
-    cb = h_bc0_last[n][mod(t, HistDepth)];
+    t = kc - pipe;
     rs = h_run_start[n][mod(t, HistDepth)];
-    if (cb < 0 || cb < rs) begin
-      fail($sformatf(
-           "k %0d link %0d readmitted with no arrival inside its clean run (got %s)",
-           kc,
-           n,
-           word_str(
-               got
-           )
-           ));
-      cb = (cb < 0) ? 0 : cb;
-    end
-    auto_delay = mod(m_ref - cb, m_orbit);
+    auto_delay = mod(m_ref - arrival, m_orbit);
     if (auto_delay > AlignSkewMax + m_guard)
       fail($sformatf(
            "k %0d link %0d readmitted with automatic delay %0d out of range", kc, n, auto_delay));
-    if (t < rs + m_orbit - 1 - Slack)
-      fail($sformatf(
-           "k %0d link %0d readmitted %0d crossings after its clean run began, before one orbit",
-           kc,
-           n,
-           t - rs
-           ));
-    if (m_resync_k[n] >= 0 && t < m_resync_k[n] + m_orbit - 1 - Slack)
-      fail($sformatf(
-           "k %0d link %0d readmitted %0d crossings after a Resync, before one orbit",
-           kc,
-           n,
-           t - m_resync_k[n]
-           ));
     if (tight_readmit && t > rs + m_orbit - 1 + Slack)
       fail($sformatf(
            "k %0d link %0d readmitted %0d crossings after its clean run began, over one orbit",
@@ -611,13 +655,97 @@ module tb_aligner_spec;
            late,
            2 * m_orbit
            ));
-    m_mode[n]  = ModeAligned;
+    m_mode[n] = ModeAligned;
     m_delay[n] = auto_delay + m_offset;
+    m_arrival[n] = arrival;
     m_cnt_readmit[n]++;
     reset_link_counts(n);
-    step_aligned(n, kc, got);
+    step_aligned(n, kc, got, 1'b0);
   endfunction
 
+  function automatic bit confirmed(int n, int k);
+    int s;
+    s = mod(k, HistDepth);
+    return r_len[n][s] >= h_orbit[s] && r_arrival[n][s] >= 0;
+  endfunction
+
+  // judged in crossing x on an arrival confirmed before x when the word of x goes on with the run,
+  // and readmitted only when the delay of x - 1 already followed that arrival
+  function automatic verdict_e verdict(int n, int x);
+    int s;
+    int sp;
+    int arrival;
+    int auto_delay;
+    s  = mod(x, HistDepth);
+    sp = mod(x - 1, HistDepth);
+    if (x < m_judge_from[n] || !confirmed(n, x - 1) || r_len[n][s] != r_len[n][sp] + 1)
+      return VerdictNone;
+    arrival = mod(r_arrival[n][sp], h_orbit[sp]);
+    auto_delay = mod(m_ref - arrival, m_orbit);
+    if (auto_delay > AlignSkewMax + m_guard) return VerdictOutOfRange;
+    if (m_follow[n][sp] != arrival) return VerdictNone;
+    return VerdictReadmit;
+  endfunction
+
+  function automatic string run_str(int n, int k);
+    int s;
+    s = mod(k, HistDepth);
+    return $sformatf(
+        "run %0d words, arrival %0d",
+        r_len[n][s],
+        r_arrival[n][s] < 0 ? -1 : mod(
+            r_arrival[n][s], h_orbit[s]
+        )
+    );
+  endfunction
+
+  // the row of kc is the first with the link when it is readmitted in crossing kc - 1
+  function automatic void step_search(int n, int kc, aligned_word_t got);
+    verdict_e v;
+    int x;
+    int arrival;
+    string range;
+    x = kc - 1;
+    range = m_oor[n] ? "out of range" : "in range";
+    v = m_oor[n] ? VerdictNone : verdict(n, x);
+    if (v != VerdictReadmit) m_due[n] = -1;
+    else if (m_due[n] < 0) m_due[n] = x;
+    if (!is_masked(got)) begin
+      if (v != VerdictReadmit)
+        fail($sformatf(
+             "k %0d link %0d readmitted in crossing %0d, the rules give no readmission there (%s, %s)",
+             kc,
+             n,
+             x,
+             run_str(
+                 n, x - 1
+             ),
+             range
+             ));
+      arrival = r_arrival[n][mod(x-1, HistDepth)];
+      if (arrival < 0) arrival = r_arrival[n][mod(x, HistDepth)];
+      if (arrival < 0) arrival = h_bc0_last[n][mod(x, HistDepth)];
+      step_readmit(n, kc, got, mod(arrival, m_orbit));
+      return;
+    end
+    check_masked(n, kc, got);
+    if (m_due[n] >= 0 && x >= m_due[n] + VerdictSlack && !m_late_told[n]) begin
+      m_late_told[n] = 1'b1;
+      fail($sformatf(
+           "k %0d link %0d not readmitted in crossing %0d (%s, confirmed, reference %0d)",
+           kc,
+           n,
+           m_due[n],
+           run_str(
+               n, m_due[n] - 1
+           ),
+           m_ref
+           ));
+    end
+  endfunction
+
+  // admission in crossing kc: the span without the links whose run broke since M, and a
+  // confirmed link outside the span is out of range without a count
   function automatic void apply_alignment(int kc);
     m_ref = al_ref;
     m_guard = al_guard;
@@ -627,13 +755,14 @@ module tb_aligner_spec;
       if (m_mode[n] == ModeOff || m_mode[n] == ModeDisabled || m_mode[n] == ModeDisableWindow)
         continue;
       m_delay_old[n] = -1;
-      m_resync_k[n]  = -1;
       m_enable_k[n]  = -1;
-      if (al_span[n]) begin
-        m_mode[n]  = ModeAdmit;
+      if (al_span[n] && !ra_dropped[n]) begin
+        m_mode[n] = ModeAdmit;
         m_delay[n] = al_auto[n] + al_offset;
+        m_arrival[n] = al_arrival[n];
       end else begin
-        m_mode[n] = ModeSearch;
+        start_search(n, kc + 1);
+        m_oor[n] = al_locked[n] && !al_span[n] && !ra_dropped[n];
       end
     end
   endfunction
@@ -647,49 +776,241 @@ module tb_aligner_spec;
     m_offset = offset;
   endfunction
 
+  // the clean run and its arrival after the word entering in crossing kc
+  function automatic void track_word(int n, int kc, bit restart);
+    int s;
+    int orbit;
+    rx_stub_t w;
+    bit marker;
+    bit gives;
+    bit continues;
+    s = mod(kc, HistDepth);
+    orbit = h_orbit[s];
+    w = h_word[n][s];
+    marker = w.stub[StubBc0Bit];
+    gives = marker && !(ra_phase == RaAdmit && kc >= ra_end && kc < ra_end + AdmitDelay);
+    continues = word_clean(w) && !restart && tr_len[n] > 0 && lsb_follows(w.stub, tr_lsb[n], orbit);
+    if (continues && tr_arrival[n] >= 0 && (mod(kc - tr_arrival[n], orbit) == 0) != marker)
+      continues = 1'b0;
+    if (!word_clean(w)) begin
+      tr_len[n] = 0;
+      tr_arrival[n] = -1;
+    end else if (continues) begin
+      tr_len[n]++;
+      if (tr_arrival[n] < 0 && gives) tr_arrival[n] = kc;
+    end else begin
+      tr_len[n] = 1;
+      tr_arrival[n] = gives ? kc : -1;
+    end
+    tr_lsb[n] = w.stub[StubBxLsbHi:StubBxLsbLo];
+    r_len[n][s] = tr_len[n];
+    r_arrival[n][s] = tr_arrival[n];
+  endfunction
+
+  // realign-all: start, wait for lock and end of the measurement, before the words of kc
+  function automatic void realign_begin(int kc);
+    int s;
+    int count;
+    logic [NumLinks-1:0] locked;
+    logic [NumLinks-1:0] taking;
+    logic [NumLinks-1:0] done_links;
+    s = mod(kc, HistDepth);
+    if (h_trig[s]) begin
+      case (h_trig_kind[s])
+        TrigReset: begin
+          ra_start  = kc - 1;
+          m_release = kc;
+        end
+        TrigRephase: ra_start = kc + 1;
+        default: ra_start = kc;
+      endcase
+      ra_phase = RaPending;
+      m_trig_k = kc;
+      rl_guard = h_guard[mod(ra_start, HistDepth)];
+      ra_quiet_from = ra_start;
+      ra_quiet_to = -1;
+    end
+    if (ra_phase == RaPending && kc == ra_start + 1) begin
+      ra_phase = RaWait;
+      for (int n = 0; n < NumLinks; n++) begin
+        m_oor[n] = 1'b0;
+        if (!h_enable[s][n]) m_mode[n] = ModeDisabled;
+        else m_mode[n] = ModeRealignPending;
+      end
+    end
+    if (ra_phase == RaWait && kc > ra_start) begin
+      count = kc - ra_start - 1;
+      for (int n = 0; n < NumLinks; n++)
+      locked[n] = h_locked[s][n] && !h_word[n][s].rx_error && h_enable[s][n];
+      if ((count >= 8 && locked == h_enable[s]) || count >= ((h_timeout[s] > 8) ? h_timeout[s] : 8))
+      begin
+        ra_wait_end = kc;
+        ra_part = locked;
+        rl_timeout = (locked != h_enable[s]);
+        ra_restart_all = 1'b1;
+        ra_phase = RaMeasure;
+      end
+    end else if (ra_phase == RaMeasure) begin
+      taking = ra_part & h_enable[s];
+      done_links = '0;
+      for (int n = 0; n < NumLinks; n++) done_links[n] = taking[n] && confirmed(n, kc - 1);
+      if ((kc >= m_release + MeasureEndEarliest && done_links == taking) ||
+          kc == ra_wait_end + 2 * h_orbit[s] + 2) begin
+        ra_end = kc;
+        if (done_links == '0) begin
+          ra_phase = RaWait;
+          ra_start = kc;
+        end else begin
+          compute_alignment(kc, done_links);
+          ra_dropped = '0;
+          ra_phase   = RaAdmit;
+        end
+      end
+    end
+  endfunction
+
+  // realign-all admission, after the words of kc
+  function automatic void realign_end(int kc);
+    int s;
+    s = mod(kc, HistDepth);
+    if (ra_phase != RaAdmit) return;
+    if (kc < ra_end + AdmitDelay) begin
+      for (int n = 0; n < NumLinks; n++) if (al_span[n] && r_len[n][s] <= 1) ra_dropped[n] = 1'b1;
+      return;
+    end
+    apply_alignment(kc);
+    ra_phase = RaIdle;
+    ra_quiet_to = kc;
+    if (!o_done[s] || o_done[mod(kc-1, HistDepth)])
+      fail($sformatf(
+           "k %0d: ALIGN_STATUS done %0d in crossing %0d and %0d in %0d, the measurement ended in %0d",
+           kc,
+           o_done[mod(
+               kc-1, HistDepth
+           )],
+           kc - 1,
+           o_done[s],
+           kc,
+           ra_end
+           ));
+  endfunction
+
+  // out-of-range statuses and pulses of the design against the model
+  function automatic void compare_ranges(int kc, bit quiet);
+    int s;
+    int sp;
+    bit match;
+    bit expected;
+    s  = mod(kc, HistDepth);
+    sp = mod(kc - 1, HistDepth);
+    for (int n = 0; n < NumLinks; n++) begin
+      if (o_state_range[s][n] != o_out_of_range[s][n])
+        fail($sformatf(
+             "k %0d link %0d state out of range %0d, out_of_range %0d",
+             kc,
+             n,
+             o_state_range[s][n],
+             o_out_of_range[s][n]
+             ));
+      if (o_out_of_range[s][n] && !o_out_of_range[sp][n]) begin
+        d_oor_rise[n] = kc;
+        d_oor_count[n]++;
+      end
+      if (quiet || !(m_mode[n] inside {ModeSearch, ModeAligned, ModeAdmit})) continue;
+      match = 1'b0;
+      for (int j = 0; j <= VerdictSlack; j++)
+      if (o_out_of_range[s][n] == m_oor_row[mod(kc-j, HistDepth)][n]) match = 1'b1;
+      if (!match)
+        fail($sformatf(
+             "k %0d link %0d out_of_range %0d, expected %0d (%s)",
+             kc,
+             n,
+             o_out_of_range[s][n],
+             m_oor_row[s][n],
+             run_str(
+                 n, kc
+             )
+             ));
+    end
+    expected = 1'b0;
+    for (int j = 0; j <= VerdictSlack; j++) expected |= m_pulse_row[mod(kc-j, HistDepth)];
+    if (o_oor_pulse[s] && !expected)
+      fail($sformatf("k %0d: out_of_range_o pulsed, no link found out of range", kc));
+    if (!o_oor_pulse[s] && m_pulse_row[mod(kc-VerdictSlack, HistDepth)]) begin
+      expected = 1'b0;
+      for (int j = 0; j <= VerdictSlack; j++) expected |= o_oor_pulse[mod(kc-j, HistDepth)];
+      if (!expected)
+        fail($sformatf(
+             "k %0d: a link found out of range in crossing %0d, out_of_range_o not pulsed",
+             kc,
+             kc - VerdictSlack
+             ));
+    end
+    if (o_oor_pulse[s]) p_oor_xings++;
+  endfunction
+
   function automatic void check_crossing(int kc);
     int s;
     int sp;
     aligned_word_t got;
-    aligned_word_t e;
-    bit err;
-    int a;
-    rx_stub_t w;
-    s  = mod(kc, HistDepth);
+    mode_e mode_was;
+    bit quiet;
+    bit no_oos;
+    bit either;
+    bit aligned_during;
+    s = mod(kc, HistDepth);
     sp = mod(kc - 1, HistDepth);
+    m_pulse_row[s] = 1'b0;
     // the row of the crossing before a core reset would go out in the reset's first cycle
     if (h_reset[s] || h_reset[mod(kc+1, HistDepth)]) begin
-      for (int n = 0; n < NumLinks; n++) m_mode[n] = ModeOff;
+      for (int n = 0; n < NumLinks; n++) begin
+        m_mode[n] = ModeOff;
+        m_oor[n] = 1'b0;
+        tr_len[n] = 0;
+        tr_arrival[n] = -1;
+        r_len[n][s] = 0;
+        r_arrival[n][s] = -1;
+        m_follow[n][s] = -1;
+      end
+      m_oor_row[s] = '0;
+      ra_phase = RaIdle;
+      ra_quiet_from = -1;
       return;
     end
-    if (h_trig[s]) begin
-      m_trig_k = kc;
-      for (int n = 0; n < NumLinks; n++) begin
-        if (!h_enable[s][n]) m_mode[n] = ModeDisabled;
-        else begin
-          m_old_ok[n] = (m_mode[n] == ModeAligned);
-          m_mode[n]   = ModeRealignPending;
-        end
-      end
-    end
-    if (al_valid && kc == al_k) apply_alignment(kc);
+    realign_begin(kc);
+    no_oos = (ra_phase == RaPending && kc == ra_start);
+    // whether S is the stretched crossing or the next depends on where the timing unit puts the
+    // re-phase pulse, so both rows may come masked or through the old delays
+    either = ra_phase == RaPending && h_trig_kind[mod(m_trig_k, HistDepth)] == TrigRephase;
     if (!h_trig[s] && !h_reset[sp]) begin
       for (int n = 0; n < NumLinks; n++) begin
         if (h_enable[sp][n] && !h_enable[s][n] && m_mode[n] != ModeOff) begin
           m_mode[n] = ModeDisableWindow;
           m_window_end[n] = kc + pipe + Slack;
+          m_oor[n] = 1'b0;
         end
         if (!h_enable[sp][n] && h_enable[s][n] && m_mode[n] == ModeDisabled) begin
-          m_mode[n] = ModeSearch;
           m_delay_old[n] = -1;
-          m_resync_k[n] = -1;
-          m_enable_k[n] = kc;
+          m_enable_k[n]  = kc;
+          start_search(n, kc);
+          m_restart[n] = 1'b1;
         end
       end
     end
-    if (h_resync[s]) begin
-      for (int n = 0; n < NumLinks; n++) if (m_mode[n] == ModeSearch) m_resync_k[n] = kc;
+    // a Resync in R restarts, from R + 2, every link out of range in R + 1
+    if (h_resync[mod(kc-2, HistDepth)]) begin
+      for (int n = 0; n < NumLinks; n++) begin
+        if (m_mode[n] == ModeSearch && m_oor[n]) begin
+          m_oor[n] = 1'b0;
+          m_restart[n] = 1'b1;
+        end
+      end
     end
+    for (int n = 0; n < NumLinks; n++) track_word(n, kc, ra_restart_all || m_restart[n]);
+    ra_restart_all = 1'b0;
+    m_restart = '0;
+    realign_end(kc);
+    quiet = ra_quiet_from >= 0 && kc >= ra_quiet_from && (ra_quiet_to < 0 || kc <= ra_quiet_to);
     if (o_strobes[s] != 1 && !h_reset[mod(kc-2, HistDepth)])
       fail($sformatf("k %0d: %0d row strobes in one crossing", kc, o_strobes[s]));
     if (o_strobes[s] == 1 && !h_reset[mod(kc-2, HistDepth)]) begin
@@ -742,9 +1063,10 @@ module tb_aligner_spec;
     end
     for (int n = 0; n < NumLinks; n++) begin
       got = o_row[s][n];
+      mode_was = m_mode[n];
       if (n == trace_link && kc >= trace_from && kc <= trace_to)
         $display(
-            "  trace k %0d link %0d mode %s delay %0d got %s in %08x flags %05b",
+            "  trace k %0d link %0d mode %s delay %0d got %s in %08x flags %05b %s oor %0d/%0d",
             kc,
             n,
             m_mode[n].name(),
@@ -753,19 +1075,17 @@ module tb_aligner_spec;
                 got
             ),
             h_word[n][s].stub,
-            h_word[n][s][37:33]
+            h_word[n][s][37:33],
+            run_str(
+                n, kc
+            ),
+            m_oor[n],
+            o_out_of_range[s][n]
         );
       case (m_mode[n])
         ModeOff: ;
-        ModeDisabled: begin
+        ModeDisabled, ModeRealignPending: begin
           if (!is_masked(got))
-            fail($sformatf("k %0d link %0d disabled but delivered %s", kc, n, word_str(got)));
-          else check_masked(n, kc, got);
-        end
-        ModeDisableWindow, ModeRealignPending: begin
-          if (m_mode[n] == ModeDisableWindow && kc >= m_window_end[n]) m_mode[n] = ModeDisabled;
-          if (is_masked(got)) check_masked(n, kc, got);
-          else if (m_mode[n] == ModeDisabled || (m_mode[n] == ModeRealignPending && !m_old_ok[n]))
             fail($sformatf(
                  "k %0d link %0d delivered %s while it must be masked (%s)",
                  kc,
@@ -775,11 +1095,22 @@ module tb_aligner_spec;
                  ),
                  m_mode[n] == ModeDisabled ? "disabled" : "realign-all not finished"
                  ));
+          else check_masked(n, kc, got);
+        end
+        ModeDisableWindow: begin
+          if (kc >= m_window_end[n]) m_mode[n] = ModeDisabled;
+          if (is_masked(got)) check_masked(n, kc, got);
+          else if (m_mode[n] == ModeDisabled)
+            fail($sformatf("k %0d link %0d disabled but delivered %s", kc, n, word_str(got)));
           else begin
+            aligned_word_t e;
+            bit err;
+            int a;
+            rx_stub_t w;
             expect_word(n, kc, m_delay[n], e, err, a, w);
             if (got != e)
               fail($sformatf(
-                   "k %0d link %0d during a mode change: expected %s or masked, got %s",
+                   "k %0d link %0d being disabled: expected %s or masked, got %s",
                    kc,
                    n,
                    word_str(
@@ -793,35 +1124,56 @@ module tb_aligner_spec;
           end
         end
         ModeAdmit: begin
-          if (is_masked(got)) check_masked(n, kc, got);
-          else begin
+          if (kc <= al_k) begin
+            if (!is_masked(got))
+              fail($sformatf(
+                   "k %0d link %0d delivered %s before the row of %0d, the first after admission",
+                   kc,
+                   n,
+                   word_str(
+                       got
+                   ),
+                   al_k + 1
+                   ));
+            check_masked(n, kc, got);
+          end else if (is_masked(got)) begin
+            if (kc == al_k + 1)
+              fail($sformatf("k %0d link %0d masked in the first row after its admission", kc, n));
+            check_masked(n, kc, got);
+          end else begin
             m_mode[n] = ModeAligned;
             m_cnt_admit[n]++;
             reset_link_counts(n);
-            step_aligned(n, kc, got);
+            step_aligned(n, kc, got, 1'b0);
           end
         end
-        ModeSearch: begin
-          if (is_masked(got)) check_masked(n, kc, got);
-          else step_readmit(n, kc, got);
+        ModeSearch: step_search(n, kc, got);
+        ModeAligned: begin
+          if (either && is_masked(got)) check_masked(n, kc, got);
+          else step_aligned(n, kc, got, no_oos || either);
         end
-        ModeAligned: step_aligned(n, kc, got);
         default: ;
       endcase
+      // out-of-range verdict in kc, dropped when the entering word ends the run or starts one
+      if (m_mode[n] == ModeSearch && !quiet) begin
+        if (m_oor[n] && r_len[n][s] != r_len[n][sp] + 1) m_oor[n] = 1'b0;
+        else if (!m_oor[n] && verdict(n, kc) == VerdictOutOfRange) begin
+          m_oor[n] = 1'b1;
+          m_cnt_oor[n]++;
+          m_pulse_row[s] = 1'b1;
+        end
+      end
+      m_oor_row[s][n] = m_oor[n];
+      aligned_during  = mode_was == ModeAligned || m_mode[n] == ModeAligned;
+      if (aligned_during) m_follow[n][s] = m_arrival[n];
+      else if (r_arrival[n][sp] >= 0) m_follow[n][s] = mod(r_arrival[n][sp], h_orbit[sp]);
+      else m_follow[n][s] = m_follow[n][sp];
     end
-  endfunction
-
-  function automatic bit row_all_masked(int kc);
-    int s;
-    s = mod(kc, HistDepth);
-    if (h_reset[s]) return 1'b1;
-    for (int n = 0; n < NumLinks; n++) if (!is_masked(o_row[s][n])) return 1'b0;
-    return 1'b1;
+    compare_ranges(kc, quiet);
   endfunction
 
   function automatic void run_checker(int upto);
     while (m_next <= upto) begin
-      if (pipe < 0 && !row_all_masked(m_next)) return;
       check_crossing(m_next);
       m_next++;
     end
@@ -847,13 +1199,12 @@ module tb_aligner_spec;
              ));
         continue;
       end
-      if (pipe < 0) begin
-        pipe = found;
-        $display("  %s: constant pipeline part learned from crossing %0d link %0d: %0d crossings",
-                 test_name, kc, n, pipe);
-        if (pipe > MaxPipeline)
-          fail($sformatf("pipeline part %0d crossings exceeds %0d", pipe, MaxPipeline));
-      end else if (found != pipe) begin
+      if (!pipe_seen) begin
+        pipe_seen = 1'b1;
+        $display("  %s: BC0 row of crossing %0d link %0d lags its delay by %0d crossings",
+                 test_name, kc, n, found);
+      end
+      if (found != pipe) begin
         fail($sformatf("k %0d link %0d: BC0 row gives pipeline %0d, learned %0d", kc, n, found, pipe
              ));
       end
@@ -864,40 +1215,10 @@ module tb_aligner_spec;
 
   function automatic void end_crossing(int k);
     int s;
-    bit all_locked;
     s = mod(k, HistDepth);
-    if (h_trig[s]) begin
-      rl_active = 1'b1;
-      rl_trig = k;
-      rl_guard = h_guard[s];
-      rl_wait_end = -1;
-      rl_left_aligned = 1'b0;
-    end
-    if (rl_active && !h_reset[s]) begin
-      all_locked = (h_locked[s] & h_enable[s]) == h_enable[s];
-      if (rl_wait_end < 0 && (all_locked || k - rl_trig >= c_timeout)) begin
-        rl_wait_end = k;
-        rl_locked   = h_locked[s] & h_enable[s];
-        rl_timeout  = ((h_locked[s] & h_enable[s]) != h_enable[s]);
-      end
-      if (stat.state != 2'd2) rl_left_aligned = 1'b1;
-      if (rl_left_aligned && stat.state == 2'd2) begin
-        if (rl_wait_end < 0) begin
-          fail($sformatf("k %0d: alignment finished before every enabled link was locked", k));
-          rl_locked = h_locked[s] & h_enable[s];
-        end
-        compute_alignment(k - 2, rl_locked);
-        rl_active = 1'b0;
-      end else if (!rl_left_aligned && k - rl_trig > 8) begin
-        fail($sformatf(
-             "k %0d: realign-all requested at %0d never left the aligned state", k, rl_trig));
-        compute_alignment(k - 2, h_locked[s] & h_enable[s]);
-        rl_active = 1'b0;
-      end
-    end
     if (o_ecc_single[s]) p_ecc_single++;
     if (o_ecc_double[s]) p_ecc_double++;
-    if (pipe < 0 && al_valid && k - 1 >= al_k) learn_pipe(k - 1);
+    if (!pipe_seen && al_valid && k - 1 >= al_k) learn_pipe(k - 1);
     run_checker(k - CheckLag);
   endfunction
 
@@ -914,13 +1235,16 @@ module tb_aligner_spec;
     rst_now = (reset_left > 0);
     if (rst_now) reset_left--;
     h_reset[s] = rst_now;
-    h_trig[s]  = 1'b0;
+    h_trig_kind[s] = TrigNone;
     if (!rst_now && prev_reset) begin
       k_release = k;
-      h_trig[s] = 1'b1;
-    end
+      h_trig_kind[s] = TrigReset;
+    end else if (!rst_now && req_rephase) h_trig_kind[s] = TrigRephase;
+    else if (!rst_now && req_realign) h_trig_kind[s] = TrigCommand;
+    h_trig[s] = h_trig_kind[s] != TrigNone;
     prev_reset = rst_now;
-    h_trig[s] |= (req_realign || req_rephase) && !rst_now;
+    h_timeout[s] = c_timeout;
+    h_orbit[s] = c_orbit;
     h_resync[s] = req_resync && !rst_now;
     stretch = req_rephase;
     h_enable[s] = c_enable;
@@ -929,6 +1253,10 @@ module tb_aligner_spec;
     o_disc[s] = 1'b0;
     o_ecc_single[s] = 1'b0;
     o_ecc_double[s] = 1'b0;
+    o_oor_pulse[s] = 1'b0;
+    o_out_of_range[s] = '0;
+    o_state_range[s] = '0;
+    o_done[s] = 1'b0;
     h_clear_all[s] = req_clear && !rst_now;
     h_counter_clear[s] = rst_now ? '0 : req_counter_clear;
     if (apply_armed) begin
@@ -950,7 +1278,7 @@ module tb_aligner_spec;
       h_locked[s][n] = !rst_now && !g_hold[n] && g_mode[n] != GenDead && !w.restart;
       clean = word_clean(w);
       if (!clean) g_run_len[n] = 0;
-      else if (g_run_len[n] > 0 && lsb_follows(w.stub, g_prev_lsb[n])) g_run_len[n]++;
+      else if (g_run_len[n] > 0 && lsb_follows(w.stub, g_prev_lsb[n], c_orbit)) g_run_len[n]++;
       else g_run_len[n] = 1;
       g_prev_lsb[n] = w.stub[StubBxLsbHi:StubBxLsbLo];
       if (clean && w.stub[StubBc0Bit]) g_bc0_last[n] = k;
@@ -984,6 +1312,10 @@ module tb_aligner_spec;
           g_rq_seen[n] = 1'b1;
         end
       end
+      if (out_of_range) begin
+        o_oor_pulse[s] = 1'b1;
+        p_oor++;
+      end
       if (out_of_sync) p_oos++;
       if (link_error) p_err++;
       if (align_timeout) p_timeout++;
@@ -993,6 +1325,15 @@ module tb_aligner_spec;
     end
     if (dut.tick) k_row = k_cur;
     if (cycles_left > 1) begin
+      // the aligner's statuses of a crossing read from the first cycle of the next
+      if (first_cycle && k_cur > 0) begin
+        s = mod(k_cur - 1, HistDepth);
+        o_out_of_range[s] = stat.out_of_range;
+        for (int n = 0; n < NumLinks; n++)
+        o_state_range[s][n] = stat.link_state[n] == 2'(StOutOfRange);
+        o_done[s] = stat.done && stat.state == 2'd2;
+      end
+      first_cycle = 1'b0;
       cycles_left--;
       timing.phase <= 1'b1;
       timing.xing <= 1'b0;
@@ -1014,6 +1355,7 @@ module tb_aligner_spec;
         nx_locked[n] = h_locked[mod(k_cur, HistDepth)][n];
       end
       cycles_left = stretch ? 3 : 2;
+      first_cycle = 1'b1;
       rst_n <= !rst_now;
       timing.phase <= 1'b0;
       timing.xing <= 1'b1;
@@ -1094,6 +1436,8 @@ module tb_aligner_spec;
     p_oos = 0;
     p_err = 0;
     p_timeout = 0;
+    p_oor = 0;
+    p_oor_xings = 0;
     p_ecc_single = 0;
     p_ecc_double = 0;
     ecc_allowed = 1'b0;
@@ -1114,6 +1458,9 @@ module tb_aligner_spec;
       m_cnt_admit[n] = 0;
       m_cnt_misplaced[n] = 0;
       m_cnt_missing[n] = 0;
+      m_cnt_oor[n] = 0;
+      d_oor_rise[n] = -1;
+      d_oor_count[n] = 0;
       m_diverged[n] = 1'b0;
       g_rq_count[n] = 0;
       m_readmit_time[n] = -1;
@@ -1420,10 +1767,7 @@ module tb_aligner_spec;
     int oos_total;
     int err_total;
     bit diverged;
-    if (pipe < 0) begin
-      fail("the constant pipeline part was never learned; rows left unchecked");
-      m_next = k_cur;
-    end
+    if (!pipe_seen) fail("no aligned BC0 row to check the row timing on");
     oos_total = cleared_oos;
     err_total = cleared_err;
     diverged  = 1'b0;
@@ -1909,11 +2253,17 @@ module tb_aligner_spec;
     all_states(state, StAligned);
     state[5] = StOutOfRange;
     expect_states("link 5 out of range", state);
-    // a Resync with only an out-of-range link masked changes nothing else
+    // a Resync restarts the out-of-range link alone, which is found out of range an orbit later
     pulse_resync();
     xings(2 * c_orbit);
     expect_states("after Resync", state);
-    // link 5 relocks in range; a Resync half an orbit later restarts its search
+    if (m_cnt_oor[5] != 1 || p_oor_xings != 1)
+      fail($sformatf(
+           "link 5 found out of range %0d times after the Resync, %0d pulses, expected once",
+           m_cnt_oor[5],
+           p_oor_xings
+           ));
+    // link 5 relocks in range; a Resync half an orbit later leaves its search as it is
     relock(5, mod(arrival[0] - arrival[5], c_orbit), 6);
     xings(6 + c_orbit / 2);
     start = k_cur;
