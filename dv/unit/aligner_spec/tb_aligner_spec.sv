@@ -349,6 +349,10 @@ module tb_aligner_spec;
   int d_oor_rise[NumLinks];
   int d_oor_count[NumLinks];
   int p_oor_xings;
+  // rows of one link whose clean words must be the input at a known delay
+  int watch_link = -1;
+  int watch_delay;
+  int watch_wrong;
   int ref_bx_seen = -1;
   int bx_lag = -1;
   int al_tests;
@@ -1168,6 +1172,24 @@ module tb_aligner_spec;
       if (aligned_during) m_follow[n][s] = m_arrival[n];
       else if (r_arrival[n][sp] >= 0) m_follow[n][s] = mod(r_arrival[n][sp], h_orbit[sp]);
       else m_follow[n][s] = m_follow[n][sp];
+      if (n == watch_link && (got.status == StatusValid || got.status == StatusEmpty) &&
+          got.stub != h_word[n][mod(
+              kc-watch_delay, HistDepth
+          )].stub) begin
+        watch_wrong++;
+        fail($sformatf(
+             "k %0d link %0d delivered %s, the word entering %0d crossings before is %08x",
+             kc,
+             n,
+             word_str(
+                 got
+             ),
+             watch_delay,
+             h_word[n][mod(
+                 kc-watch_delay, HistDepth
+             )].stub
+             ));
+      end
     end
     compare_ranges(kc, quiet);
   endfunction
@@ -1438,6 +1460,8 @@ module tb_aligner_spec;
     p_timeout = 0;
     p_oor = 0;
     p_oor_xings = 0;
+    watch_link = -1;
+    watch_wrong = 0;
     p_ecc_single = 0;
     p_ecc_double = 0;
     ecc_allowed = 1'b0;
@@ -2708,6 +2732,239 @@ module tb_aligner_spec;
     end_test();
   endtask
 
+  // corrupted markers and Resyncs, guard 0: the latest link arrives at 110 with delay 0, the
+  // case link 16 crossings earlier with delay 16
+  localparam int CaseLink = 4;
+  localparam int LateLink = 15;
+  localparam int CaseDelay = 16;
+
+  task automatic start_case(string name, longint unsigned seed, output int arrival[NumLinks]);
+    int state[NumLinks];
+    begin_test(name, seed);
+    c_guard = 0;
+    spread(arrival, 50, 56);
+    arrival[0] = 50;
+    arrival[LateLink] = 110;
+    arrival[CaseLink] = 110 - CaseDelay;
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "alignment");
+    all_states(state, StAligned);
+    expect_states("before the fault", state);
+    if (int'(stat.delay[CaseLink]) != CaseDelay || int'(stat.delay[LateLink]) != 0)
+      fail($sformatf(
+           "delays %0d and %0d, expected %0d and 0",
+           stat.delay[CaseLink],
+           stat.delay[LateLink],
+           CaseDelay
+           ));
+  endtask
+
+  task automatic lose_lock(int n, int lc, int length);
+    wait_lc(n, lc);
+    g_mode[n] = GenDead;
+    xings(length);
+    g_mode[n] = GenNormal;
+    g_stim_clean[n] = k_cur + 1;
+  endtask
+
+  task automatic expect_readmitted(int n, int delay, int from, string what);
+    int state[NumLinks];
+    if (m_cnt_readmit[n] == 0) return;
+    note($sformatf(
+         "link %0d readmitted in crossing %0d, %0d after crossing %0d (%s)",
+         n,
+         m_last_readmit[n] - 1,
+         m_last_readmit[n] - 1 - from,
+         from,
+         what
+         ));
+    if (m_last_readmit[n] - 1 - from > 2 * c_orbit)
+      fail($sformatf(
+           "link %0d readmitted %0d crossings after %s, over two orbits",
+           n,
+           m_last_readmit[n] - 1 - from,
+           what
+           ));
+    xings(c_orbit);
+    all_states(state, StAligned);
+    expect_states("after readmission", state);
+    if (int'(stat.delay[n]) != delay)
+      fail($sformatf("link %0d total delay %0d, expected %0d", n, stat.delay[n], delay));
+  endtask
+
+  task automatic expect_never_out_of_range(int n);
+    if (m_cnt_oor[n] != 0 || d_oor_count[n] != 0 || p_oor_xings != 0)
+      fail($sformatf(
+           "link %0d found out of range %0d times, shown %0d times, %0d out_of_range_o pulses",
+           n,
+           m_cnt_oor[n],
+           d_oor_count[n],
+           p_oor_xings
+           ));
+  endtask
+
+  // a corrupted marker a few crossings after the first real one of the search keeps the
+  // crossing LSBs, so a delay taken from it delivers clean words of another crossing
+  task automatic t_corrupt_near(int after);
+    int arrival[NumLinks];
+    int corrupt_k;
+    start_case($sformatf("corrupted_marker_%0d_after_first", after), 30 + 64'(after), arrival);
+    watch_link  = CaseLink;
+    watch_delay = CaseDelay;
+    lose_lock(CaseLink, 120, 30);
+    inject(CaseLink, after, 5'b00000, stub_t'(1) << StubBc0Bit);
+    corrupt_k = k_cur;
+    wait_readmit(CaseLink, 0, 3 * c_orbit, "corrupted marker");
+    expect_readmitted(CaseLink, CaseDelay, corrupt_k, "the corrupted word");
+    if (watch_wrong != 0) note($sformatf("%0d clean words of another crossing", watch_wrong));
+    expect_never_out_of_range(CaseLink);
+    end_test();
+  endtask
+
+  // a corrupted marker 100 crossings from the real ones, before or after the first real marker
+  task automatic t_corrupt_far(bit after_real);
+    int arrival[NumLinks];
+    int corrupt_k;
+    string place;
+    place = after_real ? "after" : "before";
+    start_case({"corrupted_marker_far_", place, "_real"}, 36 + 64'(after_real), arrival);
+    watch_link  = CaseLink;
+    watch_delay = CaseDelay;
+    lose_lock(CaseLink, after_real ? 120 : 20, 30);
+    inject(CaseLink, 100, 5'b00000, stub_t'(1) << StubBc0Bit);
+    corrupt_k = k_cur;
+    wait_readmit(CaseLink, 0, 3 * c_orbit, "far corrupted marker");
+    expect_readmitted(CaseLink, CaseDelay, corrupt_k + 1,
+                      "the clean data after the corrupted word");
+    expect_never_out_of_range(CaseLink);
+    end_test();
+  endtask
+
+  // error propagation without the marker at aligned crossing 0 and a corrupted marker at 100:
+  // out of sync by the marker rule, then readmitted at the same delay
+  task automatic t_corrupt_missing();
+    int arrival[NumLinks];
+    int corrupt_k;
+    start_case("marker_lost_and_corrupted_delay_0", 38, arrival);
+    watch_link  = LateLink;
+    watch_delay = 0;
+    inject(LateLink, 0, 5'b00001, stub_t'(1) << StubBc0Bit);
+    inject(LateLink, 100, 5'b00000, stub_t'(1) << StubBc0Bit);
+    corrupt_k = k_cur;
+    wait_readmit(LateLink, 0, 3 * c_orbit, "marker lost and corrupted");
+    if (m_cnt_oos[LateLink] != 1)
+      fail($sformatf("model counts %0d out-of-sync declarations, expected 1", m_cnt_oos[LateLink]));
+    expect_readmitted(LateLink, 0, corrupt_k, "the corrupted word");
+    expect_never_out_of_range(LateLink);
+    end_test();
+  endtask
+
+  // commanded realign-all with a corrupted marker on the latest link one crossing before its
+  // real one, after every other link's marker
+  task automatic t_realign_corrupted();
+    int arrival[NumLinks];
+    int state[NumLinks];
+    int expected;
+    begin_test("realign_all_corrupted_marker_latest_link", 39);
+    c_guard = 0;
+    spread(arrival, 50, 56);
+    arrival[0] = 50;
+    arrival[LateLink] = 110;
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "alignment");
+    wait_counter(20);
+    pulse_realign();
+    inject(LateLink, c_orbit - 1, 5'b00000, stub_t'(1) << StubBc0Bit);
+    xings(10);
+    wait_aligned('1, 3 * c_orbit, "realign-all");
+    xings(c_orbit);
+    all_states(state, StAligned);
+    expect_states("after the realign-all", state);
+    if (int'(stat.reference_arrival) != 110)
+      fail($sformatf("reference %0d, expected 110", stat.reference_arrival));
+    for (int n = 0; n < NumLinks; n++) begin
+      expected = mod(110 - arrival[n], c_orbit);
+      if (int'(stat.delay[n]) != expected)
+        fail($sformatf(
+             "link %0d arriving at %0d: total delay %0d, expected %0d",
+             n,
+             arrival[n],
+             stat.delay[n],
+             expected
+             ));
+    end
+    expect_never_out_of_range(LateLink);
+    end_test();
+  endtask
+
+  // Resyncs every quarter orbit while a link searches after a loss of lock
+  task automatic t_resync_searching();
+    int arrival [NumLinks];
+    int clean_k;
+    start_case("resyncs_on_searching_link", 40, arrival);
+    wait_lc(CaseLink, 120);
+    g_mode[CaseLink] = GenDead;
+    xings(30);
+    pulse_resync();
+    xings(9);
+    g_mode[CaseLink] = GenNormal;
+    clean_k = k_cur + 1;
+    g_stim_clean[CaseLink] = clean_k;
+    for (int i = 0; i < 12; i++) begin
+      xings(c_orbit / 4 - 1);
+      pulse_resync();
+    end
+    if (m_cnt_readmit[CaseLink] == 0)
+      fail($sformatf("link %0d not readmitted in three orbits of Resyncs", CaseLink));
+    expect_readmitted(CaseLink, CaseDelay, clean_k, "the start of clean data");
+    end_test();
+  endtask
+
+  // a Resync restarts the search of a link out of range, which is found again an orbit later
+  task automatic t_resync_out_of_range();
+    int arrival[NumLinks];
+    int state[NumLinks];
+    int resync_k;
+    start_case("resync_on_out_of_range_link", 41, arrival);
+    all_states(state, StAligned);
+    wait_lc(LateLink, 100);
+    relock(LateLink, 1, 6);
+    xings(c_orbit + 40);
+    state[LateLink] = StOutOfRange;
+    expect_states("latest link one crossing later", state);
+    if (m_cnt_oor[LateLink] != 1 || d_oor_count[LateLink] != 1 || p_oor_xings != 1)
+      fail($sformatf(
+           "found out of range %0d times, shown %0d times, %0d pulses, expected once each",
+           m_cnt_oor[LateLink],
+           d_oor_count[LateLink],
+           p_oor_xings
+           ));
+    wait_lc(LateLink, 100);
+    pulse_resync();
+    resync_k = k_cur;
+    xings(10);
+    state[LateLink] = StMasked;
+    expect_states("after the Resync", state);
+    xings(resync_k + c_orbit + 12 - k_cur);
+    state[LateLink] = StOutOfRange;
+    expect_states("an orbit after the Resync", state);
+    if (d_oor_rise[LateLink] != resync_k + 2 + c_orbit)
+      fail($sformatf(
+           "out of range again in crossing %0d, Resync in %0d, expected in %0d",
+           d_oor_rise[LateLink],
+           resync_k,
+           resync_k + 2 + c_orbit
+           ));
+    if (m_cnt_oor[LateLink] != 2 || d_oor_count[LateLink] != 2 || p_oor_xings != 2)
+      fail($sformatf(
+           "found out of range %0d times, shown %0d times, %0d pulses, expected twice each",
+           m_cnt_oor[LateLink],
+           d_oor_count[LateLink],
+           p_oor_xings
+           ));
+    end_test();
+  endtask
+
   initial begin
     string only;
     static int random_seeds[5] = '{101, 202, 303, 404, 505};
@@ -2737,6 +2994,18 @@ module tb_aligner_spec;
     if (only == "" || only == "clear") t_counter_clear();
     if (only == "" || only == "offset") t_offset_apply();
     if (only == "" || only == "orbit201") t_orbit_201();
+    if (only == "" || only == "corrupt_near") begin
+      t_corrupt_near(4);
+      t_corrupt_near(8);
+    end
+    if (only == "" || only == "corrupt_far") begin
+      t_corrupt_far(1'b0);
+      t_corrupt_far(1'b1);
+    end
+    if (only == "" || only == "corrupt_lost") t_corrupt_missing();
+    if (only == "" || only == "realign_corrupt") t_realign_corrupted();
+    if (only == "" || only == "resync_search") t_resync_searching();
+    if (only == "" || only == "resync_range") t_resync_out_of_range();
     if (only == "" || only == "random") begin
       foreach (random_seeds[i]) t_random(random_seeds[i]);
     end
