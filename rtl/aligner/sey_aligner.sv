@@ -173,7 +173,7 @@ module sey_aligner
   end
 
   // lanes
-  logic [Links-1:0]          lane_known;
+  logic [Links-1:0]          lane_confirmed;
   logic [Links-1:0][    1:0] lane_state;
   logic [Links-1:0][BxW-1:0] lane_arrival;
   logic [Links-1:0]          lane_errored;
@@ -187,13 +187,17 @@ module sey_aligner
   logic [  BxW-1:0]          orbit_last_q;
   logic                      realign_start;
   logic                      measure_start;
+  logic                      measure_end;
   logic                      freeze;
   logic                      running;
   logic                      apply;
   logic                      admit;
 
+  // The arrivals stay as they were at the start of the crossing that ends the
+  // measurement, until the admission. The end term reaches the arrival enable of
+  // every lane, but it comes from registered state only.
   assign running = control.fsm == AlignRunning;
-  assign freeze = (control.fsm == AlignScan) | (control.fsm == AlignReference) |
+  assign freeze = measure_end | (control.fsm == AlignScan) | (control.fsm == AlignReference) |
       (control.fsm == AlignApply) | (control.fsm == AlignAdmit);
   assign apply = (control.fsm == AlignApply) & ~realign_start;
   assign admit = (control.fsm == AlignAdmit) & ~realign_start;
@@ -236,7 +240,7 @@ module sey_aligner
         .state_o          (lane_state[link]),
         .delay_o          (stat.delay[link]),
         .arrival_o        (lane_arrival[link]),
-        .known_o          (lane_known[link]),
+        .confirmed_o      (lane_confirmed[link]),
         .errored_o        (lane_errored[link]),
         .ecc_single_o     (lane_ecc_single[link]),
         .ecc_double_o     (lane_ecc_double[link]),
@@ -300,15 +304,19 @@ module sey_aligner
       BxW'(reference_raw - {1'b0, control.orbit}) : reference_raw[BxW-1:0];
 
   // sequencer
-  logic [Links-1:0] all_locked;
-  logic [Links-1:0] pending;
-  logic [Links-1:0] recorded;
-  logic             timeout_event;
-  logic [LinkW-1:0] scanned_link;
+  logic [ Links-1:0] all_locked;
+  logic [ Links-1:0] pending;
+  logic [ Links-1:0] recorded;
+  logic [TimerW-1:0] measure_limit;
+  logic              timeout_event;
+  logic [ LinkW-1:0] scanned_link;
 
   assign all_locked = rx.locked[Links-1:0] | ~lane_enable;
-  assign pending = control.participating & lane_enable & ~lane_known;
-  assign recorded = control.participating & lane_enable & lane_known;
+  assign pending = control.participating & lane_enable & ~lane_confirmed;
+  assign recorded = control.participating & lane_enable & lane_confirmed;
+  assign measure_limit = TimerW'({control.orbit, 1'b0});
+  assign measure_end = (control.fsm == AlignMeasure) & (control.fill == '1) &
+      ((pending == '0) | (control.timer > measure_limit));
   assign scanned_link = control.index[LinkW-1:0] - LinkW'(1);
 
   // a new orbit length invalidates every arrival, so it starts a realign-all
@@ -360,10 +368,10 @@ module sey_aligner
           end
         end
 
-        // one arrival per locked link, or one full orbit
+        // a confirmed arrival per locked link, or two orbits
         AlignMeasure: begin
           next.timer = control.timer + TimerW'(1);
-          if (control.fill == '1 && (pending == '0 || control.timer > TimerW'(control.orbit))) begin
+          if (measure_end) begin
             next.participating = recorded;
             next.timer         = '0;
             next.index         = '0;

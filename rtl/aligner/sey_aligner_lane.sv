@@ -34,7 +34,7 @@ module sey_aligner_lane
     output logic          [                     1:0]               state_o,
     output logic          [              DelayW-1:0]               delay_o,
     output logic          [                 BxW-1:0]               arrival_o,
-    output logic                                                   known_o,
+    output logic                                                   confirmed_o,
     output logic                                                   errored_o,
     output logic                                                   ecc_single_o,
     output logic                                                   ecc_double_o,
@@ -293,6 +293,11 @@ module sey_aligner_lane
   // clean run at the input
   logic [RunW-1:0] run_next;
   logic            run_continues;
+  logic            arrival_match;
+  logic            conflict;
+  logic            run_restart;
+  logic            run_holds;
+  logic            confirmed;
   logic [     1:0] crossing_in;
   logic [     1:0] crossing_held;
   logic [     1:0] crossing_last;
@@ -311,10 +316,19 @@ module sey_aligner_lane
   assign run_continues = (current.run != '0) & (held_q.status != StatusErrored) &
       (crossing_step | crossing_wrap);
 
+  // With an arrival held, the word at the arrival's count must carry the marker
+  // and no other word may, so a single corrupted or lost marker starts a new run.
+  // Both compares use registered state only, to keep them off the input word path.
+  assign arrival_match = arrival_count_i == current.arrival;
+  assign conflict = current.known & (marker_in != arrival_match);
+  assign run_restart = ~run_continues | conflict | measure_i;
+  assign run_holds = clean_in & ~run_restart;
+  assign confirmed = current.known & (current.run >= orbit_i);
+
   always_comb begin
     if (!clean_in) begin
       run_next = '0;
-    end else if (!run_continues) begin
+    end else if (run_restart) begin
       run_next = RunW'(1);
     end else if (current.run == '1) begin
       run_next = current.run;
@@ -340,12 +354,12 @@ module sey_aligner_lane
 
     // arrival of the marker at the delay-line input
     next.run      = run_next;
-    if (clean_in && stub_bc0(word_i.stub) && !freeze_i) begin
+    if (!clean_in) begin
+      next.known = 1'b0;
+    end else if (marker_in && !freeze_i) begin
       next.arrival = arrival_count_i;
       next.known   = 1'b1;
-    end else if (run_next <= RunW'(1)) begin
-      next.known = 1'b0;
-    end else if (measure_i) begin
+    end else if (run_restart) begin
       next.known = 1'b0;
     end
 
@@ -362,11 +376,13 @@ module sey_aligner_lane
         next.delay = auto_delay[DelayW-1:0];
       end
     end else if (admit_i) begin
-      if (span_i && participating_i && current.known) begin
+      if (span_i && participating_i && confirmed) begin
         next.state = LinkAligned;
         admitted   = 1'b1;
+      end else if (participating_i && !span_i && confirmed && run_holds) begin
+        next.state = LinkOutOfRange;
       end else begin
-        next.state = (participating_i && !span_i) ? LinkOutOfRange : LinkMasked;
+        next.state = LinkMasked;
       end
     end else if (checking) begin
       next.consecutive  = consecutive_next;
@@ -380,27 +396,26 @@ module sey_aligner_lane
         end
       end
     end else if (running_i && searching) begin
-      if (resync_i) begin
+      if (resync_i && current.state == LinkOutOfRange) begin
         next.state = LinkMasked;
         next.run   = '0;
         next.known = 1'b0;
-      end else if (!current.known) begin
-        // a new clean run searches again
+      end else if (!run_holds) begin
+        // no verdict on the word that ends the run or starts a new one
         next.state = LinkMasked;
-      end else if (current.state == LinkMasked) begin
-        if (!auto_in_range) begin
-          next.state = LinkOutOfRange;
-        end else begin
+      end else if (current.state == LinkMasked && current.known) begin
+        if (auto_in_range) begin
           // the delay follows the arrival while the link is masked and must
           // have settled one tick before the link is admitted, so the read
           // made in the admitting tick already uses it
-          next.state = LinkMasked;
           next.delay = auto_delay[DelayW-1:0];
-          if (current.run >= orbit_i && current.delay == auto_delay[DelayW-1:0]) begin
+          if (confirmed && current.delay == auto_delay[DelayW-1:0]) begin
             next.state = LinkAligned;
             readmit    = 1'b1;
             admitted   = 1'b1;
           end
+        end else if (confirmed) begin
+          next.state = LinkOutOfRange;
         end
       end
     end
@@ -489,8 +504,8 @@ module sey_aligner_lane
   // the state update that the out-of-range pulse leaves out.
   logic range_found;
 
-  assign range_found = enable_i & running_i & searching & ~resync_i & current.known &
-      ~auto_in_range & (current.state != LinkOutOfRange);
+  assign range_found = enable_i & running_i & (current.state == LinkMasked) & confirmed &
+      ~auto_in_range & run_holds;
 
   // outputs
   assign word_o = word_q;
@@ -498,7 +513,7 @@ module sey_aligner_lane
   assign state_o = current.state;
   assign delay_o = total_delay;
   assign arrival_o = current.arrival;
-  assign known_o = current.known;
+  assign confirmed_o = confirmed;
   assign errored_o = tick_i & aligned_now & errored;
   assign ecc_single_o = tick_i & aligned_now & from_ram & stored_single;
   assign ecc_double_o = tick_i & aligned_now & from_ram & stored_double;
