@@ -3,7 +3,7 @@
 coverage_off -file "*rtl/prim/sey_tmr_reg.sv" -lines 28
 
 // The seven sequencer states leave code 7 unused and the triplicated register votes out a single upset, so the default arm is never taken.
-coverage_off -file "*rtl/aligner/sey_aligner.sv" -lines 417-418
+coverage_off -file "*rtl/aligner/sey_aligner.sv" -lines 419-420
 
 // The six write-side states leave codes 100 and 101 unused and the triplicated register votes out a single upset, so the default arm is never taken.
 coverage_off -file "*rtl/link_rx/sey_async_fifo.sv" -lines 174

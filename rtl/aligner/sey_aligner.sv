@@ -172,7 +172,8 @@ module sey_aligner
     end
   end
 
-  // lanes
+  // lanes, their known arrivals for the bound checker only
+  logic [Links-1:0]          lane_known;
   logic [Links-1:0]          lane_confirmed;
   logic [Links-1:0][    1:0] lane_state;
   logic [Links-1:0][BxW-1:0] lane_arrival;
@@ -240,6 +241,7 @@ module sey_aligner
         .state_o          (lane_state[link]),
         .delay_o          (stat.delay[link]),
         .arrival_o        (lane_arrival[link]),
+        .known_o          (lane_known[link]),
         .confirmed_o      (lane_confirmed[link]),
         .errored_o        (lane_errored[link]),
         .ecc_single_o     (lane_ecc_single[link]),

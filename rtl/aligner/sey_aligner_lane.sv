@@ -34,6 +34,7 @@ module sey_aligner_lane
     output logic          [                     1:0]               state_o,
     output logic          [              DelayW-1:0]               delay_o,
     output logic          [                 BxW-1:0]               arrival_o,
+    output logic                                                   known_o,
     output logic                                                   confirmed_o,
     output logic                                                   errored_o,
     output logic                                                   ecc_single_o,
@@ -513,6 +514,7 @@ module sey_aligner_lane
   assign state_o = current.state;
   assign delay_o = total_delay;
   assign arrival_o = current.arrival;
+  assign known_o = current.known;
   assign confirmed_o = confirmed;
   assign errored_o = tick_i & aligned_now & errored;
   assign ecc_single_o = tick_i & aligned_now & from_ram & stored_single;

@@ -1,4 +1,7 @@
-bind sey_aligner sey_aligner_chk u_aligner_chk (
+bind sey_aligner sey_aligner_chk #(
+    .Links (Links),
+    .TimerW(TimerW)
+) u_aligner_chk (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .tick_i         (tick),
@@ -14,5 +17,22 @@ bind sey_aligner sey_aligner_chk u_aligner_chk (
     .offset_i       (control.offset),
     .cfg_offset_i   (cfg.global_offset),
     .link_state_i   (stat.link_state),
-    .delay_i        (stat.delay)
+    .delay_i        (stat.delay),
+    .word_i         (rx.word),
+    .fsm_i          (control.fsm),
+    .timer_i        (control.timer),
+    .orbit_i        (control.orbit),
+    .arrival_count_i(control.arrival_count),
+    .participating_i(control.participating),
+    .running_i      (running),
+    .realign_i      (realign_start),
+    .measure_i      (measure_start),
+    .admit_i        (admit),
+    .resync_i       (resync_request),
+    .enable_i       (lane_enable),
+    .lane_state_i   (lane_state),
+    .arrival_i      (lane_arrival),
+    .known_i        (lane_known),
+    .confirmed_i    (lane_confirmed),
+    .range_found_i  (lane_range_found)
 );

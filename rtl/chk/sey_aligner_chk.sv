@@ -1,6 +1,9 @@
 module sey_aligner_chk
   import sey_pkg::*;
-(
+#(
+    parameter int Links  = NumLinks,
+    parameter int TimerW = 16
+) (
     input logic                                                clk_i,
     input logic                                                rst_ni,
     input logic                                                tick_i,
@@ -16,11 +19,35 @@ module sey_aligner_chk
     input logic         [GlobalOffsetW-1:0]                    offset_i,
     input logic         [GlobalOffsetW-1:0]                    cfg_offset_i,
     input logic         [     NumLinks-1:0][              1:0] link_state_i,
-    input logic         [     NumLinks-1:0][       DelayW-1:0] delay_i
+    input logic         [     NumLinks-1:0][       DelayW-1:0] delay_i,
+    input rx_stub_t     [     NumLinks-1:0]                    word_i,
+    input logic         [              2:0]                    fsm_i,
+    input logic         [       TimerW-1:0]                    timer_i,
+    input logic         [          BxW-1:0]                    orbit_i,
+    input logic         [          BxW-1:0]                    arrival_count_i,
+    input logic         [        Links-1:0]                    participating_i,
+    input logic                                                running_i,
+    input logic                                                realign_i,
+    input logic                                                measure_i,
+    input logic                                                admit_i,
+    input logic                                                resync_i,
+    input logic         [        Links-1:0]                    enable_i,
+    input logic         [        Links-1:0][              1:0] lane_state_i,
+    input logic         [        Links-1:0][          BxW-1:0] arrival_i,
+    input logic         [        Links-1:0]                    known_i,
+    input logic         [        Links-1:0]                    confirmed_i,
+    input logic         [        Links-1:0]                    range_found_i
 );
 
   localparam logic [1:0] StateRunning = 2'd2;
+  localparam logic [1:0] LinkMasked = 2'd0;
   localparam logic [1:0] LinkAligned = 2'd1;
+  localparam logic [1:0] LinkOutOfRange = 2'd2;
+  localparam logic [2:0] FsmMeasure = 3'd1;
+  localparam logic [2:0] FsmScan = 3'd2;
+  localparam logic [2:0] FsmReference = 3'd3;
+  localparam logic [2:0] FsmApply = 3'd4;
+  localparam logic [2:0] FsmAdmit = 3'd5;
   localparam int TotalDelayMax = AutoDelayMax + (1 << GlobalOffsetW) - 1;
 
   // crossings and row strobes as the checker counts them
@@ -107,6 +134,113 @@ module sey_aligner_chk
         link_state_i[link] == LinkAligned |->
         delay_i[link] - DelayW'(offset_i) <= DelayW'(AutoDelayMax) &&
         delay_i[link] <= DelayW'(TotalDelayMax));
+  end
+
+  // the arrivals scanned for the span are those held at the start of the crossing that ends
+  // the measurement, and they stay so until the admission
+  arrivals_frozen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fsm_i inside {FsmScan, FsmReference, FsmApply, FsmAdmit} |-> $stable(
+      arrival_i
+  ));
+
+  // before its limit the measurement waits for every link that takes part
+  measure_waits_for_confirmed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tick_i && fsm_i == FsmMeasure && !realign_i && timer_i <= TimerW'({orbit_i, 1'b0}) &&
+      (participating_i & enable_i & ~confirmed_i) != '0 |=> fsm_i == FsmMeasure);
+
+  for (genvar link = 0; link < Links; link++) begin : g_lane
+    logic           clean;
+    logic [    1:0] crossing;
+    logic           marker;
+    logic           held_clean_q;
+    logic [    1:0] held_crossing_q;
+    logic           run_goes_on;
+    logic [BxW-1:0] clean_count_q;
+    logic [BxW-1:0] held_arrival_q;
+    logic           held_confirmed_q;
+
+    assign clean = word_i[link].present & ~word_i[link].rx_error & ~word_i[link].order_error &
+        ~word_i[link].parity_error & ~word_i[link].restart & ~word_i[link].slip;
+    assign crossing = stub_bx_lsb(word_i[link].stub);
+    assign marker = stub_bc0(word_i[link].stub);
+
+    // Consecutive clean words at the input, cleared only where the lane surely drops its run,
+    // so the count is never below the run whatever the crossing LSBs and markers do.
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        held_clean_q     <= 1'b0;
+        held_crossing_q  <= '0;
+        held_arrival_q   <= '0;
+        held_confirmed_q <= 1'b0;
+        clean_count_q    <= '0;
+      end else if (tick_i) begin
+        held_clean_q     <= clean;
+        held_crossing_q  <= crossing;
+        held_arrival_q   <= arrival_i[link];
+        held_confirmed_q <= confirmed_i[link];
+        if (!clean || !enable_i[link]) begin
+          clean_count_q <= '0;
+        end else if (measure_i) begin
+          clean_count_q <= BxW'(1);
+        end else if (running_i && !realign_i && resync_i &&
+                     lane_state_i[link] == LinkOutOfRange) begin
+          clean_count_q <= '0;
+        end else if (clean_count_q != '1) begin
+          clean_count_q <= clean_count_q + BxW'(1);
+        end
+      end
+    end
+
+    // a clean word one crossing after a clean word, in agreement with the arrival
+    assign run_goes_on = clean & held_clean_q & (crossing == held_crossing_q + 2'd1) &
+        (marker == (arrival_count_i == arrival_i[link]));
+
+    confirmed_after_orbit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        confirmed_i[link] |-> clean_count_q >= orbit_i);
+
+    // admitted and readmitted only on a confirmed arrival
+    aligned_on_confirmed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tick_i && lane_state_i[link] != LinkAligned && !confirmed_i[link] |=>
+        lane_state_i[link] != LinkAligned);
+
+    out_of_range_on_confirmed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_state_i[link] == LinkOutOfRange |-> confirmed_i[link]);
+
+    range_found_on_confirmed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        range_found_i[link] |-> running_i && confirmed_i[link] && lane_state_i[link] == LinkMasked);
+
+    // the count marks exactly the verdicts of the search
+    range_found_verdict :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tick_i && !realign_i && !admit_i && lane_state_i[link] == LinkMasked |=>
+        (lane_state_i[link] == LinkOutOfRange) == $past(
+        range_found_i[link]
+    ));
+
+    resync_restarts_out_of_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tick_i && running_i && !realign_i && resync_i && enable_i[link] &&
+        lane_state_i[link] == LinkOutOfRange |=>
+        lane_state_i[link] == LinkMasked && !confirmed_i[link]);
+
+    // a masked link keeps its run and its arrival over a Resync
+    resync_keeps_masked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tick_i && running_i && !realign_i && resync_i && enable_i[link] &&
+        lane_state_i[link] == LinkMasked && known_i[link] && run_goes_on |=>
+        known_i[link] && arrival_i[link] == held_arrival_q &&
+        (confirmed_i[link] || !held_confirmed_q));
+
+    resync_keeps_masked_c :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        tick_i && running_i && !realign_i && resync_i && lane_state_i[link] == LinkMasked &&
+        known_i[link] && run_goes_on);
   end
 
 endmodule
