@@ -27,6 +27,12 @@ module tb_sey_aligner;
   localparam int InjectRows = 5;
   localparam aligned_word_t InjectWord = '{status: StatusValid, stub: 32'hA5A5_0F0F};
   localparam int PrbsLink = 10;
+  // markers corrupted this far after the real one on a searching link, and Resyncs a quarter
+  // orbit apart
+  localparam int SearchLink = 11;
+  localparam int NearMarker = 4;
+  localparam int FarMarker = 100;
+  localparam int ResyncsPerOrbit = 4;
   // arrivals relative to link 0 for the out-of-range case: link 14 lies one crossing past the span
   // of links 0 to 13, and its automatic delay of 1 is one the search would accept
   localparam int RangeLink = 14;
@@ -176,6 +182,7 @@ module tb_sey_aligner;
   // k = Base + offset (mod Orbit)
   int link_phase[NumLinks];
   int restart_until[NumLinks];
+  bit flip_words[NumLinks][int];
   int input_index;
 
   function automatic int modulo(input int value);
@@ -217,6 +224,8 @@ module tb_sey_aligner;
           word.restart = 1'b1;
         end else begin
           word.stub = link_stub(link, modulo(input_index + link_phase[link]));
+          // a corrupted or lost marker in an otherwise clean word
+          if (flip_words[link].exists(input_index)) word.stub[StubBc0Bit] = ~word.stub[StubBc0Bit];
         end
         rx.word[link] <= word;
       end
@@ -456,6 +465,55 @@ module tb_sey_aligner;
     end
   endtask
 
+  task automatic wait_index(input int index);
+    while (input_index < index) @(negedge clk);
+  endtask
+
+  // the first input index from index on at which a link of this phase sends its marker
+  function automatic int next_marker(input int phase, input int index);
+    return index + modulo(-(index + phase));
+  endfunction
+
+  // The state that the tick of word k sets shows from the edge that drives
+  // word k + 1, when input_index has reached k + 2.
+  function automatic int tick_word();
+    return input_index - 2;
+  endfunction
+
+  // a Resync comes in a tick cycle
+  task automatic pulse_resync();
+    @(negedge clk);
+    while (!u_dut.tick) @(negedge clk);
+    timing.resync = 1'b1;
+    @(negedge clk);
+    timing.resync = 1'b0;
+  endtask
+
+  // first readmission of one searching link, by the word of its tick
+  int watch_link = -1;
+  int watch_word;
+  int watch_delay;
+  bit watch_out_of_range;
+
+  task automatic watch(input int link);
+    watch_word         = -1;
+    watch_delay        = -1;
+    watch_out_of_range = 1'b0;
+    watch_link         = link;
+  endtask
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (!rst_n || watch_link < 0) continue;
+      if (stat.link_state[watch_link] == 2'd2) watch_out_of_range = 1'b1;
+      if (stat.link_state[watch_link] == 2'd1 && watch_word < 0) begin
+        watch_word  = tick_word();
+        watch_delay = int'(stat.delay[watch_link]);
+      end
+    end
+  end
+
   int tb_arrival[NumLinks];
   bit all_locked[NumLinks];
   bit partly_locked[NumLinks];
@@ -477,6 +535,18 @@ module tb_sey_aligner;
   int total_declarations;
   int total_flags;
   logic [BxW-1:0] reference_bx_before;
+  int search_delay;
+  int marker_index;
+  int clean_from;
+  int late_shift;
+  int resync_word;
+  int found_word;
+  int restarts;
+  int measure_word;
+  int done_word;
+  int end_word;
+  int latest_readmit_before;
+  int declarations_before;
 
   task automatic check_alignment(input int offset, input string label);
     for (int link = 0; link < NumLinks; link++) begin
@@ -761,7 +831,7 @@ module tb_sey_aligner;
     wait_crossings(310);
     check(stat.timeout && timeout_pulses == 1, "realign: timeout shown and pulsed once");
     rx.locked[4] = 1'b1;
-    wait_aligned(2 * Orbit);
+    wait_aligned(3 * Orbit);
     wait_crossings(4);
     check_alignment(NewOffset, "after realign with timeout");
     check(stat.counter[4][AlignCntReadmit] == 16'd1,
@@ -775,7 +845,7 @@ module tb_sey_aligner;
     wait_crossings(4);
     check(restart_pulses == 1 && restart_cycles == 1, "rephase: one restart pulse to every link");
     check(stat.state != 2'd2, "rephase: realign-all started");
-    wait_aligned(2 * Orbit);
+    wait_aligned(3 * Orbit);
     wait_crossings(4);
     check(stat.state == 2'd2 && stat.done && !stat.timeout, "rephase: realigned without timeout");
     check_alignment(NewOffset, "after rephase");
@@ -1084,8 +1154,10 @@ module tb_sey_aligner;
           int'(stat.counter[RangeLink][AlignCntReadmit]) - readmit_before
           ));
 
-    // a transmitter slip by four crossings keeps the clean run and moves the marker into range
+    // a transmitter slip by four crossings moves the marker, which starts a new run, and its
+    // arrival in range readmits the link
     @(negedge clk);
+    range_before = out_of_range_pulses;
     link_phase[RangeLink] = link_phase[RangeLink] + MarkerSlip;
     wait_crossings(2 * OddOrbit);
     slip_move  = modulo(int'(stat.arrival[RangeLink]) - measured_arrival[RangeLink]);
@@ -1097,13 +1169,290 @@ module tb_sey_aligner;
           slip_delay
           ));
     check(
-        stat.link_state[RangeLink] == 2'd2 && stat.masked[RangeLink] &&
-              int'(stat.counter[RangeLink][AlignCntReadmit]) == readmit_before,
+        stat.link_state[RangeLink] == 2'd1 &&
+              int'(stat.counter[RangeLink][AlignCntReadmit]) == readmit_before + 1,
         $sformatf(
-        "slip by %0d into range: still out of range (state %0d)",
+        "slip by %0d into range: readmitted once (state %0d)",
         MarkerSlip,
         stat.link_state[RangeLink]
         ));
+    check(int'(stat.delay[RangeLink]) == expected_auto[RangeLink] + MarkerSlip + NewOffset,
+          $sformatf(
+          "slip by %0d into range: delay %0d, expected %0d",
+          MarkerSlip,
+          stat.delay[RangeLink],
+          expected_auto[RangeLink] + MarkerSlip + NewOffset
+          ));
+    check(out_of_range_pulses == range_before, "slip by four into range: no out-of-range pulse");
+
+    // the alignment that the searches below return to
+    arrival_shift = modulo(int'(stat.arrival[0]) + link_phase[0]);
+    for (int link = 0; link < NumLinks; link++) begin
+      tb_arrival[link] = modulo(arrival_shift - link_phase[link]);
+    end
+    compute_expected(tb_arrival, all_locked);
+    search_delay = expected_auto[SearchLink] + NewOffset;
+    check_alignment(NewOffset, "before the search faults");
+
+    // A marker corrupted four crossings after the real one starts a new run, and so does the
+    // next real marker. Its run would have reached one orbit three crossings after the
+    // corrupted marker.
+    @(negedge clk);
+    readmit_before = int'(stat.counter[SearchLink][AlignCntReadmit]);
+    range_before = out_of_range_pulses;
+    marker_index = next_marker(link_phase[SearchLink], input_index + orbit_length);
+    clean_from = marker_index - orbit_length + 2 * NearMarker;
+    restart_until[SearchLink] = clean_from;
+    flip_words[SearchLink][marker_index+NearMarker] = 1'b1;
+    wait_crossings(4);
+    check(stat.masked[SearchLink], "near marker: link masked by its restart");
+    watch(SearchLink);
+    wait_index(marker_index + 2 * orbit_length + 8);
+    check(watch_word == marker_index + 2 * orbit_length, $sformatf(
+          "near marker: readmitted at word %0d, expected %0d",
+          watch_word,
+          marker_index + 2 * orbit_length
+          ));
+    check(watch_delay == search_delay, $sformatf(
+          "near marker: delay %0d at readmission, expected %0d", watch_delay, search_delay));
+    check(int'(stat.counter[SearchLink][AlignCntReadmit]) == readmit_before + 1,
+          "near marker: one readmission");
+    check(!watch_out_of_range && out_of_range_pulses == range_before,
+          "near marker: never out of range");
+
+    // a marker corrupted far out of range is never confirmed, so it is never found out of range
+    @(negedge clk);
+    check(modulo(expected_reference - tb_arrival[SearchLink] - FarMarker) > AlignSkewMax + tb_guard,
+          "stimulus: far marker out of range");
+    readmit_before = int'(stat.counter[SearchLink][AlignCntReadmit]);
+    marker_index = next_marker(link_phase[SearchLink], input_index + orbit_length);
+    restart_until[SearchLink] = marker_index - 2 * NearMarker;
+    flip_words[SearchLink][marker_index+FarMarker] = 1'b1;
+    wait_crossings(4);
+    check(stat.masked[SearchLink], "far marker: link masked by its restart");
+    watch(SearchLink);
+    wait_index(marker_index + 2 * orbit_length + 8);
+    check(watch_word == marker_index + 2 * orbit_length, $sformatf(
+          "far marker: readmitted at word %0d, expected %0d",
+          watch_word,
+          marker_index + 2 * orbit_length
+          ));
+    check(watch_delay == search_delay, $sformatf(
+          "far marker: delay %0d at readmission, expected %0d", watch_delay, search_delay));
+    check(int'(stat.counter[SearchLink][AlignCntReadmit]) == readmit_before + 1,
+          "far marker: one readmission");
+    check(!watch_out_of_range && out_of_range_pulses == range_before,
+          "far marker: never out of range");
+
+    // A lost first marker leaves the run without an arrival. The next marker comes an orbit
+    // into the run and is confirmed at once.
+    @(negedge clk);
+    readmit_before = int'(stat.counter[SearchLink][AlignCntReadmit]);
+    marker_index = next_marker(link_phase[SearchLink], input_index + orbit_length);
+    restart_until[SearchLink] = marker_index - 2 * NearMarker;
+    flip_words[SearchLink][marker_index] = 1'b1;
+    wait_crossings(4);
+    check(stat.masked[SearchLink], "lost marker: link masked by its restart");
+    watch(SearchLink);
+    wait_index(marker_index + orbit_length + 8);
+    check(watch_word == marker_index + orbit_length + 1, $sformatf(
+          "lost marker: readmitted at word %0d, expected %0d",
+          watch_word,
+          marker_index + orbit_length + 1
+          ));
+    check(watch_delay == search_delay, $sformatf(
+          "lost marker: delay %0d at readmission, expected %0d", watch_delay, search_delay));
+    check(int'(stat.counter[SearchLink][AlignCntReadmit]) == readmit_before + 1,
+          "lost marker: one readmission");
+
+    // Resyncs every quarter orbit leave a masked link searching. Link 15 is out of range, so
+    // a Resync restarts its search, and it is found out of range again in crossing R + 2 +
+    // orbit. The Resyncs in between find it masked and leave it so.
+    @(negedge clk);
+    readmit_before = int'(stat.counter[SearchLink][AlignCntReadmit]);
+    declarations_before = out_of_sync_pulses;
+    range_before = out_of_range_pulses;
+    clean_from = input_index + 4 * NearMarker;
+    restart_until[SearchLink] = clean_from;
+    wait_crossings(4);
+    check(stat.masked[SearchLink], "resyncs: link masked by its restart");
+    watch(SearchLink);
+    found_word = -1;
+    restarts   = 0;
+    for (int pulse = 0; pulse < 2 * ResyncsPerOrbit; pulse++) begin
+      pulse_resync();
+      resync_word = tick_word();
+      check((stat.link_state[MisplacedLink] == 2'd2) == (found_word <= resync_word), $sformatf(
+            "resyncs: link 15 state %0d in the crossing after the Resync of word %0d",
+            stat.link_state[MisplacedLink],
+            resync_word
+            ));
+      if (found_word <= resync_word) begin
+        found_word = resync_word + 2 + orbit_length;
+        restarts++;
+      end
+      wait_crossings(orbit_length / ResyncsPerOrbit - 1);
+    end
+    wait_index(clean_from + 2 * orbit_length);
+    check(watch_word == clean_from + orbit_length, $sformatf(
+          "resyncs: readmitted at word %0d, expected %0d", watch_word, clean_from + orbit_length));
+    check(watch_delay == search_delay, $sformatf(
+          "resyncs: delay %0d at readmission, expected %0d", watch_delay, search_delay));
+    check(int'(stat.counter[SearchLink][AlignCntReadmit]) == readmit_before + 1,
+          "resyncs: one readmission");
+    check(out_of_sync_pulses == declarations_before + 1, $sformatf(
+          "resyncs: %0d out-of-sync declarations, expected only the restart",
+          out_of_sync_pulses - declarations_before
+          ));
+    wait_index(found_word + 8);
+    check(stat.link_state[MisplacedLink] == 2'd2 && out_of_range_pulses == range_before + restarts,
+          $sformatf(
+          "resyncs: link 15 found out of range after each of its %0d restarts (%0d pulses)",
+          restarts,
+          out_of_range_pulses - range_before
+          ));
+    check_alignment(NewOffset, "after the resyncs");
+
+    // a return one crossing past the reference is found out of range once its run is confirmed
+    @(negedge clk);
+    range_before = out_of_range_pulses;
+    late_shift = expected_auto[SearchLink] + 1;
+    clean_from = input_index + 4 * NearMarker;
+    restart_until[SearchLink] = clean_from;
+    link_phase[SearchLink] = link_phase[SearchLink] - late_shift;
+    wait_index(clean_from + orbit_length - 8);
+    check(stat.link_state[SearchLink] == 2'd0, $sformatf(
+          "late return: masked before its run is confirmed (state %0d)", stat.link_state[SearchLink]
+          ));
+    wait_index(clean_from + orbit_length + 8);
+    check(stat.link_state[SearchLink] == 2'd2 && stat.out_of_range[SearchLink],
+          "late return: out of range");
+    check(out_of_range_pulses == range_before + 1, $sformatf(
+          "late return: %0d out-of-range pulses, expected 1", out_of_range_pulses - range_before));
+
+    // a Resync restarts the search of an out-of-range link, which is judged again an orbit later
+    pulse_resync();
+    found_word = tick_word() + 2 + orbit_length;
+    wait_crossings(4);
+    check(stat.link_state[SearchLink] == 2'd0 && !stat.out_of_range[SearchLink],
+          "resync: out-of-range link searches again");
+    wait_index(found_word - 8);
+    check(stat.link_state[SearchLink] == 2'd0, $sformatf(
+          "resync: its run and arrival dropped, not judged within the orbit (state %0d)",
+          stat.link_state[SearchLink]
+          ));
+    wait_index(found_word + 8);
+    check(stat.link_state[SearchLink] == 2'd2 && stat.link_state[MisplacedLink] == 2'd2, $sformatf(
+          "resync: link %0d and link 15 out of range again", SearchLink));
+    // both runs start in the same crossing, so both are found in one crossing
+    check(out_of_range_pulses == range_before + 2, $sformatf(
+          "resync: counted again (%0d pulses, expected 2)", out_of_range_pulses - range_before));
+
+    // back at its old timing
+    @(negedge clk);
+    readmit_before = int'(stat.counter[SearchLink][AlignCntReadmit]);
+    clean_from = input_index + 4 * NearMarker;
+    restart_until[SearchLink] = clean_from;
+    link_phase[SearchLink] = link_phase[SearchLink] + late_shift;
+    wait_crossings(4);
+    watch(SearchLink);
+    wait_index(clean_from + orbit_length + 8);
+    check(watch_word == clean_from + orbit_length && watch_delay == search_delay, $sformatf(
+          "old timing: readmitted at word %0d with delay %0d, expected %0d and %0d",
+          watch_word,
+          watch_delay,
+          clean_from + orbit_length,
+          search_delay
+          ));
+    watch_link = -1;
+    check_alignment(NewOffset, "after the late return");
+
+    // In a realign-all, a marker corrupted four crossings before the real one of the latest
+    // link gives a run that the real marker ends, so the measurement waits an orbit for the
+    // new run.
+    latest = -1;
+    for (int link = 0; link < NumLinks; link++) begin
+      if (expected_span[link] && expected_auto[link] == tb_guard) latest = link;
+    end
+    check(latest >= 0, "stimulus: a latest link");
+    if (latest < 0) latest = 0;
+    while (modulo(input_index + link_phase[latest]) != orbit_length / 2) @(negedge clk);
+    cfg.realign = 1'b1;
+    @(negedge clk);
+    cfg.realign = 1'b0;
+    while (stat.state != 2'd1) @(negedge clk);
+    marker_index = next_marker(link_phase[latest], input_index);
+    check(marker_index - NearMarker > input_index, "stimulus: corrupted marker after E");
+    flip_words[latest][marker_index-NearMarker] = 1'b1;
+    while (!(stat.state == 2'd2 && stat.done) && input_index < marker_index + 2 * orbit_length) begin
+      @(negedge clk);
+    end
+    done_word = tick_word();
+    check(done_word == marker_index + orbit_length + 20, $sformatf(
+          "corrupted marker at realign-all: done at word %0d, expected %0d",
+          done_word,
+          marker_index + orbit_length + 20
+          ));
+    wait_crossings(4);
+    check(int'(stat.reference_arrival) == expected_reference, $sformatf(
+          "corrupted marker at realign-all: reference %0d, expected %0d",
+          stat.reference_arrival,
+          expected_reference
+          ));
+    check_alignment(NewOffset, "realign-all with a corrupted marker");
+
+    // A marker corrupted after the real one holds a link past the measurement limit of two
+    // orbits. The realign-all goes on without it, and its search readmits it. A marker
+    // corrupted in crossing M on the latest link gives no arrival, so the reference stays, and
+    // the new run keeps that link from its admission.
+    @(negedge clk);
+    readmit_before = int'(stat.counter[SearchLink][AlignCntReadmit]);
+    latest_readmit_before = int'(stat.counter[latest][AlignCntReadmit]);
+    while (modulo(input_index + link_phase[SearchLink]) != orbit_length / 2) @(negedge clk);
+    cfg.realign = 1'b1;
+    @(negedge clk);
+    cfg.realign = 1'b0;
+    while (stat.state != 2'd1) @(negedge clk);
+    measure_word = tick_word();
+    marker_index = next_marker(link_phase[SearchLink], input_index);
+    check(marker_index > measure_word + 2, "stimulus: real marker more than two crossings after E");
+    flip_words[SearchLink][marker_index+NearMarker] = 1'b1;
+    end_word = measure_word + 2 * orbit_length + 2;
+    check(modulo(end_word + link_phase[latest]) != 0, "stimulus: crossing M not a marker crossing");
+    flip_words[latest][end_word] = 1'b1;
+    while (!(stat.state == 2'd2 && stat.done) && input_index < measure_word + 3 * orbit_length) begin
+      @(negedge clk);
+    end
+    done_word = tick_word();
+    check(done_word == end_word + 20, $sformatf(
+          "measurement limit: done at word %0d, expected %0d", done_word, end_word + 20));
+    wait_crossings(4);
+    check(
+        int'(stat.reference_arrival) == expected_reference, $sformatf(
+        "measurement limit: reference %0d, expected %0d", stat.reference_arrival, expected_reference
+        ));
+    check(stat.link_state[SearchLink] == 2'd0, "measurement limit: link left searching");
+    check(stat.link_state[latest] == 2'd0, "marker in crossing M: latest link left searching");
+    watch(SearchLink);
+    wait_index(marker_index + 2 * orbit_length + 8);
+    check(watch_word == marker_index + 2 * orbit_length && watch_delay == search_delay, $sformatf(
+          "measurement limit: readmitted at word %0d with delay %0d, expected %0d and %0d",
+          watch_word,
+          watch_delay,
+          marker_index + 2 * orbit_length,
+          search_delay
+          ));
+    check(int'(stat.counter[SearchLink][AlignCntReadmit]) == readmit_before + 1,
+          "measurement limit: readmitted by its search");
+    watch_link = -1;
+    wait_index(end_word + orbit_length - 8);
+    check(stat.link_state[latest] == 2'd0, "marker in crossing M: latest link masked for an orbit");
+    wait_index(end_word + orbit_length + 8);
+    check(
+        stat.link_state[latest] == 2'd1 &&
+            int'(stat.counter[latest][AlignCntReadmit]) == latest_readmit_before + 1,
+        "marker in crossing M: latest link readmitted an orbit after it");
+    check_alignment(NewOffset, "after the measurement limit");
 
     $display("rows: %0d delay-0 latency checks, %0d corrected-error pulses, %0d discontinuities",
              latency_checks, ecc_single_pulses, discontinuity_rows);
