@@ -349,6 +349,7 @@ module tb_aligner_spec;
   int d_oor_rise[NumLinks];
   int d_oor_count[NumLinks];
   int p_oor_xings;
+  int d_pulse_k;
   // rows of one link whose clean words must be the input at a known delay
   int watch_link = -1;
   int watch_delay;
@@ -679,14 +680,12 @@ module tb_aligner_spec;
     int s;
     int sp;
     int arrival;
-    int auto_delay;
     s  = mod(x, HistDepth);
     sp = mod(x - 1, HistDepth);
     if (x < m_judge_from[n] || !confirmed(n, x - 1) || r_len[n][s] != r_len[n][sp] + 1)
       return VerdictNone;
     arrival = mod(r_arrival[n][sp], h_orbit[sp]);
-    auto_delay = mod(m_ref - arrival, m_orbit);
-    if (auto_delay > AlignSkewMax + m_guard) return VerdictOutOfRange;
+    if (mod(m_ref - arrival, m_orbit) > AlignSkewMax + m_guard) return VerdictOutOfRange;
     if (m_follow[n][sp] != arrival) return VerdictNone;
     return VerdictReadmit;
   endfunction
@@ -950,7 +949,10 @@ module tb_aligner_spec;
              kc - VerdictSlack
              ));
     end
-    if (o_oor_pulse[s]) p_oor_xings++;
+    if (o_oor_pulse[s]) begin
+      p_oor_xings++;
+      d_pulse_k = kc;
+    end
   endfunction
 
   function automatic void check_crossing(int kc);
@@ -960,7 +962,6 @@ module tb_aligner_spec;
     mode_e mode_was;
     bit quiet;
     bit no_oos;
-    bit either;
     bit aligned_during;
     s = mod(kc, HistDepth);
     sp = mod(kc - 1, HistDepth);
@@ -983,9 +984,6 @@ module tb_aligner_spec;
     end
     realign_begin(kc);
     no_oos = (ra_phase == RaPending && kc == ra_start);
-    // whether S is the stretched crossing or the next depends on where the timing unit puts the
-    // re-phase pulse, so both rows may come masked or through the old delays
-    either = ra_phase == RaPending && h_trig_kind[mod(m_trig_k, HistDepth)] == TrigRephase;
     if (!h_trig[s] && !h_reset[sp]) begin
       for (int n = 0; n < NumLinks; n++) begin
         if (h_enable[sp][n] && !h_enable[s][n] && m_mode[n] != ModeOff) begin
@@ -1152,10 +1150,7 @@ module tb_aligner_spec;
           end
         end
         ModeSearch: step_search(n, kc, got);
-        ModeAligned: begin
-          if (either && is_masked(got)) check_masked(n, kc, got);
-          else step_aligned(n, kc, got, no_oos || either);
-        end
+        ModeAligned: step_aligned(n, kc, got, no_oos);
         default: ;
       endcase
       // out-of-range verdict in kc, dropped when the entering word ends the run or starts one
@@ -1312,6 +1307,9 @@ module tb_aligner_spec;
 
   rx_stub_t [NumLinks-1:0] nx_word;
   logic [NumLinks-1:0] nx_locked;
+  bit stretched;
+  bit rephase_due;
+  bit resync_due;
 
   always @(posedge clk) begin
     bit rst_now;
@@ -1334,8 +1332,10 @@ module tb_aligner_spec;
           g_rq_seen[n] = 1'b1;
         end
       end
+      // an event pulse comes in the tick cycle of its row's crossing
       if (out_of_range) begin
-        o_oor_pulse[s] = 1'b1;
+        if (dut.tick) o_oor_pulse[mod(k_cur, HistDepth)] = 1'b1;
+        else o_oor_pulse[s] = 1'b1;
         p_oor++;
       end
       if (out_of_sync) p_oos++;
@@ -1355,12 +1355,15 @@ module tb_aligner_spec;
         o_state_range[s][n] = stat.link_state[n] == 2'(StOutOfRange);
         o_done[s] = stat.done && stat.state == 2'd2;
       end
+      // as the timing unit does: phase 0 in the middle cycle of a stretched crossing, and the
+      // re-phase pulse in its third cycle
+      timing.phase   <= !(stretched && cycles_left == 3);
+      timing.rephase <= rephase_due && cycles_left == 2;
+      // a Resync comes in the second cycle of its crossing, with the decoded command
+      timing.resync  <= resync_due && first_cycle;
       first_cycle = 1'b0;
       cycles_left--;
-      timing.phase <= 1'b1;
       timing.xing <= 1'b0;
-      timing.resync <= 1'b0;
-      timing.rephase <= 1'b0;
       cfg.realign <= 1'b0;
       cfg.clear_counters <= 1'b0;
       stat.counter_clear <= '0;
@@ -1378,12 +1381,17 @@ module tb_aligner_spec;
       end
       cycles_left = stretch ? 3 : 2;
       first_cycle = 1'b1;
-      rst_n <= !rst_now;
+      stretched   = stretch;
+      rephase_due = req_rephase;
+      resync_due  = req_resync;
+      // reset ends a strobe period before crossing 0, which starts at the strobe after the one
+      // that sets the phase
+      rst_n <= !rst_now || reset_left == 0;
       timing.phase <= 1'b0;
-      timing.xing <= 1'b1;
+      timing.xing <= !rst_now || reset_left > 0;
       timing.bx <= i_bx[mod(k_cur, HistDepth)];
-      timing.resync <= req_resync;
-      timing.rephase <= req_rephase;
+      timing.resync <= 1'b0;
+      timing.rephase <= 1'b0;
       cfg.realign <= req_realign;
       cfg.clear_counters <= req_clear;
       stat.counter_clear <= req_counter_clear;
@@ -1460,6 +1468,7 @@ module tb_aligner_spec;
     p_timeout = 0;
     p_oor = 0;
     p_oor_xings = 0;
+    d_pulse_k = -1;
     watch_link = -1;
     watch_wrong = 0;
     p_ecc_single = 0;
@@ -2948,9 +2957,10 @@ module tb_aligner_spec;
     xings(resync_k + c_orbit + 12 - k_cur);
     state[LateLink] = StOutOfRange;
     expect_states("an orbit after the Resync", state);
-    if (d_oor_rise[LateLink] != resync_k + 2 + c_orbit)
+    if (d_pulse_k != resync_k + 2 + c_orbit || d_oor_rise[LateLink] != resync_k + 2 + c_orbit)
       fail($sformatf(
-           "out of range again in crossing %0d, Resync in %0d, expected in %0d",
+           "out of range again in crossing %0d, shown from %0d, Resync in %0d, expected in %0d",
+           d_pulse_k,
            d_oor_rise[LateLink],
            resync_k,
            resync_k + 2 + c_orbit
