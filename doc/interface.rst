@@ -34,8 +34,9 @@ marks phase 0. The timing unit keeps a flywheel that runs on when the strobe is 
        the strobe. A crossing is never shortened.
 
 After a core reset no crossing runs until the first strobe. That strobe sets the phase and its byte is
-ignored, and the first crossing, with crossing counter 0, starts at the next strobe. A strobe one cycle
-late counts as both missing and misplaced.
+ignored. The first crossing, with crossing counter 0, starts two cycles after it as the flywheel runs, and
+a missing strobe there is counted as the strobe rules give. A strobe one cycle late counts as both missing
+and misplaced.
 
 A re-phase moves the core against every link by one core cycle. After a re-phase every link FIFO is
 restarted through its flush handshake and a realign-all is started, so the trigger latency is restored
@@ -313,8 +314,8 @@ table of the reference document "Sector Processor Front FPGA Choice" (Table 8).
      - normal
      - none
 
-Order errors are counted in counter 4 and FIFO slips in counter 5 (see `Counters`_). A non-data period is
-a word whose status is idle, carrier extend or loss of signal.
+Counter 4 counts the stubs with an order error, once per stub, and counter 5 counts FIFO slips (see
+`Counters`_). A non-data period is a word whose status is idle, carrier extend or loss of signal.
 
 Aligned word
 ~~~~~~~~~~~~
@@ -808,20 +809,22 @@ Link receiver
 
 Pairing uses a free-running word phase. The first word with normal status after a non-data period sets
 the phase from its order marker. Otherwise the phase moves only after ``order_slip`` (``RX_CONTROL``)
-consecutive crossings in which both order markers are wrong. A single wrong marker only flags its stub
-as an order error.
+consecutive crossings in which both order markers are wrong. A stub with one or both markers wrong is
+flagged as an order error.
 
 Each stub is written with its two word statuses, its order check and a parity bit into an 8-entry
 asynchronous FIFO. Status decode and pairing work on the pins, and a stub is written at the receive
-clock edge that samples its second word, with the first word held from an earlier edge. The status and
-order error events of a word are counted one receive clock cycle after the edge that samples it. Every
-start of the FIFO (core reset, rx reset, overflow, underflow, a re-phase) goes through a flush request
-from the core and an acknowledge from the receive side. From the flush request
-until the first entry is read, the link's words are delivered errored with the restart flag.
+clock edge that samples its second word, with the first word held from an earlier edge. A status event
+is counted one receive clock cycle after the edge that samples its word. An order error is an event of
+the second word of its stub and is counted in the same way. Every start of the FIFO (core reset, rx
+reset, overflow, underflow, a re-phase, a word-phase move) goes through a flush request from the core and
+an acknowledge from the receive side. From the flush request until the first entry is read, the link's
+words are delivered errored with the restart flag.
 Entries already read from the FIFO before the flush request still travel through the delay line, so the
 words sampled at the pins up to the end of the crossing in which a restart begins can reach the rows as
 sent, errored or masked. Later words are never delivered as sent before the link is readmitted.
-An overflow or underflow is a slip: it is counted, reported to the aligner and restarts the FIFO.
+An overflow is a slip, and an underflow is one under the rule below. A slip is counted, reported to the
+aligner and restarts the FIFO.
 
 The core side reads one entry in every crossing, in a core cycle of the crossing that it chooses when the
 FIFO starts, and holds the word for the aligner until the cycle after xing. After the acknowledge it
@@ -835,9 +838,10 @@ phase, so an entry is read one cycle after it is seen, or in the cycle in which 
 sample.
 
 One late sample therefore never moves the read point and is neither a slip nor a restart. An underflow
-is an empty FIFO at the read point. It counts as a slip only if the receive side is still seen writing
-in the cycle after it, because the end of writing can be sampled one cycle late. An overflow is a level
-above four at the read point, or a full FIFO seen by the receive side.
+is an empty FIFO at the read point. It counts as a slip unless the receive side is seen leaving its
+running state in the cycle after it, as at a receive reset, because that change can be sampled one cycle
+late. A receive clock that stops leaves the receive side running, so the underflow that follows counts as
+one slip. An overflow is a level above four at the read point, or a full FIFO seen by the receive side.
 
 A start after a core reset or a re-phase chooses the read point afresh. A later start whose samples saw
 entries in both phases keeps the read point of the link, unless the samples of the last choice also saw
@@ -859,10 +863,13 @@ all show in the other.
 
 Order markers are checked only on words with normal status, and an error-propagation word does not end a
 non-data period. When the slip threshold is reached, the word that completes it (order marker 1) opens the
-next pair. A move of the word phase while the FIFO runs restarts the FIFO. Only an underflow or overflow
-counts as a FIFO slip; an rx reset, a word-phase move or a restart requested by the core restarts the FIFO
-without counting. A latched status bit stays set when a new event meets its clear in the same cycle,
-whereas a counter cleared in the cycle of an increment reads 0.
+next pair. A move of the word phase restarts the FIFO whenever the receive side is writing entries,
+during a start too. A move during the flush handshake restarts nothing and sets the pairing of the first
+entries. Before the first phase setting after a receive reset the pairing may be either one, so that
+setting may restart the FIFO. Only an underflow or overflow counts as a FIFO slip; an rx reset, a
+word-phase move or a restart requested by the core restarts the FIFO without counting. A latched status
+bit stays set when a new event meets its clear in the same cycle, whereas a counter cleared in the cycle
+of an increment reads 0.
 
 ``order_slip`` and the link's ``PRBS_ENABLE`` bit reach the receive side through two synchronizer flops
 and are taken when the same value is seen in two consecutive receive clock cycles. In PRBS mode the
@@ -1062,8 +1069,9 @@ More exactly, an open run ends in the first crossing that has a free credit whil
 are free, counting the entries owed to ended runs that are not yet written. While a run is open every accept
 joins it, even if a credit has become free, so descriptors stay in accept order. A credit or run entry
 returned in a crossing can be used by the accept and the run decision of that crossing. An open or waiting
-run counts as pending for the shadow configuration. If both copies of a descriptor fail, the credit or run
-entry it held is still returned, because the kind of every entry is also kept in triplicated flops.
+run, and a run in the crossing in which it is written, count as pending for the shadow configuration. If
+both copies of a descriptor fail, the credit or run entry it held is still returned, because the kind of
+every entry is also kept in triplicated flops.
 
 If a reset arrives while no run entry is free, the run cannot end and continues through the reset. This
 needs at least two resets while the output is stalled with every credit taken. Its fragments are all
@@ -1544,11 +1552,14 @@ are those in which a write's last data bit is sampled (see `Configuration timing
 A write is ``S, device+W, register address, data bytes..., P``. Data bytes go least significant first.
 The register is written when its fourth byte is received, and the address then moves to the next
 register. A read is ``S, device+W, register address, Sr, device+R, data bytes..., P``. The 32-bit value
-is captured when its first byte is sent, so the four bytes belong together, and after the fourth byte the
-address moves on. A register address that is not in the map is not acknowledged, and a read of it is not
-started. A wrong device address is not acknowledged. A stop in the middle of a register discards the
-bytes of that register already received. When auto-increment reaches an unmapped address, written data
-bytes are not acknowledged and read bytes are 0xFF. ``COUNTER_SELECT`` values from 236 up read 0.
+of a register is captured in the cycle in which the acknowledge bit before its first byte is sampled, so
+the four bytes belong together. That bit is the acknowledge of the device address for the first register
+of a read, and the master's acknowledge of the fourth byte of the register before for a later one. After
+the fourth byte the address moves on. A register address that is not in the map is not acknowledged,
+and a read of it is not started. A wrong device address is not acknowledged. A stop in the middle of a
+register discards the bytes of that register already received. When auto-increment reaches an unmapped
+address, written data bytes are not acknowledged and read bytes are 0xFF. ``COUNTER_SELECT`` values from
+236 up read 0.
 A write to a shadowed register in the cycle in which the shadow values are applied stays pending.
 ``irq_o`` follows ``ALARM`` one cycle later.
 
@@ -1992,11 +2003,11 @@ from the first cycle of the next crossing, or from the third cycle of a stretche
 
 ``LATENCY_DEPTH``, ``WINDOW_SIZE``, ``ORBIT_LENGTH`` and ``GLOBAL_OFFSET`` are written into shadow
 copies. A Resync arms them. They take effect in the crossing ``A`` after the first crossing, from the
-Resync's crossing on, in which no window is open or pending, counting a window opened by an accept in
-that crossing. ``SHADOW_STATUS`` bit 0 is then set. The values applied are those of the writes that take
-effect in crossing ``A - 1`` or earlier. A shadow write that would take effect in crossing ``A`` itself
-stays pending until the next Resync. Depth and window size apply to the accepts of crossing ``A`` on, so
-no window ever straddles a change of either.
+Resync's crossing on, in which no window or run is open or pending (see `Credits and runs`_), counting a
+window opened by an accept in that crossing. ``SHADOW_STATUS`` bit 0 is then set. The values applied are
+those of the writes that take effect in crossing ``A - 1`` or earlier. A shadow write that would take
+effect in crossing ``A`` itself stays pending until the next Resync. Depth and window size apply to the
+accepts of crossing ``A`` on, so no window ever straddles a change of either.
 
 A new global offset or orbit length reaches the aligned stream two crossings later. The rows of ``A`` and
 ``A + 1`` still come through the old delays, and the row of ``A + 2`` is the first row through the new
@@ -2076,8 +2087,8 @@ clear in the same cycle as an increment wins. ``COMMAND`` bit 3 clears every cou
    * - Index
      - Counter
    * - 6n + k
-     - link receiver n, k: 0 loss of signal, 1 idle, 2 carrier extend, 3 error words, 4 order errors,
-       5 FIFO slips
+     - link receiver n, k: 0 loss of signal, 1 idle, 2 carrier extend, 3 error words, 4 stubs with an
+       order error, 5 FIFO slips
    * - 96 + 4n + k
      - aligner link n, k: 0 errored words, 1 out of sync, 2 readmissions, 3 misplaced BC0
    * - 160 + e
