@@ -987,8 +987,8 @@ arrival is confirmed once its run has lasted one orbit, that is once ``orbit`` w
 between them have entered, so every word of that orbit agrees with it. A single corrupted marker, or a
 marker lost in a corrupted word, therefore never gives a confirmed arrival.
 
-While a link is masked its delay follows the arrival of its run, ``(R - p(n)) mod orbit`` plus the
-global offset, so no other link's delay changes. A masked link is judged only on a confirmed arrival,
+While a link is masked, and in the crossing in which it is declared out of sync, its delay follows the
+arrival of its run, ``(R - p(n)) mod orbit`` plus the global offset, so no other link's delay changes. A masked link is judged only on a confirmed arrival,
 and never in a crossing in which the entering word ends the run or starts a new one. The link is
 readmitted when its automatic delay is between 0 and ``63 + g``, with the guard of the last realign-all,
 and its delay has followed the confirmed arrival since the crossing before. The first row with the link
@@ -1000,12 +1000,12 @@ counted by monitor event 31 in the crossing in which it is found. It stays so wh
 searches again when its run ends or a new run starts, or when a Resync or a realign-all acts. A search
 that finds it out of range again counts again.
 
-A Resync in crossing ``R`` restarts the search of every link that is out of range in crossing ``R + 1``
-as a ``LINK_ENABLE`` set that takes effect in crossing ``R + 2`` does (see `Configuration timing`_). Its
-run and its arrival are dropped, the clean run starts with the word that enters the delay line in
-``R + 2``, and only a marker entering in ``R + 2`` or later gives the arrival. A Resync leaves every other
-link as it is, so a masked link keeps its run and its arrival, and a readmission or an out-of-range
-verdict taken in crossing ``R + 1`` stands. A disabled link is masked and takes no part in alignment. A
+A Resync in crossing ``R`` acts in crossing ``R + 1`` on every link that is out of range when that
+crossing begins. Such a link shows masked from crossing ``R + 1``, its run and its arrival are dropped,
+its clean run starts with the word that enters the delay line in ``R + 2``, and only a marker entering in
+``R + 2`` or later gives the arrival. A Resync leaves every other link as it is, so a masked link keeps
+its run and its arrival, and a readmission or an out-of-range verdict taken in crossing ``R + 1`` stands.
+A disabled link is masked and takes no part in alignment. A
 link in PRBS mode is masked in the same way and shows state 3 in ``LINK_STATUS`` (see `PRBS mode`_).
 
 The following details complete the rules above.
@@ -1063,14 +1063,16 @@ crossing 127 after the core reset, in which every link that takes part and is st
 arrival confirmed in a crossing before ``M``, or in crossing ``E + 2 * orbit + 2`` if that comes first.
 Each link gives the arrival that its run holds at the start of ``M``. Two markers of one run give the
 same arrival or the later one starts a new run, so a link whose markers disagree gives the arrival of
-its latest run, and only once that arrival is confirmed. No marker entering from crossing ``M`` until
-the admission gives an arrival. If no arrival is confirmed, a new wait starts as if the realign-all had
+its latest run, and only once that arrival is confirmed. No marker entering in crossings ``M`` to
+``M + 20`` gives an arrival. If no arrival is confirmed, a new wait starts as if the realign-all had
 started in crossing ``M``. Otherwise the reference is formed from the confirmed arrivals, and the links
 in the span are admitted in crossing ``M + 20``, except a link whose clean run ends or starts anew before
-then. A link without a confirmed arrival when the measurement ends, and a link whose run ended or started
-anew, stay masked and search with the new reference by the rules above. A confirmed link outside the
-span is out of range. ``ALIGN_STATUS`` shows done from crossing ``M + 20``, and the row of ``M + 21`` is the first row
-with the admitted links and the first row counted after the discontinuity (see `Stale rows`_).
+then. A confirmed link outside the span is out of range, unless the word entering in ``M + 20`` ends its
+run or starts a new one. A link without a confirmed arrival when the measurement ends, and a link whose
+run ended or started anew, stay masked and search with the new reference by the rules above from
+crossing ``M + 21``. ``ALIGN_STATUS`` shows done from crossing ``M + 20``, and the row of ``M + 21`` is
+the first row with the admitted links and the first row counted after the discontinuity (see `Stale
+rows`_).
 
 Readout
 -------
