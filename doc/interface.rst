@@ -1071,8 +1071,8 @@ then. A confirmed link outside the span is out of range, unless the word enterin
 run or starts a new one. A link without a confirmed arrival when the measurement ends, and a link whose
 run ended or started anew, stay masked and search with the new reference by the rules above from
 crossing ``M + 21``. ``ALIGN_STATUS`` shows done from crossing ``M + 20``, and the row of ``M + 21`` is
-the first row with the admitted links and the first row counted after the discontinuity (see `Stale
-rows`_).
+the first row with the admitted links and the first row counted after the discontinuity (see
+`Stale rows`_).
 
 Readout
 -------
