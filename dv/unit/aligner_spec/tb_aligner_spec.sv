@@ -335,6 +335,7 @@ module tb_aligner_spec;
   bit m_late_told[NumLinks];
   bit m_oor[NumLinks];
   logic [NumLinks-1:0] m_restart;
+  logic [NumLinks-1:0] m_drop;
 
   // model counts of the current test
   int m_cnt_err[NumLinks];
@@ -748,8 +749,10 @@ module tb_aligner_spec;
   endfunction
 
   // admission in crossing kc: the span without the links whose run broke since M, and a
-  // confirmed link outside the span is out of range without a count
+  // confirmed link outside the span is out of range without a count unless the word of kc ends
+  // its run or starts one
   function automatic void apply_alignment(int kc);
+    bit run_goes_on;
     m_ref = al_ref;
     m_guard = al_guard;
     m_orbit = al_orbit;
@@ -765,7 +768,8 @@ module tb_aligner_spec;
         m_arrival[n] = al_arrival[n];
       end else begin
         start_search(n, kc + 1);
-        m_oor[n] = al_locked[n] && !al_span[n] && !ra_dropped[n];
+        run_goes_on = r_len[n][mod(kc, HistDepth)] == r_len[n][mod(kc-1, HistDepth)] + 1;
+        m_oor[n] = al_locked[n] && !al_span[n] && !ra_dropped[n] && run_goes_on;
       end
     end
   endfunction
@@ -780,7 +784,7 @@ module tb_aligner_spec;
   endfunction
 
   // the clean run and its arrival after the word entering in crossing kc
-  function automatic void track_word(int n, int kc, bit restart);
+  function automatic void track_word(int n, int kc, bit restart, bit drop);
     int s;
     int orbit;
     rx_stub_t w;
@@ -791,11 +795,11 @@ module tb_aligner_spec;
     orbit = h_orbit[s];
     w = h_word[n][s];
     marker = w.stub[StubBc0Bit];
-    gives = marker && !(ra_phase == RaAdmit && kc >= ra_end && kc < ra_end + AdmitDelay);
+    gives = marker && !(ra_phase == RaAdmit && kc >= ra_end && kc <= ra_end + AdmitDelay);
     continues = word_clean(w) && !restart && tr_len[n] > 0 && lsb_follows(w.stub, tr_lsb[n], orbit);
     if (continues && tr_arrival[n] >= 0 && (mod(kc - tr_arrival[n], orbit) == 0) != marker)
       continues = 1'b0;
-    if (!word_clean(w)) begin
+    if (!word_clean(w) || drop) begin
       tr_len[n] = 0;
       tr_arrival[n] = -1;
     end else if (continues) begin
@@ -959,10 +963,8 @@ module tb_aligner_spec;
     int s;
     int sp;
     aligned_word_t got;
-    mode_e mode_was;
     bit quiet;
     bit no_oos;
-    bit aligned_during;
     s = mod(kc, HistDepth);
     sp = mod(kc - 1, HistDepth);
     m_pulse_row[s] = 1'b0;
@@ -978,6 +980,8 @@ module tb_aligner_spec;
         m_follow[n][s] = -1;
       end
       m_oor_row[s] = '0;
+      m_restart = '0;
+      m_drop = '0;
       ra_phase = RaIdle;
       ra_quiet_from = -1;
       return;
@@ -999,18 +1003,20 @@ module tb_aligner_spec;
         end
       end
     end
-    // a Resync in R restarts, from R + 2, every link out of range in R + 1
-    if (h_resync[mod(kc-2, HistDepth)]) begin
+    // a Resync in R acts in R + 1 on every link out of range when R + 1 begins, whose run then
+    // starts with the word entering in R + 2
+    if (h_resync[mod(kc-1, HistDepth)]) begin
       for (int n = 0; n < NumLinks; n++) begin
         if (m_mode[n] == ModeSearch && m_oor[n]) begin
-          m_oor[n] = 1'b0;
-          m_restart[n] = 1'b1;
+          m_oor[n]  = 1'b0;
+          m_drop[n] = 1'b1;
         end
       end
     end
-    for (int n = 0; n < NumLinks; n++) track_word(n, kc, ra_restart_all || m_restart[n]);
+    for (int n = 0; n < NumLinks; n++) track_word(n, kc, ra_restart_all || m_restart[n], m_drop[n]);
     ra_restart_all = 1'b0;
     m_restart = '0;
+    m_drop = '0;
     realign_end(kc);
     quiet = ra_quiet_from >= 0 && kc >= ra_quiet_from && (ra_quiet_to < 0 || kc <= ra_quiet_to);
     if (o_strobes[s] != 1 && !h_reset[mod(kc-2, HistDepth)])
@@ -1065,7 +1071,6 @@ module tb_aligner_spec;
     end
     for (int n = 0; n < NumLinks; n++) begin
       got = o_row[s][n];
-      mode_was = m_mode[n];
       if (n == trace_link && kc >= trace_from && kc <= trace_to)
         $display(
             "  trace k %0d link %0d mode %s delay %0d got %s in %08x flags %05b %s oor %0d/%0d",
@@ -1163,8 +1168,8 @@ module tb_aligner_spec;
         end
       end
       m_oor_row[s][n] = m_oor[n];
-      aligned_during  = mode_was == ModeAligned || m_mode[n] == ModeAligned;
-      if (aligned_during) m_follow[n][s] = m_arrival[n];
+      // a link declared out of sync in kc already follows its run in kc
+      if (m_mode[n] == ModeAligned) m_follow[n][s] = m_arrival[n];
       else if (r_arrival[n][sp] >= 0) m_follow[n][s] = mod(r_arrival[n][sp], h_orbit[sp]);
       else m_follow[n][s] = m_follow[n][sp];
       if (n == watch_link && (got.status == StatusValid || got.status == StatusEmpty) &&
