@@ -5,7 +5,10 @@ The architecture plan was reviewed before design work by reviewers who had only 
 plan, a second time later by reading the plan against the requirements, a third time when the trigger
 latency, the receiver FIFO start, PRBS mode, the spy and the timing copies changed, and a fourth time for
 the latency margin and the coordinate conversion, and a fifth time for the second readout output, with
-the specification's readout sections. Each finding below was worked through the plan as a concrete case. The table gives
+the specification's readout sections. The last table holds faults of the alignment search and the
+receiver clock crossings that were found later, by working cases of corrupted markers, Resyncs and
+crossing paths through the specification and the design. Each finding below was worked through the plan
+as a concrete case. The table gives
 the case, its severity, the fix that the design carries, and the test or run that covers it. A test named
 here is a make target of ``make test`` or ``make regress`` unless the row says otherwise.
 
@@ -348,3 +351,54 @@ Review of the second readout output
        specification gives the merge rule on that count and the event counter, with its limit.
      - ``top_share_restarts`` (back-to-back Resyncs and event-counter resets while both outputs carry
        fragments, the two streams merged by the stated rule against the model's single sequence)
+
+Alignment search and receiver crossings
+---------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - DR-30
+     - A searching link took the latest clean marker as its arrival. One clean word with its BC0 bit
+       flipped four or eight crossings after the real marker readmitted the link with a delay four or
+       eight crossings short, and for about an orbit its rows carried stubs of another crossing as
+       valid. A flipped marker more than 64 crossings away found the link out of range at once, and it
+       stayed masked with clean data until a Resync.
+     - high
+     - A word that disagrees with the arrival its clean run holds, a marker elsewhere or none at the
+       arrival's crossing, starts a new run. An arrival is confirmed once its run has lasted one orbit,
+       and a masked link is readmitted or found out of range only on a confirmed arrival, never in a
+       crossing whose word ends its run.
+     - ``aligner_spec`` (a flipped marker 4 and 8 crossings after the real one, more than 64 crossings
+       before and after it, an aligned link with a lost and a misplaced marker in one orbit);
+       ``top_align_marker``; ``aligner``
+   * - DR-31
+     - A realign-all ended its measurement once every link had one marker after ``E``. A flipped marker
+       on the latest link before its real one formed the reference without that link's real arrival,
+       and the link stayed out of range until the next realign-all.
+     - high
+     - The measurement starts every link's run afresh at ``E`` and ends when every link that takes part
+       has a confirmed arrival, at the latest in ``E + 2 * orbit + 2``. No marker gives an arrival from
+       the end of the measurement to the admission.
+     - ``aligner_spec`` (realign-all with a flipped marker on the latest link); ``aligner``
+   * - DR-32
+     - A Resync dropped the run and the arrival of every masked link, so Resyncs less than an orbit apart
+       held a link with clean data masked for as long as they came.
+     - medium
+     - A Resync restarts only links that are out of range. A masked link keeps its run and its arrival.
+     - ``aligner_spec`` (Resyncs every quarter orbit on a searching link, a Resync on an out-of-range
+       link); ``top_align_marker`` (Resyncs after a receive reset)
+   * - DR-33
+     - The receive clocks were declared asynchronous to the core and nothing bounded the delay of the
+       crossing paths or the skew of a Gray pointer's bits, while the latency budget took the write
+       pointer's path to its synchronizer as zero.
+     - medium
+     - Every path between a receive clock and the core is constrained as a data path of at most 6 ns at
+       both corners, and the latency budget counts that delay.
+     - ``make synth`` and ``make pnr UNIT=link_rx`` (crossing slacks at both corners, outside CI)
