@@ -449,8 +449,8 @@ counter 0, and an accept sharing a crossing with a crossing-counter reset carrie
 The BC0 command is checked against the crossing counter. A BC0 in a crossing whose counter is not 0 is
 counted and raises the BC0 alarm. BC0 does not move the counter.
 
-A Resync resets the event counter, ends a run of lost events, restarts the search on every masked link
-(see `Alignment`_) and arms the shadow configuration (see `Configuration timing`_).
+A Resync resets the event counter, ends a run of lost events, restarts the search of every out-of-range
+link (see `Alignment`_) and arms the shadow configuration (see `Configuration timing`_).
 
 Fragment
 ~~~~~~~~
