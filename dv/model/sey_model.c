@@ -73,16 +73,32 @@ typedef struct {
   int k;
   uint32_t stub;
   uint8_t st0, st1;
+  uint8_t clean; /* normal statuses, order markers right and the word phase in place */
   int64_t t_pin;
 } inst_t;
+
+/* clean run at the delay-line input */
+typedef struct {
+  int active;
+  int lsb;
+  int64_t start_seq;
+  int64_t start_t; /* pin time of its first word */
+  int64_t words;
+  int64_t arrival; /* index in the run of its first marker, -1 none */
+  int arrival_bad; /* that marker was not sent in the transmitter's crossing 0 */
+  int64_t bound_t; /* pin time of the start of clean data or of the last corrupted word */
+} run_t;
+
+enum { RUN_CONTINUED = 0, RUN_ENDED, RUN_STARTED };
 
 typedef struct {
   inst_t hist[HIST];
   int64_t by_k[MAX_ORBIT][2];
-  /* clean run at the input */
-  int run_active;
-  int run_lsb;
-  int64_t run_start_t;
+  /* clean run at the input, followed in pin order */
+  run_t run;
+  int64_t last_seq;
+  int64_t hold_seq; /* a restart of the run: words before this one, or sampled before hold_t, are not clean */
+  int64_t hold_t;
   int64_t last_push_t;
   /* alignment state */
   int state;
@@ -242,6 +258,9 @@ static struct {
   int64_t ra_start, ra_end, ra_measured, ra_admit;
   uint32_t ra_part;
   int64_t ra_arrival[SM_LINKS];
+  /* runs of the measurement from crossing E, followed in delay-line order up to the admission */
+  run_t ra_run[SM_LINKS];
+  uint32_t ra_broken;
   int64_t no_oos_row;
   int64_t apply_at;
   int64_t last_apply;
@@ -514,6 +533,7 @@ void sm_init(void) {
     link_t *l = L(n);
     for (int k = 0; k < MAX_ORBIT; k++) l->by_k[k][0] = l->by_k[k][1] = -1;
     link_clear_state(l);
+    l->last_seq = -1;
     l->lat_min = 1e9;
     l->lat_max = -1e9;
   }
@@ -587,6 +607,53 @@ void sm_core_release(int64_t w) {
   if (w > m.e_lo) m.e_lo = w;
 }
 
+/* clean runs */
+
+static int marker_of(const inst_t *x) { return (int)((x->stub >> 30) & 1); }
+
+/* a marker where the transmitter sent none, or none where it sent one */
+static int marker_corrupted(const inst_t *x) { return x->k >= 0 && marker_of(x) != (x->k == 0); }
+
+static int run_held(const link_t *l, const inst_t *x) { return x->seq < l->hold_seq || x->t_pin < l->hold_t; }
+
+static int run_confirmed(const run_t *u, int orbit) { return u->active && u->arrival >= 0 && u->words >= orbit; }
+
+/* One word entering the delay line, NULL for one that is not clean. A new run started by a word that
+   breaks the marker rule keeps the readmission bound when it only undoes a corrupted arrival. */
+static int run_word(run_t *u, const inst_t *x, int orbit) {
+  if (!x || !x->clean) {
+    u->active = 0;
+    return RUN_ENDED;
+  }
+  int marker = marker_of(x);
+  int lsb = (int)((x->stub >> 28) & 3);
+  int follows = u->active && (lsb == ((u->lsb + 1) & 3) || (marker && lsb == 0 && u->lsb == ((orbit - 1) & 3)));
+  int agrees = u->arrival < 0 || (((u->words - u->arrival) % orbit) == 0) == marker;
+  int event = RUN_CONTINUED;
+  if (!follows || !agrees) {
+    if (!follows || !u->arrival_bad || marker_corrupted(x)) u->bound_t = x->t_pin;
+    u->active = 1;
+    u->start_seq = x->seq;
+    u->start_t = x->t_pin;
+    u->words = 0;
+    u->arrival = -1;
+    u->arrival_bad = 0;
+    event = RUN_STARTED;
+  } else if (marker_corrupted(x)) {
+    u->bound_t = x->t_pin;
+  }
+  if (marker && u->arrival < 0) {
+    u->arrival = u->words;
+    u->arrival_bad = marker_corrupted(x);
+  }
+  u->lsb = lsb;
+  u->words++;
+  return event;
+}
+
+static void run_restart(int n, int64_t seq0, int64_t t0);
+static void run_restart_at(int n, int64_t c, int64_t t_c);
+
 /* link stimulus */
 
 void sm_link_push(int link, int64_t seq, int k, uint32_t stub, int st0, int st1, int64_t t_pin_ps) {
@@ -605,7 +672,6 @@ void sm_link_push(int link, int64_t seq, int k, uint32_t stub, int st0, int st1,
     l->by_k[k][1] = l->by_k[k][0];
     l->by_k[k][0] = seq;
   }
-  int lsb = (int)((stub >> 28) & 3);
   int normal = st0 == SM_RX_NORMAL && st1 == SM_RX_NORMAL;
   /* a move of the receiver's word phase restarts its FIFO, and its pairs are not clean until the
      phase is right again */
@@ -615,19 +681,13 @@ void sm_link_push(int link, int64_t seq, int k, uint32_t stub, int st0, int st1,
     failf("link %d: order slip at %lld ps judged by a new RX_CONTROL value in the cycle that may see either",
           link, (long long)t_pin_ps);
   if (smr_misplaced(link)) normal = 0;
+  e->clean = (uint8_t)(normal && ((stub >> 31) & 1) == 1 && ((stub >> 15) & 1) == 0);
+  if (seq > l->last_seq) l->last_seq = seq;
   if (moved) {
     if (m.verbose) printf("[model] link %d word phase moved at %lld ps\n", link, (long long)t_pin_ps);
     sm_link_restart(link, smr_misplaced(link) ? NEVER : t_pin_ps + CROSSING_PS);
   }
-  if (!normal) {
-    l->run_active = 0;
-  } else if (l->run_active && lsb == ((l->run_lsb + 1) & 3)) {
-    l->run_lsb = lsb;
-  } else {
-    l->run_active = 1;
-    l->run_lsb = lsb;
-    l->run_start_t = t_pin_ps;
-  }
+  run_word(&l->run, run_held(l, e) ? NULL : e, m.orbit);
   l->last_push_t = t_pin_ps;
   l->last_normal = st0 == SM_RX_NORMAL && st1 == SM_RX_NORMAL;
   if (((stub >> 30) & 1) && t_pin_ps > m.last_marker_t) m.last_marker_t = t_pin_ps;
@@ -645,7 +705,10 @@ void sm_link_restart(int link, int64_t t_clean_ps) {
   l->enable_s = -1;
   l->restart_clean_t = t_clean_ps;
   /* the receive side counts its clean run afresh */
-  if (l->run_active && l->run_start_t < t_clean_ps) l->run_start_t = t_clean_ps;
+  if (t_clean_ps == NEVER)
+    l->run.active = 0;
+  else
+    run_restart(link, 0, t_clean_ps);
   l->search_from_t = t_clean_ps;
   l->may_early = 0;
   l->delay = -1;
@@ -729,6 +792,33 @@ static double median_fifo_lat(void) {
         v[j] = t;
       }
   return v[c / 2];
+}
+
+/* The run of link n restarts with the first word from seq0 on that was sampled at t0 or later, and
+   the words already pushed from there on are followed again. */
+static void run_restart(int n, int64_t seq0, int64_t t0) {
+  link_t *l = L(n);
+  if (seq0 > l->hold_seq) l->hold_seq = seq0;
+  if (t0 > l->hold_t) l->hold_t = t0;
+  memset(&l->run, 0, sizeof l->run);
+  int64_t first = l->last_seq + 1;
+  while (first > 0 && first > l->last_seq - HIST + 2) {
+    inst_t *x = inst_by_seq(n, first - 1);
+    if (!x || run_held(l, x)) break;
+    first--;
+  }
+  for (int64_t q = first; q <= l->last_seq; q++) run_word(&l->run, inst_by_seq(n, q), m.orbit);
+}
+
+/* the run of link n restarts with the word entering its delay line in crossing c, which starts at t_c */
+static void run_restart_at(int n, int64_t c, int64_t t_c) {
+  link_t *l = L(n);
+  if (l->entry_known) {
+    run_restart(n, c - l->entry_c, 0);
+    return;
+  }
+  double lat = l->have_fifo_lat ? l->fifo_lat : median_fifo_lat();
+  run_restart(n, 0, t_c - (int64_t)((lat + 0.5) * CROSSING_PS));
 }
 
 /* row computation */
@@ -822,7 +912,7 @@ static int enable_search(row_t *r, int n) {
   int64_t s = l->enable_s;
   if (!l->entry_known || !m.align_known || l->prev_delay < 0 || m.ra_active) return 0;
   inst_t *first = inst_by_seq(n, s - l->entry_c);
-  if (!first || !l->run_active || l->run_start_t > first->t_pin) return 0;
+  if (!first || !l->run.active || l->run.start_t > first->t_pin) return 0;
   if (l->enable_b < 0) l->enable_b = arrival_between(n, s, r->w - 1);
   r->status[n] = SM_ST_MASKED;
   r->stub[n] = 0;
@@ -887,7 +977,7 @@ static void row_search(row_t *r, int n) {
     clean_t = l->restart_clean_t;
   else
     clean_t = l->search_from_t;
-  int64_t run_t = l->run_active ? l->run_start_t : NEVER;
+  int64_t run_t = l->run.active ? l->run.start_t : NEVER;
   if (run_t == NEVER) {
     r->ok[n] = down;
     return;
@@ -902,7 +992,7 @@ static void row_search(row_t *r, int n) {
   int orbit_pending = m.stream_orbit != m.orbit;
   int orbit_short = m.orbit < m.stream_orbit ? m.orbit : m.stream_orbit;
   int orbit_long = m.orbit > m.stream_orbit ? m.orbit : m.stream_orbit;
-  int64_t start = run_t > clean_t ? run_t : clean_t;
+  int64_t start = l->run.bound_t > clean_t ? l->run.bound_t : clean_t;
   int64_t earliest = run_t + (int64_t)(orbit_short - 1) * CROSSING_PS;
   if (earliest < clean_t || l->may_early) earliest = clean_t;
   int64_t latest = start + (int64_t)(2 * orbit_long + 6) * CROSSING_PS;
@@ -1015,6 +1105,7 @@ static void apply_enable(uint32_t value, int64_t w, int64_t t) {
     if (l->state != SM_LS_DISABLED) continue;
     l->state = SM_LS_SEARCH;
     l->search_from_t = t - CROSSING_PS;
+    run_restart_at(n, w - 1, t - CROSSING_PS);
     l->may_early = 1;
     l->admit_from = w + m.orbit;
     l->enable_s = w - 1;
@@ -1095,21 +1186,21 @@ static void realign_admit(int64_t w, int64_t t) {
     l->bc0_orbit_valid = 0;
     l->first_seen_after_search = -1;
     l->may_early = 0;
-    if (d >= 0 && d < 64) {
+    if (d >= 0 && d < 64 && !((m.ra_broken >> n) & 1)) {
       l->state = SM_LS_ALIGNED;
       l->delay = ((R - p[n]) % orbit + orbit) % orbit + m.offset;
       l->skew = l->delay - m.offset - m.ra_guard;
       l->delta = l->entry_c + l->delay;
     } else {
-      l->state = d >= 0 ? SM_LS_OUT_OF_RANGE : SM_LS_SEARCH;
+      l->state = d >= 64 && !((m.ra_broken >> n) & 1) ? SM_LS_OUT_OF_RANGE : SM_LS_SEARCH;
       l->delay = -1;
       l->search_from_t = t;
-      l->oor_run_t = d >= 0 && l->run_active ? l->run_start_t : -1;
+      l->oor_run_t = d >= 0 && l->run.active ? l->run.start_t : -1;
     }
   }
   m.ref_guard = m.ra_guard;
   m.align_known = 1;
-  m.a_w0 = m.ra_arrival[best] + L(best)->delay;
+  m.a_w0 = m.ra_arrival[best] + ((R - p[best]) % orbit + orbit) % orbit + m.offset;
   m.a_k0 = 0;
   m.stream_orbit = orbit;
   m.e_lo = m.e_hi = w + 1;
@@ -1120,6 +1211,22 @@ static void realign_admit(int64_t w, int64_t t) {
     printf("[model] realign-all from crossing %lld: lock wait ended in %lld, measured in %lld, rows from %lld "
            "admitted\n",
            (long long)m.ra_start, (long long)m.ra_end, (long long)m.ra_measured, (long long)w);
+}
+
+/* The runs of the measurement are followed from E in delay-line order. The last word taken is the one
+   that entered in w - 1. Returns 0 where that needs a delay-line entry the model does not know. */
+static int realign_runs(int64_t w, uint32_t *broken) {
+  for (int n = 0; n < SM_LINKS; n++) {
+    if (!((m.ra_part >> n) & 1) || !((enabled_links() >> n) & 1)) continue;
+    link_t *l = L(n);
+    if (!l->entry_known) return 0;
+    inst_t *x = inst_by_seq(n, w - 1 - l->entry_c);
+    if (x && run_held(l, x)) x = NULL;
+    if (run_word(&m.ra_run[n], x, m.orbit) != RUN_CONTINUED && broken) *broken |= 1u << n;
+    /* a first marker more than an orbit into its run leaves open when its arrival counts as confirmed */
+    if (m.ra_run[n].arrival >= m.orbit) return 0;
+  }
+  return 1;
 }
 
 static void realign_step(int64_t w, int64_t t) {
@@ -1140,25 +1247,38 @@ static void realign_step(int64_t w, int64_t t) {
     }
     m.ra_end = w;
     m.ra_part = locked;
+    m.ra_broken = 0;
     for (int n = 0; n < SM_LINKS; n++) {
       m.ra_arrival[n] = -1;
+      memset(&m.ra_run[n], 0, sizeof m.ra_run[n]);
       if (((locked >> n) & 1) && !L(n)->entry_known) m.ra_exact = 0;
+      /* every run starts afresh with the word entering in E */
+      run_restart_at(n, w, t);
     }
     m.ra_active = m.ra_exact ? 2 : 4;
     return;
   }
   if (m.ra_active == 2 && w > m.ra_end) {
+    if (!realign_runs(w, NULL)) {
+      m.ra_active = 4;
+      return;
+    }
     int all = 1, any = 0;
     for (int n = 0; n < SM_LINKS; n++) {
       if (!((m.ra_part >> n) & 1) || !((enabled_links() >> n) & 1)) continue;
-      if (m.ra_arrival[n] < 0) m.ra_arrival[n] = arrival_between(n, m.ra_end, w - 1);
-      if (m.ra_arrival[n] < 0)
-        all = 0;
-      else
+      if (run_confirmed(&m.ra_run[n], m.orbit))
         any = 1;
+      else
+        all = 0;
     }
-    if (!all && w < m.ra_end + m.orbit + 2) return;
+    if (!all && w < m.ra_end + 2 * (int64_t)m.orbit + 2) return;
     m.ra_measured = w;
+    /* each link gives the arrival its run holds at the start of M, once confirmed */
+    for (int n = 0; n < SM_LINKS; n++) {
+      run_t *u = &m.ra_run[n];
+      if (((m.ra_part >> n) & 1) && ((enabled_links() >> n) & 1) && run_confirmed(u, m.orbit))
+        m.ra_arrival[n] = u->start_seq + u->arrival + L(n)->entry_c;
+    }
     if (!any) {
       realign_start(w);
       m.no_oos_row = -1;
@@ -1167,6 +1287,11 @@ static void realign_step(int64_t w, int64_t t) {
     /* a link taking part with no arrival when the measurement ends stays masked and searches */
     m.ra_active = 3;
     m.ra_admit = w + REALIGN_ADMIT;
+    return;
+  }
+  /* a run that ends or starts anew from M until the admission keeps its link masked */
+  if (m.ra_active == 3 && w <= m.ra_admit && !realign_runs(w, &m.ra_broken)) {
+    m.ra_active = 4;
     return;
   }
   if (m.ra_active == 3 && w == m.ra_admit + 1) {
@@ -1183,7 +1308,8 @@ static int realign_row(row_t *r, int n) {
   r->stub[n] = 0;
   r->ok[n] = SM_OK_MASKED;
   if (m.ra_active == 4) {
-    int64_t earliest = (m.ra_end >= 0 ? m.ra_end : m.ra_start + LOCK_EARLIEST + 1) + REALIGN_ADMIT + 2;
+    /* no arrival is confirmed before a whole orbit of its run has entered */
+    int64_t earliest = (m.ra_end >= 0 ? m.ra_end : m.ra_start + LOCK_EARLIEST + 1) + m.orbit + REALIGN_ADMIT + 1;
     if (m.ra_measured >= 0) earliest = m.ra_measured + REALIGN_ADMIT + 1;
     if (r->w >= earliest) {
       r->ok[n] = SM_OK_ALL;
@@ -1759,22 +1885,17 @@ void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
           m.restarts = (m.restarts + 1) & 3;
           note_reset(w);
           m.armed = 1;
-          /* a Resync restarts the search of every masked link, so a late one is found again */
+          /* out-of-range links search again as after a LINK_ENABLE set in w + 2, and every other
+             link keeps its run */
           for (int n = 0; n < SM_LINKS; n++) {
             link_t *l = L(n);
-            if (l->state == SM_LS_OUT_OF_RANGE) {
-              l->state = SM_LS_SEARCH;
-              l->search_from_t = t_ps;
-              l->oor_run_t = -1;
-            } else if (l->state == SM_LS_SEARCH) {
-              /* the search starts again as after a LINK_ENABLE set taking effect two crossings later */
-              l->search_from_t = t_ps + 2 * CROSSING_PS;
-              l->admit_from = w + 3 + m.orbit;
-              if (l->enable_s >= 0) {
-                l->enable_s = w + 2;
-                l->enable_b = -1;
-              }
-            }
+            if (l->state != SM_LS_OUT_OF_RANGE) continue;
+            l->state = SM_LS_SEARCH;
+            l->search_from_t = t_ps + 2 * CROSSING_PS;
+            l->admit_from = w + 3 + m.orbit;
+            l->oor_run_t = -1;
+            l->enable_s = -1;
+            run_restart_at(n, w + 2, t_ps + 2 * CROSSING_PS);
           }
           break;
         default:
@@ -1932,7 +2053,7 @@ int sm_align(int64_t w, uint32_t align_reference, const uint32_t *link_status, u
       case 2:
         l->state = SM_LS_OUT_OF_RANGE;
         l->search_from_t = probe.t;
-        l->oor_run_t = l->run_active ? l->run_start_t : -1;
+        l->oor_run_t = l->run.active ? l->run.start_t : -1;
         break;
       default:
         l->state = SM_LS_SEARCH;
@@ -2041,7 +2162,7 @@ static void slip_seen(int n, row_t *r) {
   declare_out_of_sync(l, r);
   l->delay = -1;
   l->entry_known = 0;
-  if (l->run_active && l->run_start_t < r->t) l->run_start_t = r->t;
+  run_restart(n, 0, r->t);
   for (int64_t c = r->w + 1; c <= m.w_last; c++) {
     row_t *x = row_at(c);
     if (x->w != c) continue;
@@ -2181,6 +2302,7 @@ static int sm_frame_body(int64_t t_edge_ps, const uint32_t *frame) {
     } else {
       fails += failf("row %lld link %d in slot %d but not valid in the model (status %d, outcomes %d)", (long long)w,
                      l, i, r->status[l], ok);
+      if (fail_printed[0] < 12) explain_stub(r, l, s[i].stub);
     }
     cand[l] = 1;
   }

@@ -790,7 +790,8 @@ static void test_realign(void) {
       if (!masked && (ok != SM_OK_EXACT || st != truth_status(l, w, &truth) || stub != truth)) wrong++;
     }
   }
-  expect(first > end + 21 && wrong == 0, "realign-all rows masked until its admission, then later by the guard of 2");
+  expect(first == end + ORBIT + 21 && wrong == 0,
+         "realign-all rows masked until its admission in M + 20, M an orbit after the lock, then later by the guard of 2");
 }
 
 /* both order markers wrong in consecutive crossings of link 4: below RX_CONTROL the stubs are errored,
@@ -892,9 +893,10 @@ static void start_guarded(int g, int skew) {
   sm_reg_write(SEY_REG_ALIGN_CONTROL, (uint32_t)g, w_now, w_now);
   bcr_w = w_now;
   step_fresh(0, 2);
-  /* the realign-all after the core reset keeps the reset guard, so a new one takes g */
+  /* the realign-all after the core reset keeps the reset guard, so a new one takes g; its arrivals
+     are confirmed an orbit after its lock wait */
   sm_reg_write(SEY_REG_COMMAND, SEY_COMMAND_REALIGN, w_now, w_now);
-  for (int i = 0; i < 600; i++) step_fresh(0, 0);
+  for (int i = 0; i < ORBIT + 600; i++) step_fresh(0, 0);
 }
 
 /* the latest link returns after a loss of signal, late by one crossing or at the same arrival */
@@ -1011,6 +1013,91 @@ static void test_guard(void) {
   late_return(2, 1);
   late_return(2, 2);
   late_return(2, 3);
+}
+
+/* one crossing with fresh stubs and fast-command code, link n sent with status st and, when corrupt is
+   set, with its marker bit inverted */
+static void step_link(int n, int st, int corrupt, int code) {
+  for (int j = 0; j < SM_LINKS; j++) {
+    stubs[j][w_now % 8192] = 0;
+    st_override[j][w_now % 8192] = 0;
+  }
+  st_override[n][w_now % 8192] = st;
+  if (corrupt) {
+    int k = (int)(((w_now - off[n]) % ORBIT + ORBIT) % ORBIT);
+    stubs[n][w_now % 8192] = make_stub(k, 1, 5, rnd() & 0x3FFFFF) ^ (1u << 30);
+  }
+  step(0, code);
+}
+
+/* link n out of sync after a loss of signal; returns the first crossing of clean data */
+static int64_t lose_signal(int n) {
+  for (int i = 0; i < 100; i++) step_link(n, 0, 0, 0);
+  for (int i = 0; i < 20; i++) step_link(n, SM_RX_LOS, 0, 0);
+  return w_now;
+}
+
+/* rows of link n from lo to hi, each masked or as sent; returns the rows that are neither */
+static int rows_are(int n, int64_t lo, int64_t hi, int exact) {
+  int wrong = 0;
+  for (int64_t w = lo; w <= hi; w++) {
+    int st, ok;
+    uint32_t stub, truth;
+    if (!sm_row_get(w, n, &st, &stub, &ok))
+      wrong++;
+    else if (exact ? ok != SM_OK_EXACT || st != truth_status(n, w, &truth) || stub != truth
+                   : ok != SM_OK_MASKED)
+      wrong++;
+  }
+  return wrong;
+}
+
+/* A corrupted marker four crossings after the first marker of the search starts a new run, and the
+   next real marker another one, so the link stays masked until that run has lasted an orbit and is
+   readmitted within two orbits of the corrupted word. */
+static void test_marker_rule(void) {
+  const int link = 3;
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  global_offset = 0;
+  start_system();
+  int64_t clean = lose_signal(link);
+  int64_t marker = clean + ((off[link] - clean) % ORBIT + ORBIT) % ORBIT;
+  while (w_now < marker + 4) step_link(link, 0, 0, 0);
+  step_link(link, 0, 1, 0);
+  int wrong = 0;
+  while (w_now < marker + 2 * ORBIT) step_link(link, 0, 0, 0);
+  wrong += rows_are(link, clean + 128, marker + 2 * ORBIT - 2, 0);
+  while (w_now < marker + 2 * ORBIT + 200) step_link(link, 0, 0, 0);
+  wrong += rows_are(link, marker + 2 * ORBIT + 12, w_now - 1, 1);
+  expect(wrong == 0 && sm_link_state(link) == SM_LS_ALIGNED,
+         "a corrupted marker keeps a searching link masked until the run from the next real marker lasts an orbit");
+}
+
+/* a Resync restarts out-of-range links two crossings later and leaves a searching link's run alone */
+static void test_resync_search(void) {
+  late_return(0, 1);
+  long found = sm_stat(SM_STAT_OUT_OF_RANGE);
+  int64_t r = w_now;
+  step_fresh(0, 4);
+  while (w_now < r + ORBIT - 2) step_fresh(0, 0);
+  long early = sm_stat(SM_STAT_OUT_OF_RANGE);
+  while (w_now < r + 2 * ORBIT + 20) step_fresh(0, 0);
+  expect(early == found && sm_stat(SM_STAT_OUT_OF_RANGE) == found + 1 && sm_link_state(1) == SM_LS_OUT_OF_RANGE,
+         "an out-of-range link searches again from the Resync and is found again an orbit later");
+
+  const int link = 5;
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  global_offset = 0;
+  start_system();
+  int64_t clean = lose_signal(link);
+  while (w_now < clean + ORBIT / 2) step_link(link, 0, 0, 0);
+  step_link(link, 0, 0, 4);
+  while (w_now < clean + 2 * ORBIT + 300) step_link(link, 0, 0, 0);
+  /* the search counts from the out-of-sync row, which the lost words reach after the link's delay */
+  expect(rows_are(link, clean + 2 * ORBIT + 100, w_now - 1, 1) == 0 && sm_link_state(link) == SM_LS_ALIGNED,
+         "a searching link is readmitted within two orbits of its search with a Resync in its run");
 }
 
 /* PRBS-31 of O.150 bit by bit: b(k) = b(k - 31) ^ b(k - 28) */
@@ -1880,6 +1967,8 @@ static void test_coord(void) {
   test_coord_path();
   test_coord_scrub_order();
   test_coord_unfollowed();
+  /* the frame of the last row built with table 5 enabled is not counted */
+  coord_step();
   int fails = coord_steps(4);
   expect(fails == 0, "frames after the register accesses");
   sm_core_reset(w_now, t_of(w_now));
@@ -2118,6 +2207,8 @@ int main(void) {
   test_write_timing();
   test_guard();
   test_realign();
+  test_marker_rule();
+  test_resync_search();
   test_order_slip();
   test_fifo_slip();
   test_spy();
