@@ -81,6 +81,7 @@ module tb_link_driver
     pair_prbs = 1'b0;
     link_prbs_from_ps[Link] = -1;
     link_los_at_ps[Link] = -1;
+    link_marker_flip_seq[Link] = -1;
   end
 
   // bit 0 holds b(k - 1); b(k) = b(k - 31) ^ b(k - 28), sent most significant bit first
@@ -211,6 +212,13 @@ module tb_link_driver
         link_errors_injected[Link]++;
       end
     end
+    if (seq == link_marker_flip_seq[Link]) word0[14] = ~word0[14];
+    if (2 * seq >= link_errprop_from[Link] &&
+        2 * seq < link_errprop_from[Link] + link_errprop_words[Link])
+      ctl0 = 3'b111;
+    if (2 * seq + 1 >= link_errprop_from[Link] &&
+        2 * seq + 1 < link_errprop_from[Link] + link_errprop_words[Link])
+      ctl1 = 3'b111;
     if (link_marker_fault[Link] > 0) begin
       link_marker_fault[Link]--;
       word0[15] = ~word0[15];

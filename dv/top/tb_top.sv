@@ -1328,6 +1328,7 @@ module tb_top;
   `include "tb_top_share_restarts.svh"
   `include "tb_top_share_reset.svh"
   `include "tb_top_share_enable.svh"
+  `include "tb_top_align_marker.svh"
 
   // the design is reset from the first core edge with the reset pin low, and undefined before it
   initial begin
@@ -1428,6 +1429,7 @@ module tb_top;
       "shadow_stretch": test_shadow_stretch();
       "orbit_end": test_orbit_end();
       "order_slip": test_order_slip();
+      "align_marker": test_align_marker();
       default: test_claimed[2] = 1'b0;
     endcase
     if (test_claimed[2]) finish_test();

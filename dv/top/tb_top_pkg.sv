@@ -288,6 +288,11 @@ package tb_top_pkg;
   longint link_period_ps[Links];
   // crossings left in which both order markers of the link are sent inverted
   int link_marker_fault[Links];
+  // words sent with error propagation, counted two a crossing from the first word of sequence 0
+  longint link_errprop_from[Links];
+  int link_errprop_words[Links];
+  // sequence number of the stub whose BC0 marker is sent inverted, -1 none
+  longint link_marker_flip_seq[Links];
   int quality_mode = 0;
   longint link_seq[Links];
   int link_k[Links];
