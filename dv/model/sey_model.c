@@ -651,7 +651,7 @@ static int run_word(run_t *u, const inst_t *x, int orbit) {
   return event;
 }
 
-static void run_restart(int n, int64_t seq0, int64_t t0);
+static void run_restart(int n, int64_t seq0, int64_t t0, int receiver);
 static void run_restart_at(int n, int64_t c, int64_t t_c);
 
 /* link stimulus */
@@ -708,7 +708,7 @@ void sm_link_restart(int link, int64_t t_clean_ps) {
   if (t_clean_ps == NEVER)
     l->run.active = 0;
   else
-    run_restart(link, 0, t_clean_ps);
+    run_restart(link, 0, t_clean_ps, 1);
   l->search_from_t = t_clean_ps;
   l->may_early = 0;
   l->delay = -1;
@@ -795,11 +795,13 @@ static double median_fifo_lat(void) {
 }
 
 /* The run of link n restarts with the first word from seq0 on that was sampled at t0 or later, and
-   the words already pushed from there on are followed again. */
-static void run_restart(int n, int64_t seq0, int64_t t0) {
+   the words already pushed from there on are followed again. The clean time of a receiver restart
+   replaces the one before, because a stopped clock is given a clean time that never comes and the
+   real one once it runs again. */
+static void run_restart(int n, int64_t seq0, int64_t t0, int receiver) {
   link_t *l = L(n);
   if (seq0 > l->hold_seq) l->hold_seq = seq0;
-  if (t0 > l->hold_t) l->hold_t = t0;
+  if (receiver || t0 > l->hold_t) l->hold_t = t0;
   memset(&l->run, 0, sizeof l->run);
   int64_t first = l->last_seq + 1;
   while (first > 0 && first > l->last_seq - HIST + 2) {
@@ -814,11 +816,11 @@ static void run_restart(int n, int64_t seq0, int64_t t0) {
 static void run_restart_at(int n, int64_t c, int64_t t_c) {
   link_t *l = L(n);
   if (l->entry_known) {
-    run_restart(n, c - l->entry_c, 0);
+    run_restart(n, c - l->entry_c, 0, 0);
     return;
   }
   double lat = l->have_fifo_lat ? l->fifo_lat : median_fifo_lat();
-  run_restart(n, 0, t_c - (int64_t)((lat + 0.5) * CROSSING_PS));
+  run_restart(n, 0, t_c - (int64_t)((lat + 0.5) * CROSSING_PS), 0);
 }
 
 /* row computation */
@@ -2162,7 +2164,7 @@ static void slip_seen(int n, row_t *r) {
   declare_out_of_sync(l, r);
   l->delay = -1;
   l->entry_known = 0;
-  run_restart(n, 0, r->t);
+  run_restart(n, 0, r->t, 1);
   for (int64_t c = r->w + 1; c <= m.w_last; c++) {
     row_t *x = row_at(c);
     if (x->w != c) continue;

@@ -1100,6 +1100,23 @@ static void test_resync_search(void) {
          "a searching link is readmitted within two orbits of its search with a Resync in its run");
 }
 
+/* a receiver restart whose clean time never comes, then one with the real clean time */
+static void test_restart_clean_time(void) {
+  const int link = 9;
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  global_offset = 0;
+  start_system();
+  for (int i = 0; i < 100; i++) step_link(link, 0, 0, 0);
+  sm_link_restart(link, 0x7FFFFFFFFFFFll);
+  for (int i = 0; i < 100; i++) step_link(link, 0, 0, 0);
+  int64_t clean = w_now + 8;
+  sm_link_restart(link, t_of(clean));
+  while (w_now < clean + 2 * ORBIT + 200) step_link(link, 0, 0, 0);
+  expect(rows_are(link, clean + 2 * ORBIT + 8, w_now - 1, 1) == 0 && sm_link_state(link) == SM_LS_ALIGNED,
+         "a receiver restart takes the clean time of the last restart");
+}
+
 /* PRBS-31 of O.150 bit by bit: b(k) = b(k - 31) ^ b(k - 28) */
 #define PRBS_BITS (32 * 4000 + 64)
 static uint8_t prbs_sent[PRBS_BITS], prbs_rcvd[PRBS_BITS];
@@ -2209,6 +2226,7 @@ int main(void) {
   test_realign();
   test_marker_rule();
   test_resync_search();
+  test_restart_clean_time();
   test_order_slip();
   test_fifo_slip();
   test_spy();
