@@ -216,13 +216,21 @@ module sey_aligner_lane
   assign errored          = status_wrong | ecc_wrong | crossing_wrong | marker_wrong;
 
   // automatic delay against the reference
-  logic [BxW:0] auto_difference;
-  logic [BxW:0] auto_delay;
-  logic         auto_in_range;
+  logic [     BxW:0] auto_difference;
+  logic [     BxW:0] auto_wrapped;
+  logic [DelayW-1:0] auto_delay;
+  logic [     BxW:0] auto_limit;
+  logic              auto_in_range;
 
+  // The wrapped difference is formed beside the plain one and each is compared
+  // with the limit, so the range test behind the out-of-range pulse waits for
+  // one subtraction only.
   assign auto_difference = {1'b0, reference_i} - {1'b0, current.arrival};
-  assign auto_delay = auto_difference[BxW] ? auto_difference + {1'b0, orbit_i} : auto_difference;
-  assign auto_in_range = auto_delay <= (BxW + 1)'(AlignSkewMax) + (BxW + 1)'(guard_i);
+  assign auto_wrapped = {1'b0, reference_i} + {1'b0, orbit_i} - {1'b0, current.arrival};
+  assign auto_delay = auto_difference[BxW] ? auto_wrapped[DelayW-1:0] : auto_difference[DelayW-1:0];
+  assign auto_limit = (BxW + 1)'(AlignSkewMax) + (BxW + 1)'(guard_i);
+  assign auto_in_range = auto_difference[BxW] ? auto_wrapped <= auto_limit :
+      auto_difference <= auto_limit;
 
   // sync tracking of an aligned link
   logic                    aligned_now;
@@ -374,7 +382,7 @@ module sey_aligner_lane
       next.state = LinkMasked;
     end else if (apply_i) begin
       if (span_i) begin
-        next.delay = auto_delay[DelayW-1:0];
+        next.delay = auto_delay;
       end
     end else if (admit_i) begin
       if (span_i && participating_i && confirmed) begin
@@ -393,7 +401,7 @@ module sey_aligner_lane
       if (out_of_sync) begin
         next.state = LinkMasked;
         if (current.known && auto_in_range) begin
-          next.delay = auto_delay[DelayW-1:0];
+          next.delay = auto_delay;
         end
       end
     end else if (running_i && searching) begin
@@ -409,8 +417,8 @@ module sey_aligner_lane
           // the delay follows the arrival while the link is masked and must
           // have settled one tick before the link is admitted, so the read
           // made in the admitting tick already uses it
-          next.delay = auto_delay[DelayW-1:0];
-          if (confirmed && current.delay == auto_delay[DelayW-1:0]) begin
+          next.delay = auto_delay;
+          if (confirmed && current.delay == auto_delay) begin
             next.state = LinkAligned;
             readmit    = 1'b1;
             admitted   = 1'b1;
