@@ -824,8 +824,11 @@ module tb_aligner_spec;
     s = mod(kc, HistDepth);
     if (h_trig[s]) begin
       case (h_trig_kind[s])
+        // The aligner leaves reset with the default orbit, so any other configured
+        // orbit takes effect in the first crossing as an orbit change and starts
+        // the realign-all there.
         TrigReset: begin
-          ra_start  = kc - 1;
+          ra_start  = (c_orbit == OrbitDefault) ? kc - 1 : kc;
           m_release = kc;
         end
         TrigRephase: ra_start = kc + 1;
