@@ -7,7 +7,8 @@ module tb_gls_reset;
   localparam real RxSkewStep = 0.37;
   localparam int HeldCheckFrom = 1;
   localparam int ResetCyclesDefault = 60;
-  localparam int CheckCyclesDefault = 3000;
+  // the first realign-all confirms its arrivals over a whole orbit of 3,564 crossings
+  localparam int CheckCyclesDefault = 8000;
   localparam int FirstMarker = 230;
   localparam int FirstAccept = 400;
   localparam int AcceptSpacing = 150;
