@@ -45,7 +45,9 @@ missing feature.
 - Aligner with a 256 x 41 SECDED delay line per link: realign-all from BC0 markers, a programmable guard
   of 0 to 3 crossings, a 5-bit global offset, per-word checks, out-of-sync detection flagged in the row,
   masking and readmission of one link without touching the others, out-of-range reporting, and the
-  pattern multiplexer in its output stage.
+  pattern multiplexer in its output stage. Arrivals are taken only when a whole orbit of the link's clean
+  run agrees with them, so a single corrupted or lost BC0 marker never sets a delay, a reference or an
+  out-of-range verdict, and a Resync restarts only links that are out of range.
 - Pattern unit: a 256-word SECDED pattern memory per link played on command or test pulse, a
   self-synchronizing 32-bit parallel PRBS-31 checker per link with lock, errored-pair and lock-loss
   counters, and a 64-word SECDED spy of one link's aligned words with five trigger sources and a
@@ -170,7 +172,10 @@ row. The targets are the specification's.
 
 Each unit is laid out through its wrapper in `syn/wrap/` by the stock OpenROAD flow to a routed layout
 with extracted parasitics, from one config (`syn/config.mk`) and SDC (`syn/constraint.sdc`), at 80 MHz
-with 4 ns maximum and 1 ns minimum delay on every port (`make pnr UNIT=<unit>`). The full top is past
+with 4 ns maximum and 1 ns minimum delay on every port (`make pnr UNIT=<unit>`). Paths between two
+receive clocks are cut, and every path between a receive clock and the core is bounded as a data path of
+at most 6 ns without clock latency, which the specification's latency budget counts. `make synth` and the
+link_rx layout report these crossing paths at both corners. The full top is past
 the 40,000-cell limit for one layout (197,556 cells after buffering and 73 SRAM macros in `make synth`). The aligner
 and the pattern unit are laid out with their `Links` parameter at 4 of 16 in the wrapper, so every
 per-link path is there and only the trees across links are narrower. The coordinate tables are laid out
