@@ -162,10 +162,11 @@ row. The targets are the specification's.
 | the readout proofs deeper | proved | since the credit return moved to the outputs, the unbounded queue-delivery and matcher proofs pass again (1,821 s and 1,083 s with 1 job) and the five bounded `readout_deep` tasks have not been rerun; before that, 7 of 7 tasks passed in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
 | line and branch coverage | 90% per unit | every unit at or above 96.3% of lines and branches (the aligner's branches the lowest; the output share 97.1% of lines and 100% of branches), 85 of 85 cover points | `make coverage` |
 | mutants, 51 deliberate one-line faults | every mutant killed, at most two waived | 50 killed (the 10 rows of the output share, m45 to m54, among them), 1 waived (m27), no survivor | `make mutants` |
-| synthesis of the full design | none set | 374,895 cells (197,556 after buffering), 12.79 mm2 with 73 SRAM macros (16 of them the coordinate tables, 4 the output FIFOs), all 368 triplicated registers keep three copies | `make synth` |
-| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.81 / +6.61 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis | `make synth` |
-| netlist from X in Icarus, 60 cycles of reset, 3,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass on the netlist with both outputs, `m1_axis_*` among the outputs checked (150 s in Icarus); its 1,497 trigger frames and 280 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus with the kit's macro models; `m1_axis_*` are left unconnected and not checked; `make gls` gave the same results | `make gls_reset`, `make gls` |
-| `top_smoke` on the netlist (cell functions in Verilator) | pass | 55,230 passed, 0 failed on the netlist with both outputs, in a 78 s run after 1,297 s to flatten and build; the test leaves output 1 disabled, so all 68 fragments leave on output 0; `make gls` gave the same count | `make gls_smoke`, `make gls` |
+| synthesis of the full design | none set | 376,841 cells (198,472 after buffering), 12.80 mm2 with 73 SRAM macros (16 of them the coordinate tables, 4 the output FIFOs), all 368 triplicated registers keep three copies | `make synth` |
+| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.80 / +5.11 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis, and the worst fast-corner setup path is a receiver crossing | `make synth` |
+| paths between the receive clocks and the core in that netlist, each a data path of at most 6 ns | no negative slack | receive to core, 976 endpoints: +3.82 / +5.11 ns, minimum-delay slack +0.43 / +0.18 ns; core to receive, 160 endpoints: +4.51 / +5.38 ns, minimum-delay slack +0.44 / +0.19 ns (slow / fast) | `make synth` |
+| netlist from X in Icarus, 60 cycles of reset, 8,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass on the netlist with both outputs, `m1_axis_*` among the outputs checked (564 s in Icarus); its 3,997 trigger frames and 168 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus with the kit's macro models; `m1_axis_*` are left unconnected and not checked | `make gls_reset` |
+| `top_smoke` on the netlist (cell functions in Verilator) | pass | 55,231 passed, 0 failed on the netlist with both outputs, in a 108 s run after 515 s to flatten and build; the test leaves output 1 disabled, so all 68 fragments leave on output 0 | `make gls` (its smoke step) |
 | RTL from random state, reset pins low from power-up, then a reset between two edges | every output 0 from the first core edge with `rst_core_ni` low | 384 passed, 0 failed at seeds 1, 2 and 3 | `make reset_edge` |
 
 ## Layout
@@ -176,7 +177,7 @@ with 4 ns maximum and 1 ns minimum delay on every port (`make pnr UNIT=<unit>`).
 receive clocks are cut, and every path between a receive clock and the core is bounded as a data path of
 at most 6 ns without clock latency, which the specification's latency budget counts. `make synth` and the
 link_rx layout report these crossing paths at both corners. The full top is past
-the 40,000-cell limit for one layout (197,556 cells after buffering and 73 SRAM macros in `make synth`). The aligner
+the 40,000-cell limit for one layout (198,472 cells after buffering and 73 SRAM macros in `make synth`). The aligner
 and the pattern unit are laid out with their `Links` parameter at 4 of 16 in the wrapper, so every
 per-link path is there and only the trees across links are narrower. The coordinate tables are laid out
 with the full selector and 8 of their 16 tables (`SEY_COORD_LINKS`, default 8). Their worst path runs
@@ -187,8 +188,8 @@ DRC or antenna violation.
 
 | unit | RTL | standard cells | setup slow / fast | hold slow / fast | unrouted nets | router DRC |
 | --- | --- | --- | --- | --- | --- | --- |
-| link_rx, one instance | this release | 4,439 | +3.90 / +4.26 ns | +0.47 / +0.19 ns | 0 | 0 |
-| aligner, 4 of 16 links (4 macros) | this release | 19,321 | +0.42 / +2.86 ns | +0.07 / +0.08 ns | 0 | 0 |
+| link_rx, one instance | this release | 4,425 | +1.61 / +1.84 ns | +0.44 / +0.19 ns | 0 | 0 |
+| aligner, 4 of 16 links (4 macros) | this release | 19,751 | +0.08 / +2.72 ns | +0.02 / +0.03 ns | 0 | 0 |
 | pattern, 4 of 16 links (4 macros) | this release | 8,401 | +2.80 / +4.29 ns | +0.10 / +0.06 ns | 0 | 0 |
 | selector | this release | 7,441 | +1.15 / +5.70 ns | +0.51 / +0.21 ns | 0 | 0 |
 | coordinate tables with the selector, 8 of 16 tables (8 macros) | before the coordinate port held its code word, layout of this release not run | 12,482 | +0.65 / +3.18 ns | +0.42 / +0.20 ns | 0 | 0 |
@@ -200,7 +201,11 @@ DRC or antenna violation.
 | output_share (4 macros) | this release | 7,718 | +0.66 / +2.97 ns | +0.11 / +0.05 ns | 0 | 0 |
 | control (slow control and monitor) | before the second readout output, layout of this release not run | 20,512 | +3.00 / +6.26 ns | +0.48 / +0.20 ns | 0 | 0 |
 
-No antenna violation remained in any row. The latency buffer, event buffer, aligner and pattern unit place
+In the link_rx layout the paths from the receive clock to the core (61 endpoints) have +3.09 / +4.86 ns
+and those back to the receive clock (10 endpoints) +1.61 / +1.84 ns against their 6 ns bound, with at least
++0.19 ns of minimum-delay slack. The worst of them, and of the whole link_rx layout, runs from the
+wrapper's `order_slip_i` port, whose 4 ns input delay stands for the register file, to its first
+synchronizer flop. No antenna violation remained in any row. The latency buffer, event buffer, aligner and pattern unit place
 their macros by hand (`syn/macro_place.tcl`) in rows whose pin edges face a shared channel. The wrappers
 tie the fields that their unit does not read in shared modules (`syn/wrap/sey_timing_unpack.sv`,
 `syn/wrap/sey_aligned_unpack.sv`). An equivalence check of every flattened wrapper before and after
@@ -218,6 +223,22 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The code words held for a table write, by the coordinate port for a `COORD_DATA` write and by the scrubber for a write-back, are plain registers and not triplicated. An upset of either leaves an entry with a single or double error, which the scrubber handles once its table is enabled, and never a valid wrong angle.
 - Paths between units are timed only in the synthesis estimate, which has no wires and repairs no hold; its worst hold paths end on SRAM macro inputs.
 - The stub position that addresses the coordinate tables leaves the aligner's output mux combinationally, so the path from the aligner's delay-line decode to the 16 table macros is one of those paths between units. The layout of the tables allows the aligner side 4 ns of that path (the port input delay).
+- The aligner layout at 4 links closes with +0.08 ns of setup slack at the slow corner. Its worst path runs
+  combinationally from the wrapper's configuration port to its out-of-range event port, each with 4 ns of
+  port delay, so it is one of the paths between units.
+- OpenSTA has no bus-skew check, so the skew between the bits of a Gray pointer or count is bounded only
+  through the 6 ns data-path bound of each crossing path.
+- The model judges a searching link from the words as they are pushed at the pins, so it sees the end of a
+  clean run a few crossings before the delay-line input does, and it allows for that in its readmission
+  window. It applies a Resync to the links out of range in the Resync's own crossing rather than in the
+  next one, it does not freeze the arrivals of links left searching by a realign-all from the end of the
+  measurement to the admission, and a realign-all in which a run's first marker comes more than an orbit
+  into the run is not predicted but left open until its hand-over.
+- `top_align_marker` places its far corrupted marker before the real one. At the top a marker more than
+  64 crossings after the real one comes after the run has reached one orbit, when the link is admitted
+  already, so that case is tested only in `aligner_spec`.
+- The specification numbers core crossings by strobe cycles, which leaves implicit how the count runs
+  across a missing strobe and whether the first crossing after a core reset is crossing 0 or 1.
 - The gate-level runs use the stock cell models in Icarus and the cells' Liberty functions in Verilator, with no timing annotation.
 - An unchanged link whose receive clock edge lies within a few ps of the jitter limit at the row edge can still move by one row at a restart, because the pointer samples cannot tell it from a moved link (specification, Link receiver); with the guard at 0 the latest link then stays masked until a realign-all.
 - Two-copy upsets of readout control state and of the strobe copies can lose, duplicate or merge fragments or stop the readout until a core reset, as the specification states, and are not tested.
