@@ -543,6 +543,16 @@ module tb_sey_aligner;
   int found_word;
   int restarts;
   int measure_word;
+
+  // one readmission of the searching link, at the expected word and with its own delay
+  task automatic check_search_readmit(input string what, input int expected_word);
+    check(watch_word == expected_word, $sformatf(
+          "%s: readmitted at word %0d, expected %0d", what, watch_word, expected_word));
+    check(watch_delay == search_delay, $sformatf(
+          "%s: delay %0d at readmission, expected %0d", what, watch_delay, search_delay));
+    check(int'(stat.counter[SearchLink][AlignCntReadmit]) == readmit_before + 1, $sformatf(
+          "%s: one readmission", what));
+  endtask
   int done_word;
   int end_word;
   int latest_readmit_before;
@@ -1208,15 +1218,7 @@ module tb_sey_aligner;
     check(stat.masked[SearchLink], "near marker: link masked by its restart");
     watch(SearchLink);
     wait_index(marker_index + 2 * orbit_length + 8);
-    check(watch_word == marker_index + 2 * orbit_length, $sformatf(
-          "near marker: readmitted at word %0d, expected %0d",
-          watch_word,
-          marker_index + 2 * orbit_length
-          ));
-    check(watch_delay == search_delay, $sformatf(
-          "near marker: delay %0d at readmission, expected %0d", watch_delay, search_delay));
-    check(int'(stat.counter[SearchLink][AlignCntReadmit]) == readmit_before + 1,
-          "near marker: one readmission");
+    check_search_readmit("near marker", marker_index + 2 * orbit_length);
     check(!watch_out_of_range && out_of_range_pulses == range_before,
           "near marker: never out of range");
 
@@ -1232,15 +1234,7 @@ module tb_sey_aligner;
     check(stat.masked[SearchLink], "far marker: link masked by its restart");
     watch(SearchLink);
     wait_index(marker_index + 2 * orbit_length + 8);
-    check(watch_word == marker_index + 2 * orbit_length, $sformatf(
-          "far marker: readmitted at word %0d, expected %0d",
-          watch_word,
-          marker_index + 2 * orbit_length
-          ));
-    check(watch_delay == search_delay, $sformatf(
-          "far marker: delay %0d at readmission, expected %0d", watch_delay, search_delay));
-    check(int'(stat.counter[SearchLink][AlignCntReadmit]) == readmit_before + 1,
-          "far marker: one readmission");
+    check_search_readmit("far marker", marker_index + 2 * orbit_length);
     check(!watch_out_of_range && out_of_range_pulses == range_before,
           "far marker: never out of range");
 
@@ -1255,15 +1249,7 @@ module tb_sey_aligner;
     check(stat.masked[SearchLink], "lost marker: link masked by its restart");
     watch(SearchLink);
     wait_index(marker_index + orbit_length + 8);
-    check(watch_word == marker_index + orbit_length + 1, $sformatf(
-          "lost marker: readmitted at word %0d, expected %0d",
-          watch_word,
-          marker_index + orbit_length + 1
-          ));
-    check(watch_delay == search_delay, $sformatf(
-          "lost marker: delay %0d at readmission, expected %0d", watch_delay, search_delay));
-    check(int'(stat.counter[SearchLink][AlignCntReadmit]) == readmit_before + 1,
-          "lost marker: one readmission");
+    check_search_readmit("lost marker", marker_index + orbit_length + 1);
 
     // Resyncs every quarter orbit leave a masked link searching. Link 15 is out of range, so
     // a Resync restarts its search, and it is found out of range again in crossing R + 2 +
@@ -1294,12 +1280,7 @@ module tb_sey_aligner;
       wait_crossings(orbit_length / ResyncsPerOrbit - 1);
     end
     wait_index(clean_from + 2 * orbit_length);
-    check(watch_word == clean_from + orbit_length, $sformatf(
-          "resyncs: readmitted at word %0d, expected %0d", watch_word, clean_from + orbit_length));
-    check(watch_delay == search_delay, $sformatf(
-          "resyncs: delay %0d at readmission, expected %0d", watch_delay, search_delay));
-    check(int'(stat.counter[SearchLink][AlignCntReadmit]) == readmit_before + 1,
-          "resyncs: one readmission");
+    check_search_readmit("resyncs", clean_from + orbit_length);
     check(out_of_sync_pulses == declarations_before + 1, $sformatf(
           "resyncs: %0d out-of-sync declarations, expected only the restart",
           out_of_sync_pulses - declarations_before
