@@ -147,15 +147,16 @@ row. The targets are the specification's.
 | output share unit: every ready pattern on both outputs, ties, no eligible output, enable changes inside a fragment, flush, one to three framing flips in first, middle and last words, data single and double errors, two returns in one cycle | as the unit testbench's reference | 48 of 48 checks pass | `make output_share` |
 | trigger latency, guard and offset 0, from the rx edge of a stub's second word to its frame, every rx phase, 10 ps steps within 100 ps of each core edge, 20 ps jitter | constant, at most 4 crossings | constant per link; latest link 3.0012 to 3.4972 crossings, other links less their skew 2.9976 to 3.4972 | `make top_latency` |
 | trigger latency after receiver restarts, 15 links moved to rx phases near the row edge, near the mid-crossing edge and far from both, 20 ps jitter | at most 4 crossings | at most 3.5008 crossings, no link step over the bound at seeds 1 to 3 | `make top_phase_restart` |
-| coordinate conversion at the top: one table loaded over I2C with auto-increment, conversion on for some links, random traffic with accepts and pattern playback, enable changes mid-run, a core reset with conversion on, single and double table upsets | every frame as the model, bit 31 giving each slot's format, fragments raw and exact, table counters and `COORD_STATUS` as the model | 934,566 passed, 0 failed (68,634 converted and 824,889 raw slots); seeds 2 and 3 and both tables loaded over I2C at seed 4 (`make regress`) pass | `make top_coord` |
+| coordinate conversion at the top: one table loaded over I2C with auto-increment, conversion on for some links, random traffic with accepts and pattern playback, enable changes mid-run, a core reset with conversion on, single and double table upsets | every frame as the model, bit 31 giving each slot's format, fragments raw and exact, table counters and `COORD_STATUS` as the model | 934,606 passed, 0 failed (68,634 converted and 816,474 raw slots); seeds 2 and 3 and both tables loaded over I2C at seed 4 (`make regress`) pass | `make top_coord` |
 | trigger latency with conversion on for every link, each step of `top_latency` again | the same as with conversion off | equal for every link at every step, latest link 3.0012 to 3.4972 crossings | `make top_latency_coord` |
-| coordinate table access over I2C: auto-increment runs with the carry into the next table and from table 15 to 0, read-back of single and double upsets, the scrubber's count and latch, writes seen by the trigger path, core and receive resets | as the specification and the model | 333,682 passed, 0 failed; seeds 2 and 3 pass | `make top_coord_access` |
-| coordinate tables across re-phases: a write-back, a double-error read and a slow-control write at the free edge of stretched crossings | every frame and the table counters as the model, each table access at its free edge | 336,246 passed, 0 failed; seeds 2 and 3 pass | `make top_coord_stretch` |
+| coordinate table access over I2C: auto-increment runs with the carry into the next table and from table 15 to 0, read-back of single and double upsets, the scrubber's count and latch, writes seen by the trigger path, core and receive resets | as the specification and the model | 333,788 passed, 0 failed; seeds 2 and 3 pass | `make top_coord_access` |
+| coordinate tables across re-phases: a write-back, a double-error read and a slow-control write at the free edge of stretched crossings | every frame and the table counters as the model, each table access at its free edge | 336,288 passed, 0 failed; seeds 2 and 3 pass | `make top_coord_stretch` |
 | coordinate tables with the selector: random tables and rows, every enable pattern, writes in the crossing of their use, write-backs racing slow-control writes, single and double upsets, upsets of the scrubber's held word, of the held code word of a slow-control write and of every voted register, wrong phases | as the testbench's reference, never a valid wrong angle | 2,726,544 passed, 0 failed; 2,752,894 and 2,713,089 at seeds 2 and 3 | `make coord` |
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
-| readmission after a slip or a misplaced marker | within two orbits of clean data | met for slips by 1, 4 and 5 crossings and a FIFO slip | `make aligner_spec` |
+| readmission after a slip or a misplaced marker | within two orbits of clean data | met for slips by 1, 4 and 5 crossings, a FIFO slip, a marker flipped 4 or 8 crossings after the real one or more than 64 crossings before or after it, a lost and a misplaced marker on an aligned link, a flipped marker on the latest link in a realign-all, and Resyncs on a searching and on an out-of-range link (33 of 33 tests pass at seeds 1 and 2) | `make aligner_spec` |
+| readmission of one link of total delay 16 after it loses lock to 80 error-propagation words, once with a single corrupted BC0 marker 4 crossings after the first real marker of its search and once with one more than 64 crossings before it, then with four Resyncs 2,000 to 8,000 crossings after a receive reset of the link | readmitted with its own delay within two orbits of the clean data after the last corrupted word, never found out of range, no stub of another crossing delivered valid | 136,662 passed, 0 failed, the link readmitted once in each of the three cases (3 readmissions in the model) | `make top_align_marker` |
 | readmission after a receiver FIFO overflow and an underflow (rx clocks 2 to 4% off, then back) | within two orbits of clean data, other links exact | 3,579 to 3,580 crossings (1.004 orbits) from the slip at seeds 1 to 3, one slip counted each, other links exact | `make top_rx_overflow` |
-| randomized soak: word errors, lock loss, slips, link disable and enable, accept bursts with the output stalled, credits run out with resets queued, truncation and window changes, pattern playback, backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model | 340,995 checks, 0 failed; eight rounds at seeds 4 and 5: 498,758 and 565,388 checks, 0 failed | `make top_soak`, `make regress` |
+| randomized soak: word errors, lock loss, slips, link disable and enable, accept bursts with the output stalled, credits run out with resets queued, truncation and window changes, pattern playback, backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model | 340,943 checks, 0 failed; eight rounds at seeds 4 and 5: 498,758 and 565,388 checks, 0 failed | `make top_soak`, `make regress` |
 | the longer runs: the seeded top-level tests, the SEU groups and the output share unit test at seeds 2 and 3, the eight-round soak at seeds 4 and 5, both coordinate tables over I2C at seed 4 | pass | 43 of 43 runs pass in one run of the whole target (37 minutes with 6 jobs); eight-round soak 498,758 and 565,388 checks, both tables over I2C 1,505,287 checks | `make regress` |
 | readout ordering, ownership, nothing lost or duplicated (matcher and event buffer at 2 links) | proved | 13 of 13 tasks pass, with every credit and run entry given back by a free output side in any cycle after the builder has read its fragment, several in one cycle: the item framing of the readout and the event buffer's credit and run ownership proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1; the matcher's descriptors (accept order, event counter, restart count and mark, row count) unbounded with up to 6 accepts outstanding; descriptor order after the queue, row count and a watched row's data bounded to depth 18 (1,727 s with 2 jobs on a machine at load 18) | `make formal` |
 | output sharing (`sey_output_share`): every fragment once, on the output the assignment rule picks, words in order, each credit and run entry returned once, eligibility with the room rule, drain | proved | 5 of 5 tasks pass (451 s with 2 jobs). With the 512-word FIFOs, bounded to depth 10 (179 s) with one flipped data bit and two flipped framing bits on any read: the port words and last flags against the words given to each output, the assignment and the builder's wait against the eligibility rule, returns at last words and flushes, held counts, status and both counters, a held word kept until accepted, `tvalid` low after a flush, a port with ready high stalled at most 3 cycles; 10 of 10 reach conditions covered, the credit limit and the flush of 16 credits at steps 18 and 19 of a steered run. With 8-word FIFOs and 3 words as the longest fragment, the same properties with the same upsets bounded to depth 12 (356 s), an output passed over for want of room at step 8 and a full FIFO at step 10 covered within that bound | `make formal` |
