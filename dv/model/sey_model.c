@@ -1258,6 +1258,9 @@ static void realign_step(int64_t w, int64_t t) {
       run_restart_at(n, w, t);
     }
     m.ra_active = m.ra_exact ? 2 : 4;
+    if (m.verbose && !m.ra_exact)
+      printf("[model] realign-all from crossing %lld: lock wait ended in %lld or earlier, not followed further\n",
+             (long long)m.ra_start, (long long)w);
     return;
   }
   if (m.ra_active == 2 && w > m.ra_end) {
@@ -1310,8 +1313,11 @@ static int realign_row(row_t *r, int n) {
   r->stub[n] = 0;
   r->ok[n] = SM_OK_MASKED;
   if (m.ra_active == 4) {
-    /* no arrival is confirmed before a whole orbit of its run has entered */
-    int64_t earliest = (m.ra_end >= 0 ? m.ra_end : m.ra_start + LOCK_EARLIEST + 1) + m.orbit + REALIGN_ADMIT + 1;
+    /* no arrival is confirmed before a whole orbit of its run has entered. Where a FIFO read point is
+       unknown the earliest end of the wait is taken, because lock is then judged from arrival times
+       alone and may be seen a crossing or two late. */
+    int64_t wait_end = m.ra_end >= 0 && m.ra_exact ? m.ra_end : m.ra_start + LOCK_EARLIEST + 1;
+    int64_t earliest = wait_end + m.orbit + REALIGN_ADMIT + 1;
     if (m.ra_measured >= 0) earliest = m.ra_measured + REALIGN_ADMIT + 1;
     if (r->w >= earliest) {
       r->ok[n] = SM_OK_ALL;

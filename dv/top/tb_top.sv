@@ -1341,6 +1341,7 @@ module tb_top;
   initial begin
     int unsigned seed;
     int unsigned rng;
+    int model_verbose;
     if (!$value$plusargs("test=%s", test)) test = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("watchdog=%d", watchdog_limit));
@@ -1354,6 +1355,8 @@ module tb_top;
       $display("[tb] assertions switched off by +no_assert");
       $assertoff;
     end
+    // traces of the model's own decisions, such as each realign-all's crossings
+    if ($value$plusargs("model_verbose=%d", model_verbose)) sm_set_verbose(model_verbose);
     rng = seed * 32'h2545_F491 + 32'h9E37_79B9;
     i2c_addr = 3'd5;
     i2c_device = {4'b0101, i2c_addr};
