@@ -254,7 +254,7 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The model's own unit test depends on the order of its cases: the coordinate case fails when the stalled-output case runs before it, because its expected frames count the crossings before it. The stalled-output case runs last, and the cause is not traced.
 - The model takes the crossing of a receiver FIFO slip from the frames and checks it only against the FIFO growth it implies, because it does not model the FIFO.
 - The SEU campaign's output FIFO upsets take the address of a waiting word from the FIFO pointers in the design, because the specification gives no FIFO address. Few framing upsets land on a last word (one of six at seed 1), and three-flip framing upsets are not tested. The groups run at seed 1 in `make test` and at seeds 2 and 3 in `make regress`.
-- Each descriptor episode of the SEU campaign takes two `OUTPUT_ENABLE` writes, so the shortened campaign of `top_seu_desc` reaches only about two episodes and injects each kind it did not reach after it. Each descriptor kind therefore sees one upset a seed (seeds 1 to 3 pass, about 76,200 checks each). `make top_seu_rows` passes with the same episodes (91,945 checks).
+- Each descriptor episode of the SEU campaign takes two `OUTPUT_ENABLE` writes, so the shortened campaign of `top_seu_desc` reaches only about two episodes and injects each kind it did not reach after it. Each descriptor kind therefore sees one upset a seed (seeds 1 to 3 pass, about 76,200 checks each). `make top_seu_rows` passes with the same episodes (91,946 checks).
 - The SEU campaign finds each word in a memory by searching the contents, because the specification gives no memory word layout, and skips a descriptor upset where the descriptor cannot be picked out (none in `top_seu_desc` at seeds 1 to 3).
 - Spy captures are compared only through an I2C read-back (about 265,000 crossings a capture), so each seed reads two of its five captures in full (one at seed 3) and a few words around the trigger of the others; `+spy_read_all` reads all five.
 - A ring row that the event buffer reads ahead relies on the SRAM macro holding its output across write cycles, which the datasheet's timing diagram shows but its text does not state, and an upset of such a row is neither seen nor counted.
