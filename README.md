@@ -156,8 +156,8 @@ row. The targets are the specification's.
 | readmission after a slip or a misplaced marker | within two orbits of clean data | met for slips by 1, 4 and 5 crossings, a FIFO slip, a marker flipped 4 or 8 crossings after the real one or more than 64 crossings before or after it, a lost and a misplaced marker on an aligned link, a flipped marker on the latest link in a realign-all, and Resyncs on a searching and on an out-of-range link (33 of 33 tests pass at seeds 1 and 2) | `make aligner_spec` |
 | readmission of one link of total delay 16 after it loses lock to 80 error-propagation words, once with a single corrupted BC0 marker 4 crossings after the first real marker of its search and once with one more than 64 crossings before it, then with four Resyncs 2,000 to 8,000 crossings after a receive reset of the link | readmitted with its own delay within two orbits of the clean data after the last corrupted word, never found out of range, no stub of another crossing delivered valid | 136,662 passed, 0 failed, the link readmitted once in each of the three cases (3 readmissions in the model) | `make top_align_marker` |
 | readmission after a receiver FIFO overflow and an underflow (rx clocks 2 to 4% off, then back) | within two orbits of clean data, other links exact | 3,579 to 3,580 crossings (1.004 orbits) from the slip at seeds 1 to 3, one slip counted each, other links exact | `make top_rx_overflow` |
-| randomized soak: word errors, lock loss, slips, link disable and enable, accept bursts with the output stalled, credits run out with resets queued, truncation and window changes, pattern playback, backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model | 340,943 checks, 0 failed; eight rounds at seeds 4 and 5: 498,758 and 565,388 checks, 0 failed | `make top_soak`, `make regress` |
-| the longer runs: the seeded top-level tests, the SEU groups and the output share unit test at seeds 2 and 3, the eight-round soak at seeds 4 and 5, both coordinate tables over I2C at seed 4 | pass | 43 of 43 runs pass in one run of the whole target (37 minutes with 6 jobs); eight-round soak 498,758 and 565,388 checks, both tables over I2C 1,505,287 checks | `make regress` |
+| randomized soak: word errors, lock loss, slips, link disable and enable, accept bursts with the output stalled, credits run out with resets queued, truncation and window changes, pattern playback, backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model | 340,943 checks, 0 failed; eight rounds at seeds 4 and 5: 498,758 and 565,400 checks, 0 failed | `make top_soak`, `make regress` |
+| the longer runs: the seeded top-level tests, the SEU groups and the output share unit test at seeds 2 and 3, the eight-round soak at seeds 4 and 5, both coordinate tables over I2C at seed 4 | pass | 42 of 43 runs passed in one run of the whole target (73 minutes with 3 jobs beside a CI run); `top_phase_restart_seed3` failed on a fault of the model, which judged a realign-all it did not follow from a late guess of its lock wait, and passes after the model's fix in a run of its own (265,984 passed, 0 failed); eight-round soak 498,758 and 565,400 checks, both tables over I2C 1,505,287 checks | `make regress` |
 | readout ordering, ownership, nothing lost or duplicated (matcher and event buffer at 2 links) | proved | 13 of 13 tasks pass, with every credit and run entry given back by a free output side in any cycle after the builder has read its fragment, several in one cycle: the item framing of the readout and the event buffer's credit and run ownership proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1; the matcher's descriptors (accept order, event counter, restart count and mark, row count) unbounded with up to 6 accepts outstanding; descriptor order after the queue, row count and a watched row's data bounded to depth 18 (1,727 s with 2 jobs on a machine at load 18) | `make formal` |
 | output sharing (`sey_output_share`): every fragment once, on the output the assignment rule picks, words in order, each credit and run entry returned once, eligibility with the room rule, drain | proved | 5 of 5 tasks pass (451 s with 2 jobs). With the 512-word FIFOs, bounded to depth 10 (179 s) with one flipped data bit and two flipped framing bits on any read: the port words and last flags against the words given to each output, the assignment and the builder's wait against the eligibility rule, returns at last words and flushes, held counts, status and both counters, a held word kept until accepted, `tvalid` low after a flush, a port with ready high stalled at most 3 cycles; 10 of 10 reach conditions covered, the credit limit and the flush of 16 credits at steps 18 and 19 of a steered run. With 8-word FIFOs and 3 words as the longest fragment, the same properties with the same upsets bounded to depth 12 (356 s), an output passed over for want of room at step 8 and a full FIFO at step 10 covered within that bound | `make formal` |
 | the readout proofs deeper | proved | since the credit return moved to the outputs, the unbounded queue-delivery and matcher proofs pass again (1,821 s and 1,083 s with 1 job) and the five bounded `readout_deep` tasks have not been rerun; before that, 7 of 7 tasks passed in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
