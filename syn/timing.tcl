@@ -40,17 +40,24 @@ if {[llength $rx_clocks] > 0} {
   foreach corner $::env(CORNERS) {
     foreach {name from to} [list "rx to core" $rx_clocks $core "core to rx" $core $rx_clocks] {
       set slack {}
+      set endpoints 0
       foreach delay {max min} {
         set paths [find_timing_paths -path_delay $delay -from $from -to $to -corner $corner \
-          -group_path_count 1 -endpoint_path_count 1]
+          -group_path_count 100000 -endpoint_path_count 1]
         if {[llength $paths] == 0} {
           error "timing: no $name path at the $corner corner"
         }
-        lappend slack [get_property [lindex $paths 0] slack]
+        set worst [get_property [lindex $paths 0] slack]
+        foreach path $paths {
+          set worst [expr {min($worst, [get_property $path slack])}]
+        }
+        lappend slack $worst
+        if {$delay eq "max"} {
+          set endpoints [llength $paths]
+        }
       }
       puts [format "timing: %s corner, crossing %s, %d endpoints, worst max-delay slack %.3f ns, worst min-delay slack %.3f ns" \
-        $corner $name [llength [find_timing_paths -path_delay max -from $from -to $to -corner $corner \
-        -group_path_count 100000 -endpoint_path_count 1]] {*}$slack]
+        $corner $name $endpoints {*}$slack]
     }
   }
   report_checks -path_delay max -from $rx_clocks -to $core -corner slow -fields {fanout slew} -digits 2
