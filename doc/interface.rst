@@ -967,42 +967,57 @@ Isolated errors, such as corrupted words at 1e-3, reach neither count. A transmi
 of four crossings keeps the crossing LSBs matching, so it is seen only at the next BC0 marker and the
 words before it are not flagged.
 
-A masked link searches again using the reference it already has. It is judged by the clean run and the
-arrival that are tracked at its delay-line input in every crossing, whatever the link's state.
+A masked link searches again using the reference it already has. The search follows the words that
+enter the link's delay line, one a crossing, in every crossing and whatever the link's state. It keeps a
+run, the arrival of the link within that run, and whether that arrival is confirmed.
 
-The clean run counts the words that enter the delay line, one a crossing. A word is clean when both of
-its word statuses are normal and it has no order error, no FIFO parity error and no restart or slip flag,
-so a clean word passes the receiver status, order, parity and FIFO checks of the word check table. A
-clean word continues the run when the word before it was clean and its crossing LSBs are those of that
-word plus one. At the end of an orbit whose length is no multiple of four the LSBs do not step by one,
-so a word that carries the marker and LSBs 00 also continues the run when the word before it carries the
-LSBs of crossing ``orbit - 1``. A word that is not clean ends the run, and a clean word that does not
-continue it starts a new run.
+A word is readable when both of its word statuses are normal, it has no order error, no FIFO parity
+error and no restart or slip flag, and its crossing LSBs are the ones that the run expects. The first
+word of a run that passes the status, order, parity and FIFO tests sets the expected LSBs. From the next
+crossing on the expectation steps by one every crossing, whatever the words, and it is 00 in every
+crossing whose arrival counter equals the arrival. A word that carries the marker and LSBs 00 also meets
+an expectation of ``orbit mod 4``, because the LSBs do not step by one at the end of an orbit whose
+length is no multiple of four, and the expectation steps on from 00 after it.
 
-The first marker of a run gives the run's arrival. Every later word of the run is checked against it.
-The word that enters in a crossing whose arrival counter equals the arrival must carry the marker, and no
-other word may carry it. A word that fails this check starts a new run. If it carries the marker, its
-crossing is the new run's arrival, and otherwise the new run has no arrival until its first marker. The
-arrival is confirmed once its run has lasted one orbit, that is once ``orbit`` words with no other marker
-between them have entered, so every word of that orbit agrees with it. A single corrupted marker, or a
-marker lost in a corrupted word, therefore never gives a confirmed arrival.
+A word is errored for the search when it is not readable, when it carries the marker in a crossing whose
+arrival counter differs from the arrival, or when it lacks the marker in the crossing whose arrival
+counter equals the arrival. A run ends with a word that carries the restart or slip flag, and with the
+errored word that makes ``err_consecutive`` consecutive errored words or ``err_in_span`` errored words
+within one block of 64 crossings. The blocks start where the arrival counter is a multiple of 64. These
+are the counts that take an aligned link out of sync, so isolated errors, such as corrupted words at
+1e-3, end no run. The next word starts a new run, with no expectation, no arrival and no errored words.
 
-While a link is masked, and in the crossing in which it is declared out of sync, its delay follows the
-arrival of its run, ``(R - p(n)) mod orbit`` plus the global offset, so no other link's delay changes. A masked link is judged only on a confirmed arrival,
-and never in a crossing in which the entering word ends the run or starts a new one. The link is
-readmitted when its automatic delay is between 0 and ``63 + g``, with the guard of the last realign-all,
-and its delay has followed the confirmed arrival since the crossing before. The first row with the link
-is the row after the crossing of its readmission. Readmission happens within two orbits of the start of
-clean data, and within two orbits of the last corrupted word when corrupted words come in the clean data
-and leave the transmitter timing unchanged. A link whose confirmed arrival gives a delay out of range is
-found out of range. It stays masked, reports it in ``LINK_OUT_OF_RANGE`` and ``LINK_STATUS``, and is
-counted by monitor event 31 in the crossing in which it is found. It stays so while its run goes on, and
-searches again when its run ends or a new run starts, or when a Resync or a realign-all acts. A search
-that finds it out of range again counts again.
+Without an arrival, the first readable word of the run that carries the marker gives the arrival, the
+arrival counter of its crossing. The crossing whose arrival counter equals the arrival is its marker
+crossing, once an orbit. In a marker crossing a readable word with the marker confirms the arrival. A
+readable word without the marker takes the confirmation away. If exactly one readable word with the
+marker entered after the last marker crossing, or after the crossing that gave the arrival, the
+arrival counter of that word's crossing becomes the arrival, unconfirmed. Otherwise the arrival stays,
+unconfirmed. A word in a marker crossing that is not readable changes nothing. An arrival is therefore
+confirmed only when its marker has entered again in the same crossing of a later orbit of its run, the
+next orbit when no marker is lost. A single corrupted marker never gives a confirmed arrival, because
+its crossing carries no marker an orbit later, and a marker that is lost, corrupted or in a word that is
+not readable, delays the confirmation by one orbit. A link whose words from crossing ``s`` on are
+readable, apart from isolated errors away from its marker crossings, has its arrival confirmed in the
+crossing one orbit after its first marker from ``s`` on, no later than crossing ``s + 2 * orbit - 1``.
+
+While a link is masked, and in the crossing in which it is declared out of sync, its delay follows its
+arrival, ``(R - p(n)) mod orbit`` plus the global offset, so no other link's delay changes. A masked link
+is judged only on a confirmed arrival, and never in a crossing whose entering word is errored for the
+search. The link is readmitted when its automatic delay is between 0 and ``63 + g``, with the guard of
+the last realign-all, and its delay has followed the confirmed arrival since the crossing before. The
+first row with the link is the row after the crossing of its readmission. Readmission happens within two
+orbits of the start of clean data, and within two orbits of the last corrupted word when corrupted words
+come in the clean data and leave the transmitter timing unchanged. A link whose confirmed arrival gives a
+delay out of range is found out of range. It stays masked, reports it in ``LINK_OUT_OF_RANGE`` and
+``LINK_STATUS``, and is counted by monitor event 31 in the crossing in which it is found. It stays so while
+its arrival stays confirmed. It shows masked and searches again from the crossing after the one in which
+the arrival loses its confirmation or its run ends, and when a Resync or a realign-all acts. A search that
+finds it out of range again counts again.
 
 A Resync in crossing ``R`` acts in crossing ``R + 1`` on every link that is out of range when that
 crossing begins. Such a link shows masked from crossing ``R + 1``, its run and its arrival are dropped,
-its clean run starts with the word that enters the delay line in ``R + 2``, and only a marker entering in
+its new run starts with the word that enters the delay line in ``R + 2``, and only a marker entering in
 ``R + 2`` or later gives the arrival. A Resync leaves every other link as it is, so a masked link keeps
 its run and its arrival, and a readmission or an out-of-range verdict taken in crossing ``R + 1`` stands.
 A disabled link is masked and takes no part in alignment. A
@@ -1026,8 +1041,8 @@ The following details complete the rules above.
 * A realign-all that records no arrival at all returns to waiting for lock.
 * Lock is judged no earlier than 8 crossings into the wait, and the measurement of a realign-all ends no
   earlier than crossing 127 after the core reset.
-* The clean run and the arrival of every link are tracked at the delay-line input all the time, so a link
-  whose input stayed clean can be readmitted soon after it was declared out of sync.
+* The run and the arrival of every link are followed at the delay-line input all the time, so a link whose
+  input kept its timing can be readmitted soon after it was declared out of sync.
 * The aligner's counter 3 counts markers seen at a wrong crossing. A missing marker is counted as an
   errored word only. Links admitted by a realign-all are not counted as readmissions.
 * The monitor events for delay-line ECC and out-of-sync declarations count crossings, so several links
@@ -1053,24 +1068,26 @@ restarted is not locked. The crossing in which the wait ends is called ``E`` bel
 ``ALIGN_STATUS``, the alarm and monitor event 29 belong to crossing ``E``. The links locked in ``E`` and
 enabled take part, and every other link stays masked.
 
-The measurement starts the clean run of every link afresh in crossing ``E``. Each run starts with the
-word that enters the delay line in ``E``, so only a marker entering in ``E`` or later gives an arrival,
-and arrivals are confirmed by the rules of `Alignment`_. The arrival counter holds ``w mod orbit`` in
+The measurement starts a new run of every link in crossing ``E``, with the word that enters the delay line
+in ``E`` as its first word, so only a marker entering in ``E`` or later gives an arrival, and arrivals
+are confirmed by the rules of `Alignment`_. The arrival counter holds ``w mod orbit`` in
 crossing ``w`` after a core reset. With a new orbit length taking effect in crossing ``A``, the step from
 crossing ``A + 1`` to ``A + 2`` is the first to use it, and a count at or above the new length minus 1
 goes to 0 at that step. The measurement ends in the first crossing ``M`` after ``E``, and no earlier than
 crossing 127 after the core reset, in which every link that takes part and is still enabled has an
 arrival confirmed in a crossing before ``M``, or in crossing ``E + 2 * orbit + 2`` if that comes first.
-Each link gives the arrival that its run holds at the start of ``M``. Two markers of one run give the
-same arrival or the later one starts a new run, so a link whose markers disagree gives the arrival of
-its latest run, and only once that arrival is confirmed. No marker entering in crossings ``M`` to
-``M + 20`` gives an arrival. If no arrival is confirmed, a new wait starts as if the realign-all had
-started in crossing ``M``. Otherwise the reference is formed from the confirmed arrivals, and the links
-in the span are admitted in crossing ``M + 20``, except a link whose clean run ends or starts anew before
-then. A confirmed link outside the span is out of range, unless the word entering in ``M + 20`` ends its
-run or starts a new one. A link without a confirmed arrival when the measurement ends, and a link whose
-run ended or started anew, stay masked and search with the new reference by the rules above from
-crossing ``M + 21``. ``ALIGN_STATUS`` shows done from crossing ``M + 20``, and the row of ``M + 21`` is
+A link whose words from ``E`` on are readable, apart from isolated errors away from its marker
+crossings, is confirmed by crossing ``E + 2 * orbit - 1``, so isolated word errors do not hold the
+measurement back. Only a link whose run ends, or whose markers are lost or move, can keep it to its
+limit. Each link gives the arrival that it holds at the start of ``M``. No marker entering in crossings
+``M`` to ``M + 20`` gives an arrival or becomes the arrival, and a marker crossing without the marker in
+that time leaves the arrival as it is, unconfirmed. If no arrival is confirmed, a new wait starts as if
+the realign-all had started in crossing ``M``. Otherwise the reference is formed from the confirmed
+arrivals, and the links in the span are admitted in crossing ``M + 20``, except a link whose arrival
+loses its confirmation before then. A confirmed link outside the span is out of range, unless the word
+entering in ``M + 20`` is errored for the search. A link without a confirmed arrival in ``M + 20``
+stays masked and searches with the new reference by the rules above from crossing ``M + 21``.
+``ALIGN_STATUS`` shows done from crossing ``M + 20``, and the row of ``M + 21`` is
 the first row with the admitted links and the first row counted after the discontinuity (see
 `Stale rows`_).
 
@@ -1892,13 +1909,11 @@ from the first cycle of the next crossing, or from the third cycle of a stretche
    * - ``LINK_ENABLE``
      - bit ``n`` set
      - Row of ``S + 1``: link ``n`` is masked and searching, and ``LINK_STATUS`` shows it masked from
-       crossing ``S``. Its clean run at the delay-line input starts
+       crossing ``S``. Its new run at the delay-line input starts
        with the word that enters in crossing ``S``, and only a marker entering in ``S`` or later gives
        its arrival. It is readmitted by the rules of `Alignment`_. With a clean input from crossing ``S``
-       on and no realign-all running, the first row with the link is the row of ``S + orbit + 1`` when
-       its arrival is the one it had before, and otherwise the row after the later of crossings
-       ``S + orbit`` and ``b + 2``, ``b`` being the crossing in which its first marker from ``S`` on
-       enters the delay line.
+       on and no realign-all running, the first row with the link is the row of ``b + orbit + 2``, ``b``
+       being the crossing in which its first marker from ``S`` on enters the delay line.
    * - ``PRBS_ENABLE``
      - bit ``n`` set
      - As a ``LINK_ENABLE`` clear in ``S``. The checker takes the pair delivered in crossing ``S`` as its
