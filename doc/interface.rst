@@ -40,12 +40,13 @@ and misplaced.
 
 A re-phase moves the core against every link by one core cycle. After a re-phase every link FIFO is
 restarted through its flush handshake and a realign-all is started, so the trigger latency is restored
-to within one core cycle and every row keeps its place in time. Core crossing numbers count strobes, so
-after ``k`` re-phases the row of a given core crossing number holds the words of a link crossing ``k / 2``
+to within one core cycle and every row keeps its place in time. Core crossing numbers count the
+crossings that the flywheel runs, and a re-phase stretches one of them to three cycles. After ``k``
+re-phases the row of a given core crossing number therefore holds the words of a link crossing ``k / 2``
 later than before, rounded either way. Words are delivered as errored until the links are readmitted.
 
-Core crossing ``w`` is the crossing whose phase-0 cycle is the ``w``-th strobe cycle after the one that
-set the phase.
+Core crossing ``w`` is the ``w``-th crossing that the flywheel runs after the strobe that set the phase,
+counted from 0, and a crossing whose strobe is missing is counted like any other.
 Every crossing number below refers to this count. The 12-bit crossing counter ``bx`` counts core
 crossings modulo the orbit length. It is set to 0 in the crossing that carries a crossing-counter reset
 and wraps from ``orbit - 1`` to 0.
@@ -72,12 +73,14 @@ low. A reset pin must be held low for at least 32 cycles of its own clock.
        trigger slot valid bit,
        ``trig_strobe_o`` and ``throttle_o`` are low, ``i2c_sda_oe_o`` is low (SDA released) and fast
        commands are ignored. After release the configuration holds its reset values, every link FIFO is
-       restarted through the flush handshake and a realign-all runs. The event counter is 0 and every
-       row already in the latency buffer is stale (see `Stale rows`_). The coordinate tables keep their
-       contents. ``COORD_ENABLE`` and ``COORD_STATUS`` are cleared, so every slot is raw, and the
-       scrubber returns to table 0, entry 0, and drops a pending write-back, whose entry is found again
-       at its next read. Both output FIFOs are emptied, without counting a dropped fragment, and
-       ``OUTPUT_ENABLE`` returns to output 0 alone.
+       restarted through the flush handshake and a realign-all runs. The link receiver counters
+       ``k`` = 0 to 4 and the latched statuses in ``LINK_LATCHED`` take only the events of words sampled
+       at the pins from the first ordinary core cycle on. The events of words sampled earlier are dropped.
+       The event counter is 0 and every row already in the latency buffer is stale (see `Stale rows`_).
+       The coordinate tables keep their contents. ``COORD_ENABLE`` and ``COORD_STATUS`` are cleared, so
+       every slot is raw, and the scrubber returns to table 0, entry 0, and drops a pending write-back,
+       whose entry is found again at its next read. Both output FIFOs are emptied, without counting a
+       dropped fragment, and ``OUTPUT_ENABLE`` returns to output 0 alone.
    * - rx ``n``
      - The receive side of link ``n`` is cleared. The core side sees a restart of link ``n`` only: its
        words are errored until the flush handshake completes and the FIFO refills, the link is declared

@@ -238,8 +238,6 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - `top_align_marker` places its far corrupted marker before the real one. At the top a marker more than
   64 crossings after the real one comes after the run has reached one orbit, when the link is admitted
   already, so that case is tested only in `aligner_spec`.
-- The specification numbers core crossings by strobe cycles, which leaves implicit how the count runs
-  across a missing strobe and whether the first crossing after a core reset is crossing 0 or 1.
 - The gate-level runs use the stock cell models in Icarus and the cells' Liberty functions in Verilator, with no timing annotation.
 - An unchanged link whose receive clock edge lies within a few ps of the jitter limit at the row edge can still move by one row at a restart, because the pointer samples cannot tell it from a moved link (specification, Link receiver); with the guard at 0 the latest link then stays masked until a realign-all.
 - Two-copy upsets of readout control state and of the strobe copies can lose, duplicate or merge fragments or stop the readout until a core reset, as the specification states, and are not tested.
