@@ -975,8 +975,9 @@ enter the link's delay line, one a crossing, in every crossing and whatever the 
 run, the arrival of the link within that run, and whether that arrival is confirmed.
 
 A word is readable when both of its word statuses are normal, it has no order error, no FIFO parity
-error and no restart or slip flag, and its crossing LSBs are the ones that the run expects. The first
-word of a run that passes the status, order, parity and FIFO tests sets the expected LSBs. From the next
+error and no restart or slip flag, and its crossing LSBs are the ones that the run expects and are 00
+if it carries the marker. The first word of a run that passes the status, order, parity and FIFO tests
+sets the expected LSBs, and it is readable unless it carries the marker with other LSBs. From the next
 crossing on the expectation steps by one every crossing, whatever the words, and it is 00 in every
 crossing whose arrival counter equals the arrival. A word that carries the marker and LSBs 00 also meets
 an expectation of ``orbit mod 4``, because the LSBs do not step by one at the end of an orbit whose
