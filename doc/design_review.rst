@@ -402,3 +402,27 @@ Alignment search and receiver crossings
      - Every path between a receive clock and the core is constrained as a data path of at most 6 ns at
        both corners, and the latency budget counts that delay.
      - ``make synth`` and ``make pnr UNIT=link_rx`` (crossing slacks at both corners, outside CI)
+   * - DR-34
+     - An arrival was confirmed once its run had lasted one orbit, counted from the run's first word. A
+       run whose first real marker was lost in a clean word went on for an orbit with no arrival, and
+       its next marker was confirmed at once. After a lock loss, one lost marker and one flipped marker
+       eight crossings before the next real one readmitted the link with a delay eight crossings long,
+       and for about 4,400 rows its stubs of another crossing were delivered as valid.
+     - high
+     - An arrival is confirmed only when its marker enters again in the same crossing of a later orbit
+       of its run. A readable word without the marker in that crossing takes the confirmation away, and
+       a single readable marker elsewhere in the orbit before it becomes the arrival.
+     - ``aligner_spec`` (a lost marker and a flipped marker four and eight crossings before the next
+       real one, a slip by four crossings); ``top_lost_marker``; ``aligner``
+   * - DR-35
+     - Every word that was not clean ended the run, so a link with word errors at 1e-3 saw an orbit of
+       clean words about once in 1,250 attempts. The first realign-all after a core reset ran its
+       measurement to its limit, admitted the clean links more than two orbits after ``E`` and left the
+       four errored links masked for about 170 orbits.
+     - high
+     - An errored word, a word that is not readable or disagrees with the arrival, ends the run only at
+       the counts that take an aligned link out of sync (``err_consecutive`` consecutive, ``err_in_span``
+       within a block of 64 crossings) or with a restart or slip flag. Isolated errors leave the run and
+       its arrival as they are, so an errored link is confirmed one orbit after its first marker.
+     - ``aligner_spec`` (errors at 1e-3 on four links through a realign-all and on a masked link, the
+       ``err_consecutive`` count); ``top_error_realign``; ``aligner``

@@ -981,7 +981,7 @@ sets the expected LSBs, and it is readable unless it carries the marker with oth
 crossing on the expectation steps by one every crossing, whatever the words, and it is 00 in every
 crossing whose arrival counter equals the arrival. A word that carries the marker and LSBs 00 also meets
 an expectation of ``orbit mod 4``, because the LSBs do not step by one at the end of an orbit whose
-length is no multiple of four, and the expectation steps on from 00 after it.
+length is no multiple of four, and after such a readable word the expectation steps on from 00.
 
 A word is errored for the search when it is not readable, when it carries the marker in a crossing whose
 arrival counter differs from the arrival, or when it lacks the marker in the crossing whose arrival
@@ -995,9 +995,10 @@ Without an arrival, the first readable word of the run that carries the marker g
 arrival counter of its crossing. The crossing whose arrival counter equals the arrival is its marker
 crossing, once an orbit. In a marker crossing a readable word with the marker confirms the arrival. A
 readable word without the marker takes the confirmation away. If exactly one readable word with the
-marker entered after the last marker crossing, or after the crossing that gave the arrival, the
-arrival counter of that word's crossing becomes the arrival, unconfirmed. Otherwise the arrival stays,
-unconfirmed. A word in a marker crossing that is not readable changes nothing. An arrival is therefore
+marker entered after the last marker crossing with a readable word, or after the crossing that gave the
+arrival, the arrival counter of that word's crossing becomes the arrival, unconfirmed. Otherwise the
+arrival stays, unconfirmed. A word in a marker crossing that is not readable changes nothing, and the
+markers entered since the last marker crossing with a readable word go on counting. An arrival is therefore
 confirmed only when its marker has entered again in the same crossing of a later orbit of its run, the
 next orbit when no marker is lost. A single corrupted marker never gives a confirmed arrival, because
 its crossing carries no marker an orbit later, and a marker that is lost, corrupted or in a word that is
@@ -1012,7 +1013,10 @@ search. The link is readmitted when its automatic delay is between 0 and ``63 + 
 the last realign-all, and its delay has followed the confirmed arrival since the crossing before. The
 first row with the link is the row after the crossing of its readmission. Readmission happens within two
 orbits of the start of clean data, and within two orbits of the last corrupted word when corrupted words
-come in the clean data and leave the transmitter timing unchanged. A link whose confirmed arrival gives a
+come in the clean data and leave the transmitter timing unchanged. A transmitter slip that moves the
+crossing LSBs makes every word errored for the search until the run ends at the ``err_consecutive``
+count, so the two orbits then start with the new run, up to ``err_consecutive`` crossings after the
+slip. A link whose confirmed arrival gives a
 delay out of range is found out of range. It stays masked, reports it in ``LINK_OUT_OF_RANGE`` and
 ``LINK_STATUS``, and is counted by monitor event 31 in the crossing in which it is found. It stays so while
 its arrival stays confirmed. It shows masked and searches again from the crossing after the one in which
