@@ -974,52 +974,52 @@ A masked link searches again using the reference it already has. The search foll
 enter the link's delay line, one a crossing, in every crossing and whatever the link's state. It keeps a
 run, the arrival of the link within that run, and whether that arrival is confirmed.
 
-A word is readable when both of its word statuses are normal, it has no order error, no FIFO parity
-error and no restart or slip flag, and its crossing LSBs are the ones that the run expects and are 00
-if it carries the marker. The first word of a run that passes the status, order, parity and FIFO tests
-sets the expected LSBs, and it is readable unless it carries the marker with other LSBs. From the next
-crossing on the expectation steps by one every crossing, whatever the words, and it is 00 in every
-crossing whose arrival counter equals the arrival. A word that carries the marker and LSBs 00 also meets
-an expectation of ``orbit mod 4``, because the LSBs do not step by one at the end of an orbit whose
-length is no multiple of four, and after such a readable word the expectation steps on from 00.
-
-A word is errored for the search when it is not readable, when it carries the marker in a crossing whose
-arrival counter differs from the arrival, or when it lacks the marker in the crossing whose arrival
-counter equals the arrival. A run ends with a word that carries the restart or slip flag, and with the
-errored word that makes ``err_consecutive`` consecutive errored words or ``err_in_span`` errored words
-within one block of 64 crossings. The blocks start where the arrival counter is a multiple of 64. These
-are the counts that take an aligned link out of sync, so isolated errors, such as corrupted words at
-1e-3, end no run. The next word starts a new run, with no expectation, no arrival and no errored words.
+A word passes the status tests when both of its word statuses are normal and it has no order error, no
+FIFO parity error and no restart or slip flag. It is readable when it also has the crossing LSBs that
+the run expects, and LSBs 00 if it carries the marker. A run without an arrival expects no LSBs, so
+there every word that passes the status tests is readable unless it carries the marker with LSBs other
+than 00.
 
 Without an arrival, the first readable word of the run that carries the marker gives the arrival, the
 arrival counter of its crossing. The crossing whose arrival counter equals the arrival is its marker
-crossing, once an orbit. In a marker crossing a readable word with the marker confirms the arrival. A
-readable word without the marker takes the confirmation away. If exactly one readable word with the
-marker entered after the last marker crossing with a readable word, or after the crossing that gave the
-arrival, the arrival counter of that word's crossing becomes the arrival, unconfirmed. Otherwise the
-arrival stays, unconfirmed. A word in a marker crossing that is not readable changes nothing, and the
-markers entered since the last marker crossing with a readable word go on counting. An arrival is therefore
-confirmed only when its marker has entered again in the same crossing of a later orbit of its run, the
-next orbit when no marker is lost. A single corrupted marker never gives a confirmed arrival, because
-its crossing carries no marker an orbit later, and a marker that is lost, corrupted or in a word that is
-not readable, delays the confirmation by one orbit. A link whose words from crossing ``s`` on are
-readable, apart from isolated errors away from its marker crossings, has its arrival confirmed in the
-crossing one orbit after its first marker from ``s`` on, no later than crossing ``s + 2 * orbit - 1``.
+crossing, once an orbit. From the crossing that gives the arrival on, the run expects LSBs 00 in every
+marker crossing and the LSBs of the crossing before plus one in every other crossing.
+
+In a marker crossing a readable word with the marker confirms the arrival. A word that passes the status
+tests and lacks the marker, whatever its LSBs, takes the confirmation away. If exactly one readable word
+with the marker entered after the last marker crossing that confirmed or took away, or after the crossing
+that gave the arrival, the arrival counter of that word's crossing becomes the arrival, unconfirmed.
+Otherwise the arrival stays, unconfirmed. Any other word in a marker crossing changes nothing, and the
+markers since the last marker crossing that confirmed or took away go on counting. An arrival counts as
+confirmed from the crossing after the one that confirms it. It is therefore confirmed only when its marker
+has entered again in the same crossing of a later orbit of its run, the next orbit when no marker is
+lost. A single corrupted marker never gives a confirmed arrival, because its crossing carries no marker an
+orbit later, and a lost marker delays the confirmation by one orbit.
+
+A word is errored for the search when it is not readable, and, while the run holds an arrival, when it
+carries the marker outside the marker crossing or lacks it in the marker crossing. A run ends with a word
+that carries the restart or slip flag, and with the errored word that makes ``err_consecutive``
+consecutive errored words or ``err_in_span`` errored words within one block of 64 crossings. The
+thresholds are those of the out-of-sync rule, and the blocks start where the arrival counter is a
+multiple of 64. Isolated errors, such as corrupted words at 1e-3, therefore end no run and leave its
+arrival as it is. A transmitter slip that moves the crossing LSBs makes every word errored until the run
+ends, and one by a multiple of four crossings moves the marker, which the next marker crossing finds. The
+word after the end starts a new run, with no arrival and no errored words.
 
 While a link is masked, and in the crossing in which it is declared out of sync, its delay follows its
 arrival, ``(R - p(n)) mod orbit`` plus the global offset, so no other link's delay changes. A masked link
 is judged only on a confirmed arrival, and never in a crossing whose entering word is errored for the
 search. The link is readmitted when its automatic delay is between 0 and ``63 + g``, with the guard of
 the last realign-all, and its delay has followed the confirmed arrival since the crossing before. The
-first row with the link is the row after the crossing of its readmission. Readmission happens within two
-orbits of the start of clean data, and within two orbits of the last corrupted word when corrupted words
-come in the clean data and leave the transmitter timing unchanged. A transmitter slip that moves the
-crossing LSBs makes every word errored for the search until the run ends at the ``err_consecutive``
-count, so the two orbits then start with the new run, up to ``err_consecutive`` crossings after the
-slip. A link whose confirmed arrival gives a
-delay out of range is found out of range. It stays masked, reports it in ``LINK_OUT_OF_RANGE`` and
-``LINK_STATUS``, and is counted by monitor event 31 in the crossing in which it is found. It stays so while
-its arrival stays confirmed. It shows masked and searches again from the crossing after the one in which
+first row with the link is the row after the crossing of its readmission, which is the crossing after the
+marker crossing that confirms the arrival. A link with clean words from crossing ``s`` on is readmitted no
+later than crossing ``s + 2 * orbit`` when ``s`` is the start of clean data, the first word of a run, or
+the crossing after the last corrupted word, if the corrupted words leave the transmitter timing unchanged
+and come singly, at most one in an orbit. Isolated errors away from the marker crossings do not delay it.
+
+A link whose confirmed arrival gives a delay out of range is found out of range. It stays masked, reports
+it in ``LINK_OUT_OF_RANGE`` and ``LINK_STATUS``, and is counted by monitor event 31 in the crossing in
+which it is found. It stays so while its arrival stays confirmed. It shows masked and searches again from the crossing after the one in which
 the arrival loses its confirmation or its run ends, and when a Resync or a realign-all acts. A search that
 finds it out of range again counts again.
 
@@ -1084,17 +1084,19 @@ crossing ``A + 1`` to ``A + 2`` is the first to use it, and a count at or above 
 goes to 0 at that step. The measurement ends in the first crossing ``M`` after ``E``, and no earlier than
 crossing 127 after the core reset, in which every link that takes part and is still enabled has an
 arrival confirmed in a crossing before ``M``, or in crossing ``E + 2 * orbit + 2`` if that comes first.
-A link whose words from ``E`` on are readable, apart from isolated errors away from its marker
-crossings, is confirmed by crossing ``E + 2 * orbit - 1``, so isolated word errors do not hold the
-measurement back. Only a link whose run ends, or whose markers are lost or move, can keep it to its
-limit. Each link gives the arrival that it holds at the start of ``M``. No marker entering in crossings
-``M`` to ``M + 20`` gives an arrival or becomes the arrival, and a marker crossing without the marker in
-that time leaves the arrival as it is, unconfirmed. If no arrival is confirmed, a new wait starts as if
+A link whose words from ``E`` on are clean, apart from isolated errors away from its first two marker
+crossings, is confirmed by crossing ``E + 2 * orbit - 1``. An error in one of those two crossings, or a
+run that ends, can keep the measurement to its limit. Each link gives the arrival that it holds at the
+start of ``M``. No marker entering in crossings ``M`` to ``M + 20`` gives an arrival or becomes the
+arrival. A marker crossing without the marker in that time leaves the arrival as it is, unconfirmed,
+and a readable marker outside the marker crossing in that time stops the next marker crossing from
+taking another arrival. If no arrival is confirmed, a new wait starts as if
 the realign-all had started in crossing ``M``. Otherwise the reference is formed from the confirmed
 arrivals, and the links in the span are admitted in crossing ``M + 20``, except a link whose arrival
-loses its confirmation before then. A confirmed link outside the span is out of range, unless the word
-entering in ``M + 20`` is errored for the search. A link without a confirmed arrival in ``M + 20``
-stays masked and searches with the new reference by the rules above from crossing ``M + 21``.
+loses its confirmation, or whose run ends, in a crossing before ``M + 20``. A link outside the span whose
+arrival stays confirmed in the same way is out of range, unless the word entering in ``M + 20`` is
+errored for the search. A link that gave no confirmed arrival at ``M``, and a link whose arrival lost its
+confirmation, stay masked and search with the new reference by the rules above from crossing ``M + 21``.
 ``ALIGN_STATUS`` shows done from crossing ``M + 20``, and the row of ``M + 21`` is
 the first row with the admitted links and the first row counted after the discontinuity (see
 `Stale rows`_).
@@ -1941,8 +1943,9 @@ from the first cycle of the next crossing, or from the third cycle of a stretche
        table ``n``, or leaves it out, from the free edge of crossing ``S`` on.
    * - ``SYNC_CONTROL``
      - ``err_consecutive``, ``err_in_span``
-     - Row of ``S``: its out-of-sync test uses the new value. The counts of errored crossings gathered
-       before ``S`` are kept.
+     - Row of ``S``: its out-of-sync test uses the new value, and the search uses it for the word that
+       enters the delay line in ``S``. The counts of errored crossings and words gathered before ``S``
+       are kept.
    * - ``RX_CONTROL``
      - ``order_slip``
      - Receive side. A word sampled at the pins more than four core cycles after crossing ``S`` starts
