@@ -975,10 +975,9 @@ enter the link's delay line, one a crossing, in every crossing and whatever the 
 run, the arrival of the link within that run, and whether that arrival is confirmed.
 
 A word passes the status tests when both of its word statuses are normal and it has no order error, no
-FIFO parity error and no restart or slip flag. It is readable when it also has the crossing LSBs that
-the run expects, and LSBs 00 if it carries the marker. A run without an arrival expects no LSBs, so
-there every word that passes the status tests is readable unless it carries the marker with LSBs other
-than 00.
+FIFO parity error and no restart or slip flag. A word that carries the marker is readable when it passes
+the status tests and has LSBs 00. Any other word is readable when it passes the status tests and, while
+the run holds an arrival, has the crossing LSBs that the run expects.
 
 Without an arrival, the first readable word of the run that carries the marker gives the arrival, the
 arrival counter of its crossing. The crossing whose arrival counter equals the arrival is its marker
@@ -1019,8 +1018,8 @@ and come singly, at most one in an orbit. Isolated errors away from the marker c
 
 A link whose confirmed arrival gives a delay out of range is found out of range. It stays masked, reports
 it in ``LINK_OUT_OF_RANGE`` and ``LINK_STATUS``, and is counted by monitor event 31 in the crossing in
-which it is found. It stays so while its arrival stays confirmed. It shows masked and searches again from the crossing after the one in which
-the arrival loses its confirmation or its run ends, and when a Resync or a realign-all acts. A search that
+which it is found. It stays so while its arrival stays confirmed. It shows masked and searches again from the crossing after the one whose
+word takes the confirmation away or ends its run, and when a Resync or a realign-all acts. A search that
 finds it out of range again counts again.
 
 A Resync in crossing ``R`` acts in crossing ``R + 1`` on every link that is out of range when that
@@ -1087,10 +1086,10 @@ arrival confirmed in a crossing before ``M``, or in crossing ``E + 2 * orbit + 2
 A link whose words from ``E`` on are clean, apart from isolated errors away from its first two marker
 crossings, is confirmed by crossing ``E + 2 * orbit - 1``. An error in one of those two crossings, or a
 run that ends, can keep the measurement to its limit. Each link gives the arrival that it holds at the
-start of ``M``. No marker entering in crossings ``M`` to ``M + 20`` gives an arrival or becomes the
-arrival. A marker crossing without the marker in that time leaves the arrival as it is, unconfirmed,
-and a readable marker outside the marker crossing in that time stops the next marker crossing from
-taking another arrival. If no arrival is confirmed, a new wait starts as if
+start of ``M``. No marker entering in crossing ``M`` gives an arrival or becomes the arrival, and when an
+arrival is confirmed, none entering in crossings ``M + 1`` to ``M + 20`` does either. A marker crossing
+without the marker in that time leaves the arrival as it is, unconfirmed, and a readable marker outside
+the marker crossing in that time stops the next marker crossing from taking another arrival. If no arrival is confirmed, a new wait starts as if
 the realign-all had started in crossing ``M``. Otherwise the reference is formed from the confirmed
 arrivals, and the links in the span are admitted in crossing ``M + 20``, except a link whose arrival
 loses its confirmation, or whose run ends, in a crossing before ``M + 20``. A link outside the span whose
