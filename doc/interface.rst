@@ -1018,8 +1018,9 @@ and come singly, at most one in an orbit. Isolated errors away from the marker c
 
 A link whose confirmed arrival gives a delay out of range is found out of range. It stays masked, reports
 it in ``LINK_OUT_OF_RANGE`` and ``LINK_STATUS``, and is counted by monitor event 31 in the crossing in
-which it is found. It stays so while its arrival stays confirmed. It shows masked and searches again from the crossing after the one whose
-word takes the confirmation away or ends its run, and when a Resync or a realign-all acts. A search that
+which it is found. It stays so while its arrival stays confirmed. It shows masked and searches again from the crossing whose word takes the
+confirmation away or ends its run, as it shows out of range from the crossing in which it is found, and
+when a Resync or a realign-all acts. A search that
 finds it out of range again counts again.
 
 A Resync in crossing ``R`` acts in crossing ``R + 1`` on every link that is out of range when that
@@ -1086,8 +1087,9 @@ arrival confirmed in a crossing before ``M``, or in crossing ``E + 2 * orbit + 2
 A link whose words from ``E`` on are clean, apart from isolated errors away from its first two marker
 crossings, is confirmed by crossing ``E + 2 * orbit - 1``. An error in one of those two crossings, or a
 run that ends, can keep the measurement to its limit. Each link gives the arrival that it holds at the
-start of ``M``. No marker entering in crossing ``M`` gives an arrival or becomes the arrival, and when an
-arrival is confirmed, none entering in crossings ``M + 1`` to ``M + 20`` does either. A marker crossing
+start of ``M``. No marker entering in crossing ``M`` gives an arrival or becomes the arrival, and when the
+measurement ends with a confirmed arrival, none entering in crossings ``M + 1`` to ``M + 20`` does either,
+on any link. A marker crossing
 without the marker in that time leaves the arrival as it is, unconfirmed, and a readable marker outside
 the marker crossing in that time stops the next marker crossing from taking another arrival. If no arrival is confirmed, a new wait starts as if
 the realign-all had started in crossing ``M``. Otherwise the reference is formed from the confirmed
