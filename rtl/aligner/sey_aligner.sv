@@ -172,9 +172,10 @@ module sey_aligner
     end
   end
 
-  // lanes, their known arrivals for the bound checker only
+  // lanes, their known arrivals and search errors for the bound checker only
   logic [Links-1:0]          lane_known;
   logic [Links-1:0]          lane_confirmed;
+  logic [Links-1:0]          lane_search_errored;
   logic [Links-1:0][    1:0] lane_state;
   logic [Links-1:0][BxW-1:0] lane_arrival;
   logic [Links-1:0]          lane_errored;
@@ -243,6 +244,7 @@ module sey_aligner
         .arrival_o        (lane_arrival[link]),
         .known_o          (lane_known[link]),
         .confirmed_o      (lane_confirmed[link]),
+        .search_errored_o (lane_search_errored[link]),
         .errored_o        (lane_errored[link]),
         .ecc_single_o     (lane_ecc_single[link]),
         .ecc_double_o     (lane_ecc_double[link]),

@@ -36,6 +36,7 @@ module sey_aligner_lane
     output logic          [                 BxW-1:0]               arrival_o,
     output logic                                                   known_o,
     output logic                                                   confirmed_o,
+    output logic                                                   search_errored_o,
     output logic                                                   errored_o,
     output logic                                                   ecc_single_o,
     output logic                                                   ecc_double_o,
@@ -45,7 +46,6 @@ module sey_aligner_lane
     output logic                                                   seu_o
 );
 
-  localparam int RunW = BxW;
   localparam int ConsecutiveW = 8;
   localparam int BlockW = $clog2(AlignSpan);
   localparam int BlockCountW = BlockW + 1;
@@ -65,7 +65,13 @@ module sey_aligner_lane
     logic [DelayW-1:0]       delay;
     logic [BxW-1:0]          arrival;
     logic                    known;
-    logic [RunW-1:0]         run;
+    logic                    confirmed;
+    logic                    phased;
+    logic [1:0]              expected;
+    logic [ConsecutiveW-1:0] search_consecutive;
+    logic [BlockCountW-1:0]  search_in_block;
+    logic [BxW-1:0]          other;
+    logic [MarkerCountW-1:0] others;
     logic [ConsecutiveW-1:0] consecutive;
     logic [BlockCountW-1:0]  in_block;
     logic                    missing_zero;
@@ -74,6 +80,19 @@ module sey_aligner_lane
   } lane_t;
 
   localparam int LaneW = $bits(lane_t);
+
+  // a new run: no expectation, no arrival, no errored words
+  function automatic lane_t run_cleared(lane_t lane);
+    lane_t cleared;
+    cleared                    = lane;
+    cleared.known              = 1'b0;
+    cleared.confirmed          = 1'b0;
+    cleared.phased             = 1'b0;
+    cleared.search_consecutive = '0;
+    cleared.search_in_block    = '0;
+    cleared.others             = '0;
+    return cleared;
+  endfunction
 
   lane_t                     current;
   lane_t                     next;
@@ -299,50 +318,95 @@ module sey_aligner_lane
   // the word that takes the link out of sync is delivered errored
   assign errored_out = errored | out_of_sync;
 
-  // clean run at the input
-  logic [RunW-1:0] run_next;
-  logic            run_continues;
-  logic            arrival_match;
-  logic            conflict;
-  logic            run_restart;
-  logic            run_holds;
-  logic            confirmed;
-  logic [     1:0] crossing_in;
-  logic [     1:0] crossing_held;
-  logic [     1:0] crossing_last;
-  logic            crossing_step;
-  logic            crossing_wrap;
-  logic            marker_in;
+  // search at the delay-line input
+  lane_t                    run;
+  lane_t                    search;
+  logic                     arrival_match;
+  logic                     slot;
+  logic  [             1:0] expected_now;
+  logic                     wrap_expected;
+  logic  [             1:0] crossing_in;
+  logic                     marker_in;
+  logic                     crossing_ok;
+  logic                     readable;
+  logic                     conflict;
+  logic                     errored_in;
+  logic                     search_block_start;
+  logic  [ConsecutiveW-1:0] search_consecutive_errored;
+  logic  [ BlockCountW-1:0] search_in_block_errored;
+  logic                     search_reach;
+  logic                     run_end;
 
-  // the marker word is crossing 0 and follows the last crossing of the
-  // orbit, whose low bits are not 11 when the orbit is no multiple of four
-  assign crossing_in = stub_bx_lsb(word_i.stub);
-  assign crossing_held = stub_bx_lsb(held_q.stub);
-  assign crossing_last = orbit_i[1:0] - 2'd1;
-  assign crossing_step = crossing_in == crossing_held + 2'd1;
-  assign marker_in = stub_bc0(word_i.stub);
-  assign crossing_wrap = marker_in & (crossing_in == 2'd0) & (crossing_held == crossing_last);
-  assign run_continues = (current.run != '0) & (held_q.status != StatusErrored) &
-      (crossing_step | crossing_wrap);
+  // the measurement takes the word of its first crossing as the first word of a new run
+  assign run = measure_i ? run_cleared(current) : current;
 
-  // With an arrival held, the word at the arrival's count must carry the marker
-  // and no other word may, so a single corrupted or lost marker starts a new run.
-  // Both compares use registered state only, to keep them off the input word path.
+  // The expectation, the slot and the thresholds come from registered state only,
+  // so the input word reaches the state register through a few gates.
   assign arrival_match = arrival_count_i == current.arrival;
-  assign conflict = current.known & (marker_in != arrival_match);
-  assign run_restart = ~run_continues | conflict | measure_i;
-  assign run_holds = clean_in & ~run_restart;
-  assign confirmed = current.known & (current.run >= orbit_i);
+  assign slot = run.known & arrival_match;
+  assign expected_now = slot ? 2'd0 : run.expected;
+  assign wrap_expected = expected_now == orbit_i[1:0];
+  assign search_block_start = arrival_count_i[BlockW-1:0] == '0;
+  assign search_consecutive_errored = (run.search_consecutive == '1) ? run.search_consecutive :
+      run.search_consecutive + ConsecutiveW'(1);
+  assign search_in_block_errored = search_block_start ? BlockCountW'(1) :
+      run.search_in_block + BlockCountW'(1);
+  assign search_reach = (search_consecutive_errored >= err_consecutive_i) |
+      ({1'b0, search_in_block_errored} >= err_in_span_i);
+
+  // a marker word carries 00 even after an orbit that is no multiple of four
+  assign crossing_in = stub_bx_lsb(word_i.stub);
+  assign marker_in = stub_bc0(word_i.stub);
+  assign crossing_ok = ~run.phased | (crossing_in == expected_now) |
+      (marker_in & (crossing_in == 2'd0) & wrap_expected);
+  assign readable = clean_in & crossing_ok;
+  assign conflict = run.known & (marker_in != arrival_match);
+  assign errored_in = ~readable | conflict;
+  assign run_end = input_loss | (errored_in & search_reach);
 
   always_comb begin
-    if (!clean_in) begin
-      run_next = '0;
-    end else if (run_restart) begin
-      run_next = RunW'(1);
-    end else if (current.run == '1) begin
-      run_next = current.run;
+    search = run;
+
+    if (errored_in) begin
+      search.search_consecutive = search_consecutive_errored;
+      search.search_in_block    = search_in_block_errored;
     end else begin
-      run_next = current.run + RunW'(1);
+      search.search_consecutive = '0;
+      search.search_in_block    = search_block_start ? '0 : run.search_in_block;
+    end
+
+    search.phased   = run.phased | clean_in;
+    search.expected = (readable ? crossing_in : expected_now) + 2'd1;
+
+    // While the arrivals are frozen no marker gives or becomes the arrival. A marker
+    // elsewhere then counts as two, so that no marker of that orbit can become it later.
+    if (!run.known) begin
+      if (readable && marker_in && !freeze_i) begin
+        search.arrival = arrival_count_i;
+        search.known   = 1'b1;
+        search.others  = '0;
+      end
+    end else if (arrival_match) begin
+      search.others = '0;
+      if (readable) begin
+        search.confirmed = marker_in;
+        if (!marker_in && run.others == MarkerCountW'(1) && !freeze_i) begin
+          search.arrival = run.other;
+        end
+      end
+    end else if (readable && marker_in) begin
+      if (run.others == '0) begin
+        search.other = arrival_count_i;
+      end
+      if (freeze_i) begin
+        search.others = MarkerCountW'(2);
+      end else if (run.others != MarkerCountW'(2)) begin
+        search.others = run.others + MarkerCountW'(1);
+      end
+    end
+
+    if (run_end) begin
+      search = run_cleared(search);
     end
   end
 
@@ -354,28 +418,16 @@ module sey_aligner_lane
   assign searching = (current.state == LinkMasked) | (current.state == LinkOutOfRange);
 
   always_comb begin
-    next          = current;
+    next          = search;
     readmit       = 1'b0;
     admitted      = 1'b0;
 
     // the output of the next tick uses the delay this tick's read was made with
     next.selected = total_delay;
 
-    // arrival of the marker at the delay-line input
-    next.run      = run_next;
-    if (!clean_in) begin
-      next.known = 1'b0;
-    end else if (marker_in && !freeze_i) begin
-      next.arrival = arrival_count_i;
-      next.known   = 1'b1;
-    end else if (run_restart) begin
-      next.known = 1'b0;
-    end
-
     if (!enable_i) begin
+      next       = run_cleared(next);
       next.state = LinkDisabled;
-      next.known = 1'b0;
-      next.run   = '0;
     end else if (realign_i) begin
       next.state = LinkMasked;
     end else if (current.state == LinkDisabled) begin
@@ -385,10 +437,10 @@ module sey_aligner_lane
         next.delay = auto_delay;
       end
     end else if (admit_i) begin
-      if (span_i && participating_i && confirmed) begin
+      if (span_i && participating_i && current.confirmed) begin
         next.state = LinkAligned;
         admitted   = 1'b1;
-      end else if (participating_i && !span_i && confirmed && run_holds) begin
+      end else if (participating_i && !span_i && current.confirmed && !errored_in) begin
         next.state = LinkOutOfRange;
       end else begin
         next.state = LinkMasked;
@@ -406,26 +458,25 @@ module sey_aligner_lane
       end
     end else if (running_i && searching) begin
       if (resync_i && current.state == LinkOutOfRange) begin
+        next       = run_cleared(next);
         next.state = LinkMasked;
-        next.run   = '0;
-        next.known = 1'b0;
-      end else if (!run_holds) begin
-        // no verdict on the word that ends the run or starts a new one
-        next.state = LinkMasked;
-      end else if (current.state == LinkMasked && current.known) begin
-        if (auto_in_range) begin
-          // the delay follows the arrival while the link is masked and must
-          // have settled one tick before the link is admitted, so the read
-          // made in the admitting tick already uses it
-          next.delay = auto_delay;
-          if (confirmed && current.delay == auto_delay) begin
-            next.state = LinkAligned;
-            readmit    = 1'b1;
-            admitted   = 1'b1;
-          end
-        end else if (confirmed) begin
-          next.state = LinkOutOfRange;
+      end else if (current.state == LinkOutOfRange) begin
+        // out of range while the arrival stays confirmed
+        if (!search.confirmed) begin
+          next.state = LinkMasked;
         end
+      end else if (current.known && auto_in_range) begin
+        // the delay follows the arrival while the link is masked and must
+        // have settled one tick before the link is admitted, so the read
+        // made in the admitting tick already uses it
+        next.delay = auto_delay;
+        if (current.confirmed && !errored_in && current.delay == auto_delay) begin
+          next.state = LinkAligned;
+          readmit    = 1'b1;
+          admitted   = 1'b1;
+        end
+      end else if (current.confirmed && !errored_in) begin
+        next.state = LinkOutOfRange;
       end
     end
 
@@ -513,8 +564,8 @@ module sey_aligner_lane
   // the state update that the out-of-range pulse leaves out.
   logic range_found;
 
-  assign range_found = enable_i & running_i & (current.state == LinkMasked) & confirmed &
-      ~auto_in_range & run_holds;
+  assign range_found = enable_i & running_i & (current.state == LinkMasked) & current.confirmed &
+      ~auto_in_range & ~errored_in;
 
   // outputs
   assign word_o = word_q;
@@ -523,7 +574,8 @@ module sey_aligner_lane
   assign delay_o = total_delay;
   assign arrival_o = current.arrival;
   assign known_o = current.known;
-  assign confirmed_o = confirmed;
+  assign confirmed_o = current.confirmed;
+  assign search_errored_o = errored_in;
   assign errored_o = tick_i & aligned_now & errored;
   assign ecc_single_o = tick_i & aligned_now & from_ram & stored_single;
   assign ecc_double_o = tick_i & aligned_now & from_ram & stored_double;

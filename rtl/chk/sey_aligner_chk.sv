@@ -29,6 +29,7 @@ module sey_aligner_chk
     input logic                                                running_i,
     input logic                                                realign_i,
     input logic                                                measure_i,
+    input logic                                                freeze_i,
     input logic                                                admit_i,
     input logic                                                resync_i,
     input logic         [        Links-1:0]                    enable_i,
@@ -36,6 +37,7 @@ module sey_aligner_chk
     input logic         [        Links-1:0][          BxW-1:0] arrival_i,
     input logic         [        Links-1:0]                    known_i,
     input logic         [        Links-1:0]                    confirmed_i,
+    input logic         [        Links-1:0]                    search_errored_i,
     input logic         [        Links-1:0]                    range_found_i
 );
 
@@ -152,54 +154,50 @@ module sey_aligner_chk
 
   for (genvar link = 0; link < Links; link++) begin : g_lane
     logic           clean;
-    logic [    1:0] crossing;
     logic           marker;
-    logic           held_clean_q;
-    logic [    1:0] held_crossing_q;
-    logic           run_goes_on;
-    logic [BxW-1:0] clean_count_q;
+    logic           disagrees;
     logic [BxW-1:0] held_arrival_q;
     logic           held_confirmed_q;
 
     assign clean = word_i[link].present & ~word_i[link].rx_error & ~word_i[link].order_error &
         ~word_i[link].parity_error & ~word_i[link].restart & ~word_i[link].slip;
-    assign crossing = stub_bx_lsb(word_i[link].stub);
     assign marker = stub_bc0(word_i[link].stub);
 
-    // Consecutive clean words at the input, cleared only where the lane surely drops its run,
-    // so the count is never below the run whatever the crossing LSBs and markers do.
+    // errored for the search as far as the word and the held arrival show it
+    assign disagrees = ~clean | (known_i[link] & (marker != (arrival_count_i == arrival_i[link])));
+
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
-        held_clean_q     <= 1'b0;
-        held_crossing_q  <= '0;
         held_arrival_q   <= '0;
         held_confirmed_q <= 1'b0;
-        clean_count_q    <= '0;
       end else if (tick_i) begin
-        held_clean_q     <= clean;
-        held_crossing_q  <= crossing;
         held_arrival_q   <= arrival_i[link];
         held_confirmed_q <= confirmed_i[link];
-        if (!clean || !enable_i[link]) begin
-          clean_count_q <= '0;
-        end else if (measure_i) begin
-          clean_count_q <= BxW'(1);
-        end else if (running_i && !realign_i && resync_i &&
-                     lane_state_i[link] == LinkOutOfRange) begin
-          clean_count_q <= '0;
-        end else if (clean_count_q != '1) begin
-          clean_count_q <= clean_count_q + BxW'(1);
-        end
       end
     end
 
-    // a clean word one crossing after a clean word, in agreement with the arrival
-    assign run_goes_on = clean & held_clean_q & (crossing == held_crossing_q + 2'd1) &
-        (marker == (arrival_count_i == arrival_i[link]));
+    confirmed_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) confirmed_i[link] |-> known_i[link]);
 
-    confirmed_after_orbit :
+    errored_seen :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        confirmed_i[link] |-> clean_count_q >= orbit_i);
+        tick_i && !measure_i && disagrees |-> search_errored_i[link]);
+
+    // confirmed only by a clean word with the marker in the crossing of the held arrival
+    confirmed_on_marker :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tick_i && !confirmed_i[link] |=> !confirmed_i[link] || $past(
+        clean && marker && known_i[link] && arrival_count_i == arrival_i[link]
+    ));
+
+    // no marker gives or becomes the arrival while the arrivals are frozen
+    frozen_arrival_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tick_i && freeze_i |=> arrival_i[link] == held_arrival_q);
+
+    frozen_no_arrival :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tick_i && freeze_i && !known_i[link] |=> !known_i[link]);
 
     // admitted and readmitted only on a confirmed arrival
     aligned_on_confirmed :
@@ -207,13 +205,32 @@ module sey_aligner_chk
         tick_i && lane_state_i[link] != LinkAligned && !confirmed_i[link] |=>
         lane_state_i[link] != LinkAligned);
 
+    // no verdict of the search in a crossing whose word is errored for it
+    search_verdict_agrees :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tick_i && running_i && !realign_i && enable_i[link] && lane_state_i[link] == LinkMasked &&
+        search_errored_i[link] |=> lane_state_i[link] == LinkMasked);
+
+    admit_out_of_range_agrees :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tick_i && admit_i && !realign_i && search_errored_i[link] |=>
+        lane_state_i[link] != LinkOutOfRange);
+
     out_of_range_on_confirmed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         lane_state_i[link] == LinkOutOfRange |-> confirmed_i[link]);
 
+    // out of range exactly while the arrival stays confirmed
+    out_of_range_while_confirmed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        tick_i && running_i && !realign_i && !resync_i && enable_i[link] &&
+        lane_state_i[link] == LinkOutOfRange |=>
+        (lane_state_i[link] == LinkOutOfRange) == confirmed_i[link]);
+
     range_found_on_confirmed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        range_found_i[link] |-> running_i && confirmed_i[link] && lane_state_i[link] == LinkMasked);
+        range_found_i[link] |-> running_i && confirmed_i[link] && lane_state_i[link] == LinkMasked &&
+        !search_errored_i[link]);
 
     // the count marks exactly the verdicts of the search
     range_found_verdict :
@@ -227,20 +244,20 @@ module sey_aligner_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         tick_i && running_i && !realign_i && resync_i && enable_i[link] &&
         lane_state_i[link] == LinkOutOfRange |=>
-        lane_state_i[link] == LinkMasked && !confirmed_i[link]);
+        lane_state_i[link] == LinkMasked && !known_i[link]);
 
     // a masked link keeps its run and its arrival over a Resync
     resync_keeps_masked :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         tick_i && running_i && !realign_i && resync_i && enable_i[link] &&
-        lane_state_i[link] == LinkMasked && known_i[link] && run_goes_on |=>
+        lane_state_i[link] == LinkMasked && known_i[link] && !search_errored_i[link] |=>
         known_i[link] && arrival_i[link] == held_arrival_q &&
         (confirmed_i[link] || !held_confirmed_q));
 
     resync_keeps_masked_c :
     cover property (@(posedge clk_i) disable iff (!rst_ni)
         tick_i && running_i && !realign_i && resync_i && lane_state_i[link] == LinkMasked &&
-        known_i[link] && run_goes_on);
+        known_i[link] && !search_errored_i[link]);
   end
 
 endmodule
