@@ -19,7 +19,7 @@ module tb_sey_aligner;
   localparam int OddRestartLink = 7;
   localparam int OddRestartCrossing = OddOrbit / 2;
   localparam int ShortOrbit = 1000;
-  localparam int WatchdogCycles = 140 * Orbit;
+  localparam int WatchdogCycles = 240 * Orbit;
   // the first part of the test runs with a guard of two crossings
   localparam int InitialGuard = 2;
   localparam int SkewLink = 12;
@@ -33,6 +33,15 @@ module tb_sey_aligner;
   localparam int NearMarker = 4;
   localparam int FarMarker = 100;
   localparam int ResyncsPerOrbit = 4;
+  // a lost first marker and a marker corrupted this far before the next real one
+  localparam int FakeLead = 8;
+  // the realign-all of the measurement limit starts this many crossings before a marker of the
+  // latest link, and errored words end this many crossings before a marker
+  localparam int LatestLead = 20;
+  localparam int BurstGap = 16;
+  // links with random word faults at about one word in NoiseWords after a core reset
+  localparam int NoiseWords = 1000;
+  localparam int NoisyLinks[5] = '{1, 4, 7, 10, 13};
   // arrivals relative to link 0 for the out-of-range case: link 14 lies one crossing past the span
   // of links 0 to 13, and its automatic delay of 1 is one the search would accept
   localparam int RangeLink = 14;
@@ -182,8 +191,34 @@ module tb_sey_aligner;
   // k = Base + offset (mod Orbit)
   int link_phase[NumLinks];
   int restart_until[NumLinks];
-  bit flip_words[NumLinks][int];
+  int word_fault[NumLinks][int];
   int input_index;
+
+  // single-word faults
+  localparam int FaultMarker = 0;
+  localparam int FaultStatus = 1;
+  localparam int FaultOrder = 2;
+  localparam int FaultCrossing = 3;
+  localparam int FaultKinds = 4;
+
+  // Random faults stay off the marker words. A random marker falls on a word with crossing LSBs
+  // 00, which the search cannot tell from a real one, and comes at most once an orbit.
+  bit noisy[NumLinks];
+  bit noise_markers;
+  int noise_from;
+  int last_fake[NumLinks];
+  int noise_faults[NumLinks];
+
+  function automatic rx_stub_t with_fault(input rx_stub_t word, input int kind);
+    case (kind)
+      FaultMarker: word.stub[StubBc0Bit] = ~word.stub[StubBc0Bit];
+      FaultStatus: word.rx_error = 1'b1;
+      FaultOrder: word.order_error = 1'b1;
+      FaultCrossing: word.stub[StubBxLsbLo] = ~word.stub[StubBxLsbLo];
+      default: ;
+    endcase
+    return word;
+  endfunction
 
   function automatic int modulo(input int value);
     return ((value % orbit_length) + orbit_length) % orbit_length;
@@ -206,7 +241,12 @@ module tb_sey_aligner;
     for (int link = 0; link < NumLinks; link++) begin
       link_phase[link]    = modulo(-(Base + ArrivalOffset[link]));
       restart_until[link] = 0;
+      noisy[link]         = 1'b0;
+      last_fake[link]     = 0;
+      noise_faults[link]  = 0;
     end
+    noise_markers = 1'b0;
+    noise_from    = 0;
     rx.word   = '0;
     rx.locked = '1;
   end
@@ -218,14 +258,32 @@ module tb_sey_aligner;
       if (!rst_n || timing.xing) continue;
       for (int link = 0; link < NumLinks; link++) begin
         rx_stub_t word;
+        int       link_crossing;
+        int       kind;
         word = '0;
         word.present = 1'b1;
+        link_crossing = modulo(input_index + link_phase[link]);
         if (input_index < restart_until[link]) begin
           word.restart = 1'b1;
         end else begin
-          word.stub = link_stub(link, modulo(input_index + link_phase[link]));
-          // a corrupted or lost marker in an otherwise clean word
-          if (flip_words[link].exists(input_index)) word.stub[StubBc0Bit] = ~word.stub[StubBc0Bit];
+          word.stub = link_stub(link, link_crossing);
+          if (word_fault[link].exists(input_index)) begin
+            word = with_fault(word, word_fault[link][input_index]);
+          end else if (noisy[link] && input_index >= noise_from && link_crossing != 0 &&
+                       $urandom_range(
+                  NoiseWords - 1
+              ) == 0) begin
+            kind = int'($urandom_range(FaultKinds - 1));
+            if (kind != FaultMarker) begin
+              word = with_fault(word, kind);
+              noise_faults[link]++;
+            end else if (noise_markers && link_crossing % 4 == 0 &&
+                         input_index - last_fake[link] >= orbit_length) begin
+              word = with_fault(word, kind);
+              last_fake[link] = input_index;
+              noise_faults[link]++;
+            end
+          end
         end
         rx.word[link] <= word;
       end
@@ -465,6 +523,31 @@ module tb_sey_aligner;
     end
   endtask
 
+  // the tick word of the crossing from which the realign-all shows done, M + 20
+  task automatic wait_done(input int limit);
+    int waited;
+    waited = 0;
+    @(negedge clk);
+    while (!(stat.state == 2'd2 && stat.done) && waited < 2 * limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    done_word = tick_word();
+  endtask
+
+  // a realign-all on clean links ends an orbit after the latest first marker from E on
+  task automatic check_done(input bit taking_part[NumLinks], input string what);
+    end_word = measure_end_word(measure_word, taking_part);
+    check(stat.state == 2'd2 && stat.done, $sformatf("%s: realign-all done", what));
+    check(done_word == end_word + 20, $sformatf(
+          "%s: measurement from word %0d done at word %0d, expected %0d",
+          what,
+          measure_word,
+          done_word,
+          end_word + 20
+          ));
+  endtask
+
   task automatic wait_index(input int index);
     while (input_index < index) @(negedge clk);
   endtask
@@ -478,6 +561,40 @@ module tb_sey_aligner;
   // word k + 1, when input_index has reached k + 2.
   function automatic int tick_word();
     return input_index - 2;
+  endfunction
+
+  // crossing E of the last measurement, shown by the status from the tick of E on
+  int measure_word;
+
+  initial begin
+    logic [1:0] state_before;
+    measure_word = -1;
+    state_before = 2'd0;
+    forever begin
+      @(negedge clk);
+      if (rst_n && stat.state == 2'd1 && state_before == 2'd0) measure_word = tick_word();
+      state_before = rst_n ? stat.state : 2'd0;
+    end
+  end
+
+  // With clean words from first on, a masked link of this phase is readmitted in the crossing
+  // after the one that confirms its first marker, an orbit after it.
+  function automatic int readmit_word(input int phase, input int first);
+    return next_marker(phase, first) + orbit_length + 1;
+  endfunction
+
+  // crossing M of a measurement started in E on clean links: one orbit after the latest first
+  // marker of a link that takes part, or the limit
+  function automatic int measure_end_word(input int start, input bit taking_part[NumLinks]);
+    int last;
+    last = start;
+    for (int link = 0; link < NumLinks; link++) begin
+      if (taking_part[link] && next_marker(link_phase[link], start) > last) begin
+        last = next_marker(link_phase[link], start);
+      end
+    end
+    if (last + orbit_length + 1 < start + 2 * orbit_length + 2) return last + orbit_length + 1;
+    return start + 2 * orbit_length + 2;
   endfunction
 
   // a Resync comes in a tick cycle
@@ -542,7 +659,6 @@ module tb_sey_aligner;
   int resync_word;
   int found_word;
   int restarts;
-  int measure_word;
 
   // one readmission of the searching link, at the expected word and with its own delay
   task automatic check_search_readmit(input string what, input int expected_word);
@@ -553,8 +669,39 @@ module tb_sey_aligner;
     check(int'(stat.counter[SearchLink][AlignCntReadmit]) == readmit_before + 1, $sformatf(
           "%s: one readmission", what));
   endtask
+  // a masked link is readmitted in the tick of word with this total delay, and not before
+  task automatic expect_readmit(input int link, input int word, input int delay, input int readmits,
+                                input string what);
+    check(input_index <= word + 1, $sformatf(
+          "%s: stimulus: readmission of link %0d still ahead", what, link));
+    wait_index(word + 1);
+    check(stat.link_state[link] != 2'd1, $sformatf(
+          "%s: link %0d not readmitted before word %0d", what, link, word));
+    wait_index(word + 2);
+    check(stat.link_state[link] == 2'd1, $sformatf(
+          "%s: link %0d readmitted at word %0d (state %0d)", what, link, word, stat.link_state[link]
+          ));
+    check(int'(stat.delay[link]) == delay, $sformatf(
+          "%s: link %0d delay %0d, expected %0d", what, link, stat.delay[link], delay));
+    check(int'(stat.counter[link][AlignCntReadmit]) == readmits, $sformatf(
+          "%s: link %0d readmitted %0d times, expected %0d",
+          what,
+          link,
+          stat.counter[link][AlignCntReadmit],
+          readmits
+          ));
+  endtask
+
   int done_word;
   int end_word;
+  int start_word;
+  int first_readmit;
+  int second_readmit;
+  int slip_index;
+  int misplaced_found;
+  int latest_marker;
+  int search_arrival;
+  int faults;
   int latest_readmit_before;
   int declarations_before;
 
@@ -639,7 +786,8 @@ module tb_sey_aligner;
     // the realign-all started by the new orbit
     wait_crossings(4);
     check(stat.state != 2'd2, $sformatf("%s: realign-all started", label));
-    wait_aligned(3 * new_orbit);
+    wait_done(3 * new_orbit);
+    check_done(all_locked, label);
     wait_crossings(4);
     check(stat.state == 2'd2 && stat.done && !stat.timeout, $sformatf(
           "%s: realigned without timeout", label));
@@ -720,6 +868,7 @@ module tb_sey_aligner;
 
     // the two latest links relock two crossings later and come back with delays 0 and 1
     @(negedge clk);
+    restart_index = input_index;
     restart_until[LatestLink] = input_index + RestartCrossings;
     restart_until[SecondLink] = input_index + RestartCrossings;
     link_phase[LatestLink] = link_phase[LatestLink] - RelockShift;
@@ -730,17 +879,16 @@ module tb_sey_aligner;
         stat.counter[LatestLink][AlignCntOutOfSync] == 16'd1 &&
           stat.counter[SecondLink][AlignCntOutOfSync] == 16'd1,
         "relock: one out-of-sync each");
-    wait_crossings(Orbit + 2 * Orbit / 10);
-    check(stat.link_state[LatestLink] == 2'd1 && stat.link_state[SecondLink] == 2'd1,
-          "relock: both links readmitted within the clean orbit");
-    check(stat.delay[LatestLink] == 7'd0, $sformatf(
-          "relock: latest link delay %0d, expected 0", stat.delay[LatestLink]));
-    check(stat.delay[SecondLink] == 7'd1, $sformatf(
-          "relock: second link delay %0d, expected 1", stat.delay[SecondLink]));
-    check(
-        stat.counter[LatestLink][AlignCntReadmit] == 16'd1 &&
-          stat.counter[SecondLink][AlignCntReadmit] == 16'd1,
-        "relock: one readmission each");
+    // each one orbit after its first marker from the end of its restart
+    first_readmit  = readmit_word(link_phase[LatestLink], restart_index + RestartCrossings);
+    second_readmit = readmit_word(link_phase[SecondLink], restart_index + RestartCrossings);
+    if (first_readmit <= second_readmit) begin
+      expect_readmit(LatestLink, first_readmit, 0, 1, "relock");
+      expect_readmit(SecondLink, second_readmit, 1, 1, "relock");
+    end else begin
+      expect_readmit(SecondLink, second_readmit, 1, 1, "relock");
+      expect_readmit(LatestLink, first_readmit, 0, 1, "relock");
+    end
     check(errored_rows[LatestLink] == 1 && errored_rows[SecondLink] == 1, $sformatf(
           "relock: one errored row at each declaration (%0d, %0d)",
           errored_rows[LatestLink],
@@ -782,9 +930,17 @@ module tb_sey_aligner;
     @(negedge clk);
     masked_before = masked_rows[MarkerSlipLink];
     exempt[MarkerSlipLink] = 1'b1;
+    slip_index = input_index;
     link_phase[MarkerSlipLink] = link_phase[MarkerSlipLink] - MarkerSlip;
     link_phase[CrossingSlipLink] = link_phase[CrossingSlipLink] - CrossingSlip;
     wait_crossings(2 * Orbit);
+    // The slip by one ends the run with err_consecutive unreadable words, and the next run
+    // confirms its first marker an orbit later. The slip by four moves the arrival to the new
+    // marker an orbit after it, and the link is out of sync at the end of the next aligned orbit.
+    wait_index(readmit_word(link_phase[CrossingSlipLink], slip_index + int'(cfg.err_consecutive)
+               ) + 8);
+    wait_index(next_marker(link_phase[MarkerSlipLink] + MarkerSlip, slip_index
+               ) + Orbit + 2 * AlignSpan);
     exempt[MarkerSlipLink] = 1'b0;
     check(
         stat.counter[MarkerSlipLink][AlignCntOutOfSync] == 16'd1 &&
@@ -818,9 +974,13 @@ module tb_sey_aligner;
     cfg.link_enable[2] = 1'b0;
     wait_crossings(4);
     check(stat.link_state[2] == 2'd3 && stat.masked[2], "disable: link 2 disabled and masked");
+    // enabled in crossing S, readmitted an orbit after its first marker from S on
     @(negedge clk);
+    while (!timing.xing) @(negedge clk);
+    readmit_before = int'(stat.counter[2][AlignCntReadmit]);
     cfg.link_enable[2] = 1'b1;
-    wait_crossings(Orbit + 8);
+    expect_readmit(2, readmit_word(link_phase[2], input_index - 1), expected_auto[2] + NewOffset,
+                   readmit_before + 1, "re-enable");
     check_alignment(NewOffset, "after re-enable");
 
     // a realign command with one link unlocked waits for the timeout
@@ -841,8 +1001,11 @@ module tb_sey_aligner;
     wait_crossings(310);
     check(stat.timeout && timeout_pulses == 1, "realign: timeout shown and pulsed once");
     rx.locked[4] = 1'b1;
-    wait_aligned(3 * Orbit);
+    wait_done(3 * Orbit);
+    check_done(partly_locked, "realign with timeout");
+    // link 4 took no part, and its new run from E confirms its first marker an orbit later
     wait_crossings(4);
+    wait_index(readmit_word(link_phase[4], measure_word) + 8);
     check_alignment(NewOffset, "after realign with timeout");
     check(stat.counter[4][AlignCntReadmit] == 16'd1,
           "realign: unlocked link 4 readmitted by search");
@@ -855,7 +1018,8 @@ module tb_sey_aligner;
     wait_crossings(4);
     check(restart_pulses == 1 && restart_cycles == 1, "rephase: one restart pulse to every link");
     check(stat.state != 2'd2, "rephase: realign-all started");
-    wait_aligned(3 * Orbit);
+    wait_done(3 * Orbit);
+    check_done(all_locked, "rephase");
     wait_crossings(4);
     check(stat.state == 2'd2 && stat.done && !stat.timeout, "rephase: realigned without timeout");
     check_alignment(NewOffset, "after rephase");
@@ -896,9 +1060,9 @@ module tb_sey_aligner;
     end
     compute_expected(tb_arrival, all_locked);
     wait_crossings(4);
-    wait_aligned(3 * OddOrbit);
+    wait_done(3 * OddOrbit);
+    check_done(all_locked, "odd orbit");
     wait_crossings(4);
-    check(stat.state == 2'd2 && stat.done, "odd orbit: realigned");
     check_alignment(NewOffset, "odd orbit");
     previous_common = -1;
     monitor_on = 1'b1;
@@ -913,13 +1077,11 @@ module tb_sey_aligner;
     restart_until[OddRestartLink] = restart_index + RestartCrossings;
     wait_crossings(RestartCrossings + 4);
     check(stat.masked[OddRestartLink], "odd orbit: restarted link masked");
-    // the clean run starts mid-orbit, so a run broken by the orbit wrap would
-    // need most of another orbit
-    wait_crossings(OddOrbit + 16);
-    check(
-        stat.link_state[OddRestartLink] == 2'd1 &&
-          int'(stat.counter[OddRestartLink][AlignCntReadmit]) == readmit_before + 1,
-        $sformatf("odd orbit: link %0d readmitted one orbit after clean data", OddRestartLink));
+    // The new run starts mid-orbit, and its first marker follows a word whose crossing LSBs
+    // are not 11, so only the wrap rule makes it readable. A miss would cost an orbit.
+    expect_readmit(OddRestartLink, readmit_word(
+                   link_phase[OddRestartLink], restart_index + RestartCrossings),
+                   expected_auto[OddRestartLink] + NewOffset, readmit_before + 1, "odd orbit");
     check_alignment(NewOffset, "odd orbit after restart");
     check(mapping_errors == 0, $sformatf(
           "odd orbit: reference bx follows every row (%0d checks, %0d errors)",
@@ -952,7 +1114,8 @@ module tb_sey_aligner;
     @(negedge clk);
     cfg.realign = 1'b0;
     wait_crossings(4);
-    wait_aligned(3 * OddOrbit);
+    wait_done(3 * OddOrbit);
+    check_done(all_locked, "wrap");
     wait_crossings(4);
     check(stat.state == 2'd2 && stat.done && !stat.timeout, "wrap: realigned without timeout");
     for (int link = 0; link < NumLinks; link++) begin
@@ -1002,12 +1165,11 @@ module tb_sey_aligner;
     wait_crossings(Orbit / 2);
     check(masked_rows[PrbsLink] > 0, "prbs: masked rows delivered");
     @(negedge clk);
+    while (!timing.xing) @(negedge clk);
     cfg.prbs_enable[PrbsLink] = 1'b0;
-    wait_crossings(OddOrbit + 8);
-    check(
-        stat.link_state[PrbsLink] == 2'd1 &&
-          int'(stat.counter[PrbsLink][AlignCntReadmit]) == readmit_before + 1,
-        "prbs: readmitted after leaving PRBS mode");
+    expect_readmit(PrbsLink, readmit_word(link_phase[PrbsLink], input_index - 1),
+                   expected_auto[PrbsLink] + NewOffset, readmit_before + 1,
+                   "prbs: after leaving PRBS mode");
     for (int link = 0; link < NumLinks; link++) begin
       if (link != PrbsLink) begin
         check(errored_rows[link] == errored_before[link], $sformatf(
@@ -1025,7 +1187,8 @@ module tb_sey_aligner;
     @(negedge clk);
     cfg.realign = 1'b0;
     wait_crossings(4);
-    wait_aligned(3 * OddOrbit);
+    wait_done(3 * OddOrbit);
+    check_done(all_locked, "guard 0");
     wait_crossings(4);
     for (int link = 0; link < NumLinks; link++) measured_arrival[link] = int'(stat.arrival[link]);
     compute_expected(measured_arrival, all_locked);
@@ -1041,23 +1204,26 @@ module tb_sey_aligner;
     readmit_before = int'(stat.counter[latest][AlignCntReadmit]);
     range_before   = out_of_range_pulses;
     @(negedge clk);
+    restart_index = input_index;
     restart_until[latest] = input_index + RestartCrossings;
     wait_crossings(RestartCrossings + 4);
     check(stat.masked[latest], "guard 0, same timing: latest link masked after its restart");
-    wait_crossings(OddOrbit + 16);
-    check(
-        stat.link_state[latest] == 2'd1 &&
-          int'(stat.counter[latest][AlignCntReadmit]) == readmit_before + 1,
-        "guard 0, same timing: latest link readmitted");
-    check(int'(stat.delay[latest]) == NewOffset, $sformatf(
-          "guard 0, same timing: delay %0d, expected %0d", stat.delay[latest], NewOffset));
+    expect_readmit(latest, readmit_word(link_phase[latest], restart_index + RestartCrossings),
+                   NewOffset, readmit_before + 1, "guard 0, same timing");
     check(out_of_range_pulses == range_before, "guard 0, same timing: no out-of-range pulse");
 
     // a return one crossing later stays masked and out of range, and is counted once
     @(negedge clk);
+    restart_index = input_index;
     restart_until[latest] = input_index + RestartCrossings;
     link_phase[latest] = link_phase[latest] - 1;
-    wait_crossings(2 * OddOrbit + 16);
+    found_word = readmit_word(link_phase[latest], restart_index + RestartCrossings);
+    wait_index(found_word + 1);
+    check(stat.link_state[latest] == 2'd0, $sformatf(
+          "guard 0, late return: masked before its arrival is confirmed (state %0d)",
+          stat.link_state[latest]
+          ));
+    wait_index(found_word + 2);
     check(stat.link_state[latest] == 2'd2 && stat.masked[latest] && stat.out_of_range[latest],
           "guard 0, late return: masked and out of range");
     check(out_of_range_pulses == range_before + 1, $sformatf(
@@ -1073,10 +1239,11 @@ module tb_sey_aligner;
 
     // back at its old timing the link is found in range and readmitted
     @(negedge clk);
+    restart_index = input_index;
     restart_until[latest] = input_index + RestartCrossings;
     link_phase[latest] = link_phase[latest] + 1;
-    wait_crossings(OddOrbit + 2 * RestartCrossings + 16);
-    check(stat.link_state[latest] == 2'd1, "guard 0: readmitted at its old timing");
+    expect_readmit(latest, readmit_word(link_phase[latest], restart_index + RestartCrossings),
+                   NewOffset, readmit_before + 2, "guard 0, old timing");
     check_alignment(NewOffset, "guard 0 after the late return");
 
     // guards 0 to 3 with a skew of 63 crossings, the largest span
@@ -1091,7 +1258,8 @@ module tb_sey_aligner;
       @(negedge clk);
       cfg.realign = 1'b0;
       wait_crossings(4);
-      wait_aligned(3 * OddOrbit);
+      wait_done(3 * OddOrbit);
+      check_done(all_locked, $sformatf("skew 63, guard %0d", guard));
       wait_crossings(4);
       for (int link = 0; link < NumLinks; link++) begin
         measured_arrival[link] = int'(stat.arrival[link]);
@@ -1110,7 +1278,7 @@ module tb_sey_aligner;
 
     // orbit changes: a row of A beyond the new length, and A at the last crossing of the old orbit
     orbit_change(ShortOrbit, OddOrbit - 100, "shorter orbit");
-    orbit_change(OddOrbit, ShortOrbit - 2, "longer orbit");
+    orbit_change(Orbit, ShortOrbit - 2, "longer orbit");
 
     // every out-of-sync declaration flagged in its row
     total_declarations = 0;
@@ -1125,7 +1293,7 @@ module tb_sey_aligner;
     check(flag_errors == 0, $sformatf(
           "out-of-sync flags only on errored words (%0d bad)", flag_errors));
 
-    // a link that a realign-all reports out of range stays so while its clean run goes on
+    // a link that a realign-all reports out of range stays so while its arrival stays confirmed
     @(negedge clk);
     for (int link = 0; link < NumLinks; link++) begin
       if (link != MisplacedLink) link_phase[link] = link_phase[0] - RangeArrival[link];
@@ -1136,7 +1304,8 @@ module tb_sey_aligner;
     @(negedge clk);
     cfg.realign = 1'b0;
     wait_crossings(4);
-    wait_aligned(3 * OddOrbit);
+    wait_done(3 * orbit_length);
+    check_done(all_locked, "recorded outside the span");
     check(
         stat.link_state[RangeLink] == 2'd2 && stat.masked[RangeLink] &&
               stat.out_of_range[RangeLink],
@@ -1151,7 +1320,7 @@ module tb_sey_aligner;
           RangeLink,
           expected_auto[RangeLink]
           ));
-    wait_crossings(2 * OddOrbit);
+    wait_crossings(2 * orbit_length);
     check(
         stat.link_state[RangeLink] == 2'd2 && stat.masked[RangeLink] &&
               stat.out_of_range[RangeLink],
@@ -1164,12 +1333,16 @@ module tb_sey_aligner;
           int'(stat.counter[RangeLink][AlignCntReadmit]) - readmit_before
           ));
 
-    // a transmitter slip by four crossings moves the marker, which starts a new run, and its
-    // arrival in range readmits the link
+    // A transmitter slip by four crossings moves the marker. The first marker crossing without
+    // it takes the confirmation away, and the next one makes the moved marker the arrival, which
+    // is confirmed in range an orbit after the first moved marker.
     @(negedge clk);
     range_before = out_of_range_pulses;
+    slip_index = input_index;
     link_phase[RangeLink] = link_phase[RangeLink] + MarkerSlip;
-    wait_crossings(2 * OddOrbit);
+    expect_readmit(RangeLink, readmit_word(link_phase[RangeLink], slip_index),
+                   expected_auto[RangeLink] + MarkerSlip + NewOffset, readmit_before + 1,
+                   "slip by four into range");
     slip_move  = modulo(int'(stat.arrival[RangeLink]) - measured_arrival[RangeLink]);
     slip_delay = modulo(int'(stat.reference_arrival) - int'(stat.arrival[RangeLink]));
     check(slip_move == modulo(-MarkerSlip) && slip_delay <= AlignSkewMax + RangeGuard, $sformatf(
@@ -1204,21 +1377,20 @@ module tb_sey_aligner;
     search_delay = expected_auto[SearchLink] + NewOffset;
     check_alignment(NewOffset, "before the search faults");
 
-    // A marker corrupted four crossings after the real one starts a new run, and so does the
-    // next real marker. Its run would have reached one orbit three crossings after the
-    // corrupted marker.
+    // A marker corrupted four crossings after the first real one is a single other marker, and
+    // the next real marker confirms the arrival.
     @(negedge clk);
     readmit_before = int'(stat.counter[SearchLink][AlignCntReadmit]);
     range_before = out_of_range_pulses;
     marker_index = next_marker(link_phase[SearchLink], input_index + orbit_length);
     clean_from = marker_index - orbit_length + 2 * NearMarker;
     restart_until[SearchLink] = clean_from;
-    flip_words[SearchLink][marker_index+NearMarker] = 1'b1;
+    word_fault[SearchLink][marker_index+NearMarker] = FaultMarker;
     wait_crossings(4);
     check(stat.masked[SearchLink], "near marker: link masked by its restart");
     watch(SearchLink);
-    wait_index(marker_index + 2 * orbit_length + 8);
-    check_search_readmit("near marker", marker_index + 2 * orbit_length);
+    wait_index(marker_index + orbit_length + 8);
+    check_search_readmit("near marker", marker_index + orbit_length + 1);
     check(!watch_out_of_range && out_of_range_pulses == range_before,
           "near marker: never out of range");
 
@@ -1229,31 +1401,65 @@ module tb_sey_aligner;
     readmit_before = int'(stat.counter[SearchLink][AlignCntReadmit]);
     marker_index = next_marker(link_phase[SearchLink], input_index + orbit_length);
     restart_until[SearchLink] = marker_index - 2 * NearMarker;
-    flip_words[SearchLink][marker_index+FarMarker] = 1'b1;
+    word_fault[SearchLink][marker_index+FarMarker] = FaultMarker;
     wait_crossings(4);
     check(stat.masked[SearchLink], "far marker: link masked by its restart");
     watch(SearchLink);
-    wait_index(marker_index + 2 * orbit_length + 8);
-    check_search_readmit("far marker", marker_index + 2 * orbit_length);
+    wait_index(marker_index + orbit_length + 8);
+    check_search_readmit("far marker", marker_index + orbit_length + 1);
     check(!watch_out_of_range && out_of_range_pulses == range_before,
           "far marker: never out of range");
 
-    // A lost first marker leaves the run without an arrival. The next marker comes an orbit
-    // into the run and is confirmed at once.
+    // a lost first marker leaves the run without an arrival until the next marker, which is
+    // confirmed an orbit later
     @(negedge clk);
     readmit_before = int'(stat.counter[SearchLink][AlignCntReadmit]);
     marker_index = next_marker(link_phase[SearchLink], input_index + orbit_length);
     restart_until[SearchLink] = marker_index - 2 * NearMarker;
-    flip_words[SearchLink][marker_index] = 1'b1;
+    word_fault[SearchLink][marker_index] = FaultMarker;
     wait_crossings(4);
     check(stat.masked[SearchLink], "lost marker: link masked by its restart");
     watch(SearchLink);
-    wait_index(marker_index + orbit_length + 8);
-    check_search_readmit("lost marker", marker_index + orbit_length + 1);
+    wait_index(marker_index + 2 * orbit_length + 8);
+    check_search_readmit("lost marker", marker_index + 2 * orbit_length + 1);
 
-    // Resyncs every quarter orbit leave a masked link searching. Link 15 is out of range, so
-    // a Resync restarts its search, and it is found out of range again in crossing R + 2 +
-    // orbit. The Resyncs in between find it masked and leave it so.
+    // A lost first marker and a marker corrupted FakeLead crossings before the next real one:
+    // the corrupted marker gives the arrival, the real marker becomes the arrival an orbit later
+    // and is confirmed in the orbit after that. The delay of the corrupted marker is in range,
+    // and the link must never be readmitted with it.
+    @(negedge clk);
+    check(modulo(-FakeLead) % 4 == 0, "stimulus: corrupted marker on crossing LSBs 00");
+    check(search_delay - NewOffset + FakeLead <= AlignSkewMax + tb_guard,
+          "stimulus: corrupted marker gives a delay in range");
+    readmit_before = int'(stat.counter[SearchLink][AlignCntReadmit]);
+    range_before = out_of_range_pulses;
+    marker_index = next_marker(link_phase[SearchLink], input_index + orbit_length);
+    restart_until[SearchLink] = marker_index - 2 * NearMarker;
+    word_fault[SearchLink][marker_index] = FaultMarker;
+    word_fault[SearchLink][marker_index+orbit_length-FakeLead] = FaultMarker;
+    wait_crossings(4);
+    check(stat.masked[SearchLink], "lost and corrupted marker: link masked by its restart");
+    watch(SearchLink);
+    wait_index(marker_index + 2 * orbit_length + 8);
+    check_search_readmit("lost and corrupted marker", marker_index + 2 * orbit_length + 1);
+    check(!watch_out_of_range && out_of_range_pulses == range_before,
+          "lost and corrupted marker: never out of range");
+
+    // no verdict in a crossing whose word is errored for the search, so a status error in the
+    // crossing of the readmission puts it one crossing later
+    @(negedge clk);
+    readmit_before = int'(stat.counter[SearchLink][AlignCntReadmit]);
+    clean_from = input_index + 4 * NearMarker;
+    restart_until[SearchLink] = clean_from;
+    found_word = readmit_word(link_phase[SearchLink], clean_from);
+    word_fault[SearchLink][found_word] = FaultStatus;
+    wait_crossings(4);
+    expect_readmit(SearchLink, found_word + 1, search_delay, readmit_before + 1,
+                   "errored word in the readmission crossing");
+
+    // Resyncs every quarter orbit leave a masked link searching. Link 15 is out of range, so a
+    // Resync in R restarts its search with the word of R + 2, and it is found out of range again
+    // an orbit after its first marker from there. The Resyncs in between find it masked.
     @(negedge clk);
     readmit_before = int'(stat.counter[SearchLink][AlignCntReadmit]);
     declarations_before = out_of_sync_pulses;
@@ -1274,13 +1480,13 @@ module tb_sey_aligner;
             resync_word
             ));
       if (found_word <= resync_word) begin
-        found_word = resync_word + 2 + orbit_length;
+        found_word = readmit_word(link_phase[MisplacedLink], resync_word + 2);
         restarts++;
       end
       wait_crossings(orbit_length / ResyncsPerOrbit - 1);
     end
-    wait_index(clean_from + 2 * orbit_length);
-    check_search_readmit("resyncs", clean_from + orbit_length);
+    wait_index(readmit_word(link_phase[SearchLink], clean_from) + 8);
+    check_search_readmit("resyncs", readmit_word(link_phase[SearchLink], clean_from));
     check(out_of_sync_pulses == declarations_before + 1, $sformatf(
           "resyncs: %0d out-of-sync declarations, expected only the restart",
           out_of_sync_pulses - declarations_before
@@ -1294,40 +1500,51 @@ module tb_sey_aligner;
           ));
     check_alignment(NewOffset, "after the resyncs");
 
-    // a return one crossing past the reference is found out of range once its run is confirmed
+    // a return one crossing past the reference is found out of range once its arrival is confirmed
     @(negedge clk);
     range_before = out_of_range_pulses;
     late_shift = expected_auto[SearchLink] + 1;
     clean_from = input_index + 4 * NearMarker;
     restart_until[SearchLink] = clean_from;
     link_phase[SearchLink] = link_phase[SearchLink] - late_shift;
-    wait_index(clean_from + orbit_length - 8);
+    found_word = readmit_word(link_phase[SearchLink], clean_from);
+    wait_index(found_word + 1);
     check(stat.link_state[SearchLink] == 2'd0, $sformatf(
-          "late return: masked before its run is confirmed (state %0d)", stat.link_state[SearchLink]
+          "late return: masked before its arrival is confirmed (state %0d)",
+          stat.link_state[SearchLink]
           ));
-    wait_index(clean_from + orbit_length + 8);
+    wait_index(found_word + 2);
     check(stat.link_state[SearchLink] == 2'd2 && stat.out_of_range[SearchLink],
           "late return: out of range");
     check(out_of_range_pulses == range_before + 1, $sformatf(
           "late return: %0d out-of-range pulses, expected 1", out_of_range_pulses - range_before));
 
-    // a Resync restarts the search of an out-of-range link, which is judged again an orbit later
+    // A Resync restarts the search of both out-of-range links. Each is judged again an orbit
+    // after its first marker from R + 2 on, and counted in its own crossing. Flipped crossing
+    // LSBs in the crossing of the verdict on the searching link put it one crossing later.
     pulse_resync();
-    found_word = tick_word() + 2 + orbit_length;
+    resync_word = tick_word();
+    found_word = readmit_word(link_phase[SearchLink], resync_word + 2);
+    word_fault[SearchLink][found_word] = FaultCrossing;
+    found_word++;
+    misplaced_found = readmit_word(link_phase[MisplacedLink], resync_word + 2);
     wait_crossings(4);
     check(stat.link_state[SearchLink] == 2'd0 && !stat.out_of_range[SearchLink],
           "resync: out-of-range link searches again");
-    wait_index(found_word - 8);
+    check(stat.link_state[MisplacedLink] == 2'd0, "resync: link 15 searches again");
+    wait_index(found_word + 1);
     check(stat.link_state[SearchLink] == 2'd0, $sformatf(
-          "resync: its run and arrival dropped, not judged within the orbit (state %0d)",
+          "resync: its run and arrival dropped, not judged before its new arrival is confirmed (state %0d)",
           stat.link_state[SearchLink]
           ));
-    wait_index(found_word + 8);
+    wait_index((found_word > misplaced_found ? found_word : misplaced_found) + 2);
     check(stat.link_state[SearchLink] == 2'd2 && stat.link_state[MisplacedLink] == 2'd2, $sformatf(
           "resync: link %0d and link 15 out of range again", SearchLink));
-    // both runs start in the same crossing, so both are found in one crossing
-    check(out_of_range_pulses == range_before + 2, $sformatf(
-          "resync: counted again (%0d pulses, expected 2)", out_of_range_pulses - range_before));
+    check(out_of_range_pulses == range_before + 1 + (found_word == misplaced_found ? 1 : 2),
+          $sformatf(
+          "resync: counted again (%0d pulses after the late return)",
+          out_of_range_pulses - range_before - 1
+          ));
 
     // back at its old timing
     @(negedge clk);
@@ -1337,43 +1554,39 @@ module tb_sey_aligner;
     link_phase[SearchLink] = link_phase[SearchLink] + late_shift;
     wait_crossings(4);
     watch(SearchLink);
-    wait_index(clean_from + orbit_length + 8);
-    check(watch_word == clean_from + orbit_length && watch_delay == search_delay, $sformatf(
-          "old timing: readmitted at word %0d with delay %0d, expected %0d and %0d",
-          watch_word,
-          watch_delay,
-          clean_from + orbit_length,
-          search_delay
-          ));
+    wait_index(readmit_word(link_phase[SearchLink], clean_from) + 8);
+    check_search_readmit("old timing", readmit_word(link_phase[SearchLink], clean_from));
     watch_link = -1;
     check_alignment(NewOffset, "after the late return");
 
     // In a realign-all, a marker corrupted four crossings before the real one of the latest
-    // link gives a run that the real marker ends, so the measurement waits an orbit for the
-    // new run.
+    // link gives its first arrival. The real marker becomes the arrival an orbit later and is
+    // confirmed an orbit after it, so the measurement ends as on clean links.
     latest = -1;
     for (int link = 0; link < NumLinks; link++) begin
       if (expected_span[link] && expected_auto[link] == tb_guard) latest = link;
     end
     check(latest >= 0, "stimulus: a latest link");
     if (latest < 0) latest = 0;
+    check(modulo(-NearMarker) % 4 == 0, "stimulus: corrupted marker on crossing LSBs 00");
     while (modulo(input_index + link_phase[latest]) != orbit_length / 2) @(negedge clk);
     cfg.realign = 1'b1;
     @(negedge clk);
     cfg.realign = 1'b0;
     while (stat.state != 2'd1) @(negedge clk);
+    start_word   = tick_word();
     marker_index = next_marker(link_phase[latest], input_index);
     check(marker_index - NearMarker > input_index, "stimulus: corrupted marker after E");
-    flip_words[latest][marker_index-NearMarker] = 1'b1;
-    while (!(stat.state == 2'd2 && stat.done) && input_index < marker_index + 2 * orbit_length) begin
+    word_fault[latest][marker_index-NearMarker] = FaultMarker;
+    end_word = measure_end_word(start_word, all_locked);
+    while (!(stat.state == 2'd2 && stat.done) && input_index < start_word + 3 * orbit_length) begin
       @(negedge clk);
     end
     done_word = tick_word();
-    check(done_word == marker_index + orbit_length + 20, $sformatf(
-          "corrupted marker at realign-all: done at word %0d, expected %0d",
-          done_word,
-          marker_index + orbit_length + 20
-          ));
+    check(
+        done_word == end_word + 20, $sformatf(
+        "corrupted marker at realign-all: done at word %0d, expected %0d", done_word, end_word + 20
+        ));
     wait_crossings(4);
     check(int'(stat.reference_arrival) == expected_reference, $sformatf(
           "corrupted marker at realign-all: reference %0d, expected %0d",
@@ -1382,58 +1595,145 @@ module tb_sey_aligner;
           ));
     check_alignment(NewOffset, "realign-all with a corrupted marker");
 
-    // A marker corrupted after the real one holds a link past the measurement limit of two
-    // orbits. The realign-all goes on without it, and its search readmits it. A marker
-    // corrupted in crossing M on the latest link gives no arrival, so the reference stays, and
-    // the new run keeps that link from its admission.
+    // Markers lost in two orbits in a row hold a link past the measurement limit of two
+    // orbits. The realign-all goes on without it, and its search readmits it. The latest link
+    // has a marker corrupted in crossing M and loses its marker in a marker crossing between M
+    // and M + 20: its arrival stays, unconfirmed, so it is not admitted, and it is readmitted
+    // with the same delay an orbit later.
     @(negedge clk);
     readmit_before = int'(stat.counter[SearchLink][AlignCntReadmit]);
     latest_readmit_before = int'(stat.counter[latest][AlignCntReadmit]);
-    while (modulo(input_index + link_phase[SearchLink]) != orbit_length / 2) @(negedge clk);
+    while (modulo(input_index + link_phase[latest]) != orbit_length - LatestLead) @(negedge clk);
     cfg.realign = 1'b1;
     @(negedge clk);
     cfg.realign = 1'b0;
     while (stat.state != 2'd1) @(negedge clk);
-    measure_word = tick_word();
-    marker_index = next_marker(link_phase[SearchLink], input_index);
-    check(marker_index > measure_word + 2, "stimulus: real marker more than two crossings after E");
-    flip_words[SearchLink][marker_index+NearMarker] = 1'b1;
-    end_word = measure_word + 2 * orbit_length + 2;
-    check(modulo(end_word + link_phase[latest]) != 0, "stimulus: crossing M not a marker crossing");
-    flip_words[latest][end_word] = 1'b1;
-    while (!(stat.state == 2'd2 && stat.done) && input_index < measure_word + 3 * orbit_length) begin
+    start_word = tick_word();
+    end_word = start_word + 2 * orbit_length + 2;
+    marker_index = next_marker(link_phase[SearchLink], start_word);
+    check(marker_index > input_index, "stimulus: first marker of the held link still ahead");
+    word_fault[SearchLink][marker_index] = FaultMarker;
+    word_fault[SearchLink][marker_index+orbit_length] = FaultMarker;
+    // no marker entering in M to M + 20 gives an arrival
+    search_arrival = marker_index + 2 * orbit_length;
+    if (search_arrival >= end_word && search_arrival <= end_word + 20) begin
+      search_arrival += orbit_length;
+    end
+    latest_marker = next_marker(link_phase[latest], end_word);
+    check(latest_marker > end_word && latest_marker < end_word + 20,
+          "stimulus: marker crossing of the latest link between M and M + 20");
+    word_fault[latest][end_word] = FaultMarker;
+    word_fault[latest][latest_marker] = FaultMarker;
+    while (!(stat.state == 2'd2 && stat.done) && input_index < start_word + 3 * orbit_length) begin
       @(negedge clk);
     end
     done_word = tick_word();
     check(done_word == end_word + 20, $sformatf(
           "measurement limit: done at word %0d, expected %0d", done_word, end_word + 20));
-    wait_crossings(4);
     check(
         int'(stat.reference_arrival) == expected_reference, $sformatf(
         "measurement limit: reference %0d, expected %0d", stat.reference_arrival, expected_reference
         ));
     check(stat.link_state[SearchLink] == 2'd0, "measurement limit: link left searching");
-    check(stat.link_state[latest] == 2'd0, "marker in crossing M: latest link left searching");
-    watch(SearchLink);
-    wait_index(marker_index + 2 * orbit_length + 8);
-    check(watch_word == marker_index + 2 * orbit_length && watch_delay == search_delay, $sformatf(
-          "measurement limit: readmitted at word %0d with delay %0d, expected %0d and %0d",
-          watch_word,
-          watch_delay,
-          marker_index + 2 * orbit_length,
-          search_delay
-          ));
-    check(int'(stat.counter[SearchLink][AlignCntReadmit]) == readmit_before + 1,
-          "measurement limit: readmitted by its search");
-    watch_link = -1;
-    wait_index(end_word + orbit_length - 8);
-    check(stat.link_state[latest] == 2'd0, "marker in crossing M: latest link masked for an orbit");
-    wait_index(end_word + orbit_length + 8);
-    check(
-        stat.link_state[latest] == 2'd1 &&
-            int'(stat.counter[latest][AlignCntReadmit]) == latest_readmit_before + 1,
-        "marker in crossing M: latest link readmitted an orbit after it");
+    check(stat.link_state[latest] == 2'd0,
+          "marker lost between M and M + 20: latest link not admitted");
+    expect_readmit(latest, latest_marker + orbit_length + 1, tb_guard + NewOffset,
+                   latest_readmit_before + 1, "marker lost between M and M + 20");
+    expect_readmit(SearchLink, search_arrival + orbit_length + 1, search_delay, readmit_before + 1,
+                   "measurement limit");
     check_alignment(NewOffset, "after the measurement limit");
+
+    // Fewer than err_consecutive errored words in a row leave an aligned link aligned. As many
+    // as err_consecutive take it out of sync and end its run, so its arrival is found afresh from
+    // the next marker and confirmed an orbit later.
+    @(negedge clk);
+    readmit_before = int'(stat.counter[SearchLink][AlignCntReadmit]);
+    declarations_before = out_of_sync_pulses;
+    marker_index = next_marker(link_phase[SearchLink], input_index + 2 * AlignSpan);
+    for (int word = 1; word < int'(cfg.err_consecutive); word++) begin
+      word_fault[SearchLink][marker_index-BurstGap-word] = FaultStatus;
+    end
+    wait_index(marker_index + 2 * AlignSpan);
+    check(stat.link_state[SearchLink] == 2'd1 && out_of_sync_pulses == declarations_before,
+          "one errored word short of err_consecutive: link stays aligned");
+    @(negedge clk);
+    marker_index = next_marker(link_phase[SearchLink], input_index + 2 * AlignSpan);
+    for (int word = 1; word <= int'(cfg.err_consecutive); word++) begin
+      word_fault[SearchLink][marker_index-BurstGap-word] = FaultStatus;
+    end
+    expect_readmit(SearchLink, marker_index + orbit_length + 1, search_delay, readmit_before + 1,
+                   "err_consecutive errored words");
+    check(out_of_sync_pulses == declarations_before + 1, $sformatf(
+          "err_consecutive errored words: %0d out-of-sync declarations, expected 1",
+          out_of_sync_pulses - declarations_before
+          ));
+    check_alignment(NewOffset, "after err_consecutive errored words");
+
+    check(unmasked_misplaced == 0, "misplaced link masked in every row");
+
+    // After a core reset, links with random word faults at about 1e-3 are confirmed with the
+    // clean ones, so the first realign-all ends an orbit after the latest first marker and admits
+    // every link of the span. A marker lost on each of them afterwards takes none out of sync.
+    monitor_on = 1'b0;
+    mapping_on = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    cfg_reset_values();
+    cfg.orbit       = BxW'(Orbit);
+    cfg.guard       = AlignGuardW'(InitialGuard);
+    cfg.prbs_enable = '0;
+    orbit_length    = Orbit;
+    tb_guard        = InitialGuard;
+    for (int link = 0; link < NumLinks; link++) begin
+      link_phase[link] = modulo(-(Base + ArrivalOffset[link]));
+      restart_until[link] = 0;
+      word_fault[link].delete();
+    end
+    foreach (NoisyLinks[index]) noisy[NoisyLinks[index]] = 1'b1;
+    noise_markers = 1'b1;
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    // a first word of a run with flipped crossing LSBs would cost the run, so the faults start
+    // after the first measurement has started
+    noise_from = input_index + 2 * RestartCrossings + 16;
+    rst_n = 1'b1;
+    wait_done(4 * Orbit);
+    check_done(all_locked, "noisy links after reset");
+    check(end_word < measure_word + 2 * orbit_length + 2, $sformatf(
+          "noisy links after reset: measurement end %0d before its limit %0d",
+          end_word,
+          measure_word + 2 * orbit_length + 2
+          ));
+    faults = 0;
+    foreach (NoisyLinks[index]) faults += noise_faults[NoisyLinks[index]];
+    $display("noisy links after reset: %0d faults on links 1, 4, 7, 10, 13 up to done", faults);
+    check(faults > 0, "noisy links after reset: faults injected");
+    check(!stat.timeout, "noisy links after reset: no timeout");
+    wait_crossings(4);
+    for (int link = 0; link < NumLinks; link++) tb_arrival[link] = modulo(-link_phase[link]);
+    compute_expected(tb_arrival, all_locked);
+    check_alignment(0, "noisy links after reset");
+
+    @(negedge clk);
+    noise_markers = 1'b0;
+    declarations_before = out_of_sync_pulses;
+    for (int link = 0; link < NumLinks; link++) errored_before[link] = errored_rows[link];
+    previous_common = -1;
+    monitor_on = 1'b1;
+    foreach (NoisyLinks[index]) begin
+      word_fault[NoisyLinks[index]][next_marker(link_phase[NoisyLinks[index]], input_index+8)] =
+          FaultMarker;
+    end
+    wait_crossings(2 * orbit_length);
+    check(out_of_sync_pulses == declarations_before, $sformatf(
+          "noisy links: %0d out-of-sync declarations", out_of_sync_pulses - declarations_before));
+    foreach (NoisyLinks[index]) begin
+      check(errored_rows[NoisyLinks[index]] > errored_before[NoisyLinks[index]], $sformatf(
+            "noisy links: errored rows on link %0d", NoisyLinks[index]));
+    end
+    check_alignment(0, "noisy links two orbits after the lost markers");
+    check(inconsistent_rows == 0, "noisy links: rows consistent across links");
+    monitor_on = 1'b0;
 
     $display("rows: %0d delay-0 latency checks, %0d corrected-error pulses, %0d discontinuities",
              latency_checks, ecc_single_pulses, discontinuity_rows);
