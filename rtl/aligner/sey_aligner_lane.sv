@@ -66,7 +66,6 @@ module sey_aligner_lane
     logic [BxW-1:0]          arrival;
     logic                    known;
     logic                    confirmed;
-    logic                    phased;
     logic [1:0]              expected;
     logic [ConsecutiveW-1:0] search_consecutive;
     logic [BlockCountW-1:0]  search_in_block;
@@ -87,7 +86,6 @@ module sey_aligner_lane
     cleared                    = lane;
     cleared.known              = 1'b0;
     cleared.confirmed          = 1'b0;
-    cleared.phased             = 1'b0;
     cleared.search_consecutive = '0;
     cleared.search_in_block    = '0;
     cleared.others             = '0;
@@ -324,10 +322,10 @@ module sey_aligner_lane
   logic                     arrival_match;
   logic                     slot;
   logic  [             1:0] expected_now;
-  logic                     wrap_expected;
   logic  [             1:0] crossing_in;
   logic                     marker_in;
   logic                     crossing_ok;
+  logic                     lack;
   logic                     readable;
   logic                     conflict;
   logic                     errored_in;
@@ -345,7 +343,6 @@ module sey_aligner_lane
   assign arrival_match = arrival_count_i == current.arrival;
   assign slot = run.known & arrival_match;
   assign expected_now = slot ? 2'd0 : run.expected;
-  assign wrap_expected = expected_now == orbit_i[1:0];
   assign search_block_start = arrival_count_i[BlockW-1:0] == '0;
   assign search_consecutive_errored = (run.search_consecutive == '1) ? run.search_consecutive :
       run.search_consecutive + ConsecutiveW'(1);
@@ -354,12 +351,12 @@ module sey_aligner_lane
   assign search_reach = (search_consecutive_errored >= err_consecutive_i) |
       ({1'b0, search_in_block_errored} >= err_in_span_i);
 
-  // a marker word carries 00 even after an orbit that is no multiple of four
   assign crossing_in = stub_bx_lsb(word_i.stub);
   assign marker_in = stub_bc0(word_i.stub);
-  assign crossing_ok = ~run.phased | (crossing_in == expected_now) |
-      (marker_in & (crossing_in == 2'd0) & wrap_expected);
-  assign readable = clean_in & crossing_ok;
+  // no LSBs are expected before the arrival, and a marker always carries 00
+  assign crossing_ok = ~run.known | (crossing_in == expected_now);
+  assign readable = clean_in & crossing_ok & (~marker_in | (crossing_in == 2'd0));
+  assign lack = clean_in & ~marker_in;
   assign conflict = run.known & (marker_in != arrival_match);
   assign errored_in = ~readable | conflict;
   assign run_end = input_loss | (errored_in & search_reach);
@@ -375,22 +372,26 @@ module sey_aligner_lane
       search.search_in_block    = search_block_start ? '0 : run.search_in_block;
     end
 
-    search.phased   = run.phased | clean_in;
-    search.expected = (readable ? crossing_in : expected_now) + 2'd1;
+    search.expected = expected_now + 2'd1;
 
     // While the arrivals are frozen no marker gives or becomes the arrival. A marker
     // elsewhere then counts as two, so that no marker of that orbit can become it later.
     if (!run.known) begin
       if (readable && marker_in && !freeze_i) begin
-        search.arrival = arrival_count_i;
-        search.known   = 1'b1;
-        search.others  = '0;
+        search.arrival  = arrival_count_i;
+        search.known    = 1'b1;
+        search.others   = '0;
+        search.expected = 2'd1;
       end
     end else if (arrival_match) begin
-      search.others = '0;
-      if (readable) begin
-        search.confirmed = marker_in;
-        if (!marker_in && run.others == MarkerCountW'(1) && !freeze_i) begin
+      // a lack is judged whatever its LSBs, so a slip that moves them is found here too
+      if (readable && marker_in) begin
+        search.confirmed = 1'b1;
+        search.others    = '0;
+      end else if (lack) begin
+        search.confirmed = 1'b0;
+        search.others    = '0;
+        if (run.others == MarkerCountW'(1) && !freeze_i) begin
           search.arrival = run.other;
         end
       end
