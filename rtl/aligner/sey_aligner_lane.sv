@@ -353,9 +353,9 @@ module sey_aligner_lane
 
   assign crossing_in = stub_bx_lsb(word_i.stub);
   assign marker_in = stub_bc0(word_i.stub);
-  // no LSBs are expected before the arrival, and a marker always carries 00
+  // a marker is judged by its own 00, other words by the expectation once there is an arrival
   assign crossing_ok = ~run.known | (crossing_in == expected_now);
-  assign readable = clean_in & crossing_ok & (~marker_in | (crossing_in == 2'd0));
+  assign readable = clean_in & (marker_in ? crossing_in == 2'd0 : crossing_ok);
   assign lack = clean_in & ~marker_in;
   assign conflict = run.known & (marker_in != arrival_match);
   assign errored_in = ~readable | conflict;
