@@ -1329,6 +1329,8 @@ module tb_top;
   `include "tb_top_share_reset.svh"
   `include "tb_top_share_enable.svh"
   `include "tb_top_align_marker.svh"
+  `include "tb_top_lost_marker.svh"
+  `include "tb_top_error_realign.svh"
 
   // the design is reset from the first core edge with the reset pin low, and undefined before it
   initial begin
@@ -1433,6 +1435,8 @@ module tb_top;
       "orbit_end": test_orbit_end();
       "order_slip": test_order_slip();
       "align_marker": test_align_marker();
+      "lost_marker": test_lost_marker();
+      "error_realign": test_error_realign();
       default: test_claimed[2] = 1'b0;
     endcase
     if (test_claimed[2]) finish_test();
