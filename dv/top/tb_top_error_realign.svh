@@ -16,6 +16,8 @@ localparam int ErrorRealignLead = 1500;
 // link whose measurement by COMMAND first takes the arrival from an inverted BC0 bit this many
 // crossings before its marker
 localparam int ErrorFakeLink = 8;
+// A multiple of four: the search expects LSBs 00 in the crossing of the arrival one orbit on, and
+// other LSBs there would end the run instead of moving the arrival to the marker.
 localparam int ErrorFakeLead = 700;
 // lock is judged from S + 9, and an error word there can put the end of the wait off a few crossings
 localparam int ErrorLockSlack = 60;
@@ -280,9 +282,10 @@ task automatic test_error_realign();
     link_offset[n] = ErrorMarkerOffset + (n * 7) % ErrorMarkerSpread;
 
   // A BC0 error before the first marker of a measurement gives the link an arrival that moves to
-  // the marker only when no other marker comes in the orbit after it, so the errored links get none
-  // there. The words entering around M + 20 are kept clean too, so that the admission does not
-  // depend on how an errored word in that crossing is taken.
+  // the marker only when its LSBs are 00 and no other marker comes in the orbit after it, and puts
+  // the confirmation off by an orbit otherwise, so the errored links get none there. The words
+  // entering around M + 20 are kept clean too, so that the admission does not depend on how an
+  // errored word in that crossing is taken.
   for (int i = 0; i < ErrorLinkCount; i++)
     bc0_quiet_until[ErrorLinks[i]] = longint'(link_offset[ErrorLinks[i]] + 1);
   error_on = 1'b1;
