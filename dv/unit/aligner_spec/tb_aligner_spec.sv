@@ -122,6 +122,8 @@ module tb_aligner_spec;
 
   string test_name = "none";
   int test_fail;
+  // failures printed in the current phase of a test
+  int phase_fail;
   int tests_passed;
   int tests_failed;
   longint cycles;
@@ -148,13 +150,20 @@ module tb_aligner_spec;
 
   function automatic void fail(string msg);
     test_fail++;
-    if (test_fail <= MaxPrint) $display("FAIL %s: %s", test_name, msg);
-    else if (test_fail == MaxPrint + 1)
+    phase_fail++;
+    if (phase_fail <= MaxPrint) $display("FAIL %s: %s", test_name, msg);
+    else if (phase_fail == MaxPrint + 1)
       $display("FAIL %s: further failures not printed", test_name);
   endfunction
 
   function automatic void note(string msg);
     $display("  %s: %s", test_name, msg);
+  endfunction
+
+  // the failures of a fault are printed even when the set-up before it failed
+  function automatic void begin_phase(string what);
+    if (test_fail != 0) note($sformatf("%0d failures before %s", test_fail, what));
+    phase_fail = 0;
   endfunction
 
   // configuration driven by the tests
@@ -205,14 +214,12 @@ module tb_aligner_spec;
   stub_t g_os_xor[NumLinks];
   int g_stim_clean[NumLinks];
   int g_bc0_last[NumLinks];
-  int g_run_len[NumLinks];
-  logic [1:0] g_prev_lsb[NumLinks];
+  bit g_search_kinds;
   bit g_rq_seen[NumLinks];
   int g_rq_count[NumLinks];
 
   // history of every crossing
   rx_stub_t h_word[NumLinks][HistDepth];
-  int h_run_start[NumLinks][HistDepth];
   int h_bc0_last[NumLinks][HistDepth];
   int h_stim_clean[NumLinks][HistDepth];
   logic [NumLinks-1:0] h_locked[HistDepth];
@@ -239,12 +246,24 @@ module tb_aligner_spec;
   bit o_oor_pulse[HistDepth];
   bit first_cycle;
 
-  // clean run and arrival at the delay-line input, after the word of each crossing
-  int r_len[NumLinks][HistDepth];
+  // search at the delay-line input: the run's arrival (the crossing of its marker) and its
+  // confirmation at the start of each crossing and after its word, whether the word was errored
+  // for the search, and the first crossing of the run the word belongs to
+  int s_arrival[NumLinks][HistDepth];
+  bit s_confirmed[NumLinks][HistDepth];
   int r_arrival[NumLinks][HistDepth];
-  int tr_len[NumLinks];
+  bit r_confirmed[NumLinks][HistDepth];
+  bit r_errored[NumLinks][HistDepth];
+  int r_start[NumLinks][HistDepth];
+  bit tr_expect_set[NumLinks];
+  logic [1:0] tr_expect[NumLinks];
   int tr_arrival[NumLinks];
-  logic [1:0] tr_lsb[NumLinks];
+  bit tr_confirmed[NumLinks];
+  int tr_consec[NumLinks];
+  int tr_span[NumLinks];
+  int tr_markers[NumLinks];
+  int tr_marker_k[NumLinks];
+  int tr_start[NumLinks];
   // arrival, modulo the orbit, that the link's delay follows in each crossing
   int m_follow[NumLinks][HistDepth];
   logic [NumLinks-1:0] m_oor_row[HistDepth];
@@ -302,9 +321,6 @@ module tb_aligner_spec;
   // delay-line double error on link EccLink, made at crossing ecc_flip_k
   int ecc_flip_k = -1;
   int ecc_seen;
-
-  // readmission no later than one orbit of clean run
-  bit tight_readmit;
 
   // check requested by a test
   check_e chk_kind = CheckNone;
@@ -399,7 +415,12 @@ module tb_aligner_spec;
       if (g_restart_left[n] == 0) g_stim_clean[n] = k_cur + 1;
     end
     if (g_rate[n] > 0 && rnd_below(1_000_000) < g_rate[n]) begin
-      kind = rnd_below(6);
+      // the search kinds: a status, an order error, an LSB or the marker
+      if (g_search_kinds) begin
+        kind = rnd_below(4);
+        if (kind >= 2) kind++;
+      end else kind = rnd_below(6);
+      g_stim_clean[n] = k_cur + 1;
       case (kind)
         0: w.rx_error = 1'b1;
         1: begin
@@ -423,14 +444,6 @@ module tb_aligner_spec;
     g_os_xor[n] = '0;
     w.stub = s;
     return w;
-  endfunction
-
-  // crossing 0 follows the last crossing of the orbit, whatever its LSBs
-  function automatic bit lsb_follows(stub_t s, logic [1:0] previous, int orbit);
-    logic [1:0] lsb;
-    lsb = s[StubBxLsbHi:StubBxLsbLo];
-    if (lsb == previous + 2'd1) return 1'b1;
-    return s[StubBc0Bit] && lsb == 2'd0 && previous == 2'(orbit - 1);
   endfunction
 
   function automatic bit word_clean(rx_stub_t w);
@@ -627,39 +640,28 @@ module tb_aligner_spec;
     end
   endfunction
 
+  // readable data begins with the run, or after the last corrupted word when the run goes on
   function automatic void step_readmit(int n, int kc, aligned_word_t got, int arrival);
-    int t;
-    int rs;
+    int x;
     int auto_delay;
     int clean;
-    int ref_delay;
-    int late;
-    t = kc - pipe;
-    rs = h_run_start[n][mod(t, HistDepth)];
+    x = kc - 1;
     auto_delay = mod(m_ref - arrival, m_orbit);
     if (auto_delay > AlignSkewMax + m_guard)
       fail($sformatf(
            "k %0d link %0d readmitted with automatic delay %0d out of range", kc, n, auto_delay));
-    if (tight_readmit && t > rs + m_orbit - 1 + Slack)
-      fail($sformatf(
-           "k %0d link %0d readmitted %0d crossings after its clean run began, over one orbit",
-           kc,
-           n,
-           t - rs
-           ));
-    clean = (rs > h_stim_clean[n][mod(t, HistDepth)]) ? rs : h_stim_clean[n][mod(t, HistDepth)];
+    clean = r_start[n][mod(x, HistDepth)];
+    if (h_stim_clean[n][mod(x, HistDepth)] > clean) clean = h_stim_clean[n][mod(x, HistDepth)];
     if (m_enable_k[n] > clean) clean = m_enable_k[n];
-    ref_delay = (m_delay_old[n] >= 0) ? m_delay_old[n] : auto_delay + m_offset;
-    late = t - (clean + ref_delay);
     m_last_readmit[n] = kc;
-    m_readmit_time[n] = late;
-    if (late > 2 * m_orbit)
+    m_readmit_time[n] = x - clean;
+    if (x - clean > 2 * m_orbit)
       fail($sformatf(
-           "k %0d link %0d readmitted %0d crossings after clean output data, over two orbits (%0d)",
+           "k %0d link %0d readmitted in crossing %0d, %0d crossings after readable data began, over two orbits",
            kc,
            n,
-           late,
-           2 * m_orbit
+           x,
+           x - clean
            ));
     m_mode[n] = ModeAligned;
     m_delay[n] = auto_delay + m_offset;
@@ -669,38 +671,46 @@ module tb_aligner_spec;
     step_aligned(n, kc, got, 1'b0);
   endfunction
 
-  function automatic bit confirmed(int n, int k);
-    int s;
-    s = mod(k, HistDepth);
-    return r_len[n][s] >= h_orbit[s] && r_arrival[n][s] >= 0;
-  endfunction
-
-  // judged in crossing x on an arrival confirmed before x when the word of x goes on with the run,
-  // and readmitted only when the delay of x - 1 already followed that arrival
+  // judged in crossing x on an arrival confirmed before x when the word of x is not errored for
+  // the search, and readmitted only when the delay of x - 1 already followed that arrival
   function automatic verdict_e verdict(int n, int x);
     int s;
     int sp;
     int arrival;
     s  = mod(x, HistDepth);
     sp = mod(x - 1, HistDepth);
-    if (x < m_judge_from[n] || !confirmed(n, x - 1) || r_len[n][s] != r_len[n][sp] + 1)
-      return VerdictNone;
-    arrival = mod(r_arrival[n][sp], h_orbit[sp]);
+    if (x < m_judge_from[n] || !s_confirmed[n][s] || r_errored[n][s]) return VerdictNone;
+    arrival = mod(s_arrival[n][s], h_orbit[s]);
     if (mod(m_ref - arrival, m_orbit) > AlignSkewMax + m_guard) return VerdictOutOfRange;
     if (m_follow[n][sp] != arrival) return VerdictNone;
     return VerdictReadmit;
   endfunction
 
+  function automatic string arrival_str(int arrival, bit is_confirmed, int orbit);
+    string text;
+    if (arrival < 0) return "none";
+    text = $sformatf("%0d", mod(arrival, orbit));
+    if (is_confirmed) text = {text, " confirmed"};
+    return text;
+  endfunction
+
+  // the search in crossing k: its run, and its arrival before and after the word of k
   function automatic string run_str(int n, int k);
     int s;
+    string text;
     s = mod(k, HistDepth);
-    return $sformatf(
-        "run %0d words, arrival %0d",
-        r_len[n][s],
-        r_arrival[n][s] < 0 ? -1 : mod(
-            r_arrival[n][s], h_orbit[s]
+    text = $sformatf(
+        "run from %0d, arrival %s, after the word %s",
+        r_start[n][s],
+        arrival_str(
+            s_arrival[n][s], s_confirmed[n][s], h_orbit[s]
+        ),
+        arrival_str(
+            r_arrival[n][s], r_confirmed[n][s], h_orbit[s]
         )
     );
+    if (r_errored[n][s]) text = {text, ", errored"};
+    return text;
   endfunction
 
   // the row of kc is the first with the link when it is readmitted in crossing kc - 1
@@ -722,11 +732,11 @@ module tb_aligner_spec;
              n,
              x,
              run_str(
-                 n, x - 1
+                 n, x
              ),
              range
              ));
-      arrival = r_arrival[n][mod(x-1, HistDepth)];
+      arrival = s_arrival[n][mod(x, HistDepth)];
       if (arrival < 0) arrival = r_arrival[n][mod(x, HistDepth)];
       if (arrival < 0) arrival = h_bc0_last[n][mod(x, HistDepth)];
       step_readmit(n, kc, got, mod(arrival, m_orbit));
@@ -736,23 +746,24 @@ module tb_aligner_spec;
     if (m_due[n] >= 0 && x >= m_due[n] + VerdictSlack && !m_late_told[n]) begin
       m_late_told[n] = 1'b1;
       fail($sformatf(
-           "k %0d link %0d not readmitted in crossing %0d (%s, confirmed, reference %0d)",
+           "k %0d link %0d not readmitted in crossing %0d (%s, reference %0d)",
            kc,
            n,
            m_due[n],
            run_str(
-               n, m_due[n] - 1
+               n, m_due[n]
            ),
            m_ref
            ));
     end
   endfunction
 
-  // admission in crossing kc: the span without the links whose run broke since M, and a
-  // confirmed link outside the span is out of range without a count unless the word of kc ends
-  // its run or starts one
+  // admission in crossing kc: the span without the links whose arrival lost its confirmation
+  // since M, and a confirmed link outside the span is out of range without a count unless the
+  // word of kc is errored for the search
   function automatic void apply_alignment(int kc);
-    bit run_goes_on;
+    int s;
+    s = mod(kc, HistDepth);
     m_ref = al_ref;
     m_guard = al_guard;
     m_orbit = al_orbit;
@@ -768,8 +779,7 @@ module tb_aligner_spec;
         m_arrival[n] = al_arrival[n];
       end else begin
         start_search(n, kc + 1);
-        run_goes_on = r_len[n][mod(kc, HistDepth)] == r_len[n][mod(kc-1, HistDepth)] + 1;
-        m_oor[n] = al_locked[n] && !al_span[n] && !ra_dropped[n] && run_goes_on;
+        m_oor[n] = al_locked[n] && !al_span[n] && !ra_dropped[n] && !r_errored[n][s];
       end
     end
   endfunction
@@ -783,35 +793,101 @@ module tb_aligner_spec;
     m_offset = offset;
   endfunction
 
-  // the clean run and its arrival after the word entering in crossing kc
+  function automatic void new_run(int n, int first);
+    tr_expect_set[n] = 1'b0;
+    tr_arrival[n] = -1;
+    tr_confirmed[n] = 1'b0;
+    tr_consec[n] = 0;
+    tr_span[n] = 0;
+    tr_markers[n] = 0;
+    tr_marker_k[n] = -1;
+    tr_start[n] = first;
+  endfunction
+
+  // the search after the word entering in crossing kc; restart makes that word the first of a
+  // new run, and drop leaves it out, the next word starting the run
   function automatic void track_word(int n, int kc, bit restart, bit drop);
     int s;
     int orbit;
     rx_stub_t w;
+    logic [1:0] lsb;
+    logic [1:0] expected;
     bit marker;
-    bit gives;
-    bit continues;
+    bit held;
+    bit at_marker;
+    bit wrap;
+    bit readable;
+    bit errored;
+    bit ended;
+    bit frozen;
     s = mod(kc, HistDepth);
     orbit = h_orbit[s];
     w = h_word[n][s];
-    marker = w.stub[StubBc0Bit];
-    gives = marker && !(ra_phase == RaAdmit && kc >= ra_end && kc <= ra_end + AdmitDelay);
-    continues = word_clean(w) && !restart && tr_len[n] > 0 && lsb_follows(w.stub, tr_lsb[n], orbit);
-    if (continues && tr_arrival[n] >= 0 && (mod(kc - tr_arrival[n], orbit) == 0) != marker)
-      continues = 1'b0;
-    if (!word_clean(w) || drop) begin
-      tr_len[n] = 0;
-      tr_arrival[n] = -1;
-    end else if (continues) begin
-      tr_len[n]++;
-      if (tr_arrival[n] < 0 && gives) tr_arrival[n] = kc;
-    end else begin
-      tr_len[n] = 1;
-      tr_arrival[n] = gives ? kc : -1;
+    if (restart || drop) new_run(n, drop ? kc + 1 : kc);
+    s_arrival[n][s] = tr_arrival[n];
+    s_confirmed[n][s] = tr_confirmed[n];
+    r_start[n][s] = tr_start[n];
+    if (drop) begin
+      r_arrival[n][s]   = -1;
+      r_confirmed[n][s] = 1'b0;
+      r_errored[n][s]   = 1'b1;
+      return;
     end
-    tr_lsb[n] = w.stub[StubBxLsbHi:StubBxLsbLo];
-    r_len[n][s] = tr_len[n];
-    r_arrival[n][s] = tr_arrival[n];
+    marker = w.stub[StubBc0Bit];
+    lsb = w.stub[StubBxLsbHi:StubBxLsbLo];
+    held = tr_arrival[n] >= 0;
+    at_marker = held && mod(kc - tr_arrival[n], orbit) == 0;
+    frozen = ra_phase == RaAdmit && kc >= ra_end && kc <= ra_end + AdmitDelay;
+    if (mod(kc - m_release + delta, orbit) % BlockLen == 0) tr_span[n] = 0;
+
+    // readable word and expected LSBs
+    if (!tr_expect_set[n]) begin
+      readable = word_clean(w);
+      if (readable) begin
+        tr_expect_set[n] = 1'b1;
+        tr_expect[n] = lsb + 2'd1;
+      end
+    end else begin
+      expected = at_marker ? 2'd0 : tr_expect[n];
+      // the LSBs do not step by one at the end of an orbit of no multiple of four
+      wrap = marker && lsb == 2'd0 && expected == 2'(orbit % 4);
+      readable = word_clean(w) && (lsb == expected || wrap);
+      tr_expect[n] = (wrap ? 2'd0 : expected) + 2'd1;
+    end
+
+    // errored words and the end of the run
+    errored = !readable || (held && marker != at_marker);
+    if (errored) begin
+      tr_consec[n]++;
+      tr_span[n]++;
+    end else tr_consec[n] = 0;
+    ended = w.restart || w.slip || tr_consec[n] >= threshold(c_consecutive) ||
+        tr_span[n] >= threshold(c_in_span);
+
+    // arrival, confirmation and the one-other-marker switch
+    if (!held) begin
+      if (readable && marker && !frozen) begin
+        tr_arrival[n] = kc;
+        tr_markers[n] = 0;
+      end
+    end else if (at_marker) begin
+      if (readable && marker) begin
+        tr_confirmed[n] = 1'b1;
+        tr_markers[n]   = 0;
+      end else if (readable) begin
+        tr_confirmed[n] = 1'b0;
+        if (tr_markers[n] == 1 && !frozen) tr_arrival[n] = tr_marker_k[n];
+        tr_markers[n] = 0;
+      end
+    end else if (readable && marker && !frozen) begin
+      if (tr_markers[n] == 0) tr_marker_k[n] = kc;
+      if (tr_markers[n] < 2) tr_markers[n]++;
+    end
+
+    if (ended) new_run(n, kc + 1);
+    r_arrival[n][s]   = tr_arrival[n];
+    r_confirmed[n][s] = tr_confirmed[n];
+    r_errored[n][s]   = errored;
   endfunction
 
   // realign-all: start, wait for lock and end of the measurement, before the words of kc
@@ -863,10 +939,17 @@ module tb_aligner_spec;
     end else if (ra_phase == RaMeasure) begin
       taking = ra_part & h_enable[s];
       done_links = '0;
-      for (int n = 0; n < NumLinks; n++) done_links[n] = taking[n] && confirmed(n, kc - 1);
+      for (int n = 0; n < NumLinks; n++)
+      done_links[n] = taking[n] && r_confirmed[n][mod(kc-1, HistDepth)];
       if ((kc >= m_release + MeasureEndEarliest && done_links == taking) ||
           kc == ra_wait_end + 2 * h_orbit[s] + 2) begin
         ra_end = kc;
+        note($sformatf(
+             "measurement from crossing %0d ends in %0d, links %04x confirmed",
+             ra_wait_end,
+             kc,
+             done_links
+             ));
         if (done_links == '0) begin
           ra_phase = RaWait;
           ra_start = kc;
@@ -885,7 +968,8 @@ module tb_aligner_spec;
     s = mod(kc, HistDepth);
     if (ra_phase != RaAdmit) return;
     if (kc < ra_end + AdmitDelay) begin
-      for (int n = 0; n < NumLinks; n++) if (al_span[n] && r_len[n][s] <= 1) ra_dropped[n] = 1'b1;
+      for (int n = 0; n < NumLinks; n++)
+      if (al_locked[n] && !r_confirmed[n][s]) ra_dropped[n] = 1'b1;
       return;
     end
     apply_alignment(kc);
@@ -975,11 +1059,14 @@ module tb_aligner_spec;
     if (h_reset[s] || h_reset[mod(kc+1, HistDepth)]) begin
       for (int n = 0; n < NumLinks; n++) begin
         m_mode[n] = ModeOff;
-        m_oor[n] = 1'b0;
-        tr_len[n] = 0;
-        tr_arrival[n] = -1;
-        r_len[n][s] = 0;
+        m_oor[n]  = 1'b0;
+        new_run(n, kc + 1);
+        s_arrival[n][s] = -1;
+        s_confirmed[n][s] = 1'b0;
         r_arrival[n][s] = -1;
+        r_confirmed[n][s] = 1'b0;
+        r_errored[n][s] = 1'b1;
+        r_start[n][s] = kc + 1;
         m_follow[n][s] = -1;
       end
       m_oor_row[s] = '0;
@@ -1161,37 +1248,39 @@ module tb_aligner_spec;
         ModeAligned: step_aligned(n, kc, got, no_oos);
         default: ;
       endcase
-      // out-of-range verdict in kc, dropped when the entering word ends the run or starts one
-      if (m_mode[n] == ModeSearch && !quiet) begin
-        if (m_oor[n] && r_len[n][s] != r_len[n][sp] + 1) m_oor[n] = 1'b0;
-        else if (!m_oor[n] && verdict(n, kc) == VerdictOutOfRange) begin
+      // out of range from the verdict to the crossing in which the arrival loses its
+      // confirmation or its run ends
+      if (m_mode[n] == ModeSearch && !quiet && !m_oor[n]) begin
+        if (verdict(n, kc) == VerdictOutOfRange) begin
           m_oor[n] = 1'b1;
           m_cnt_oor[n]++;
           m_pulse_row[s] = 1'b1;
         end
       end
       m_oor_row[s][n] = m_oor[n];
-      // a link declared out of sync in kc already follows its run in kc
+      if (m_oor[n] && !r_confirmed[n][s]) m_oor[n] = 1'b0;
+      // a link declared out of sync in kc already follows its arrival in kc
       if (m_mode[n] == ModeAligned) m_follow[n][s] = m_arrival[n];
-      else if (r_arrival[n][sp] >= 0) m_follow[n][s] = mod(r_arrival[n][sp], h_orbit[sp]);
+      else if (s_arrival[n][s] >= 0) m_follow[n][s] = mod(s_arrival[n][s], h_orbit[s]);
       else m_follow[n][s] = m_follow[n][sp];
       if (n == watch_link && (got.status == StatusValid || got.status == StatusEmpty) &&
           got.stub != h_word[n][mod(
               kc-watch_delay, HistDepth
           )].stub) begin
         watch_wrong++;
-        fail($sformatf(
-             "k %0d link %0d delivered %s, the word entering %0d crossings before is %08x",
-             kc,
-             n,
-             word_str(
-                 got
-             ),
-             watch_delay,
-             h_word[n][mod(
-                 kc-watch_delay, HistDepth
-             )].stub
-             ));
+        if (watch_wrong == 1)
+          fail($sformatf(
+               "k %0d link %0d delivered %s, the word entering %0d crossings before is %08x",
+               kc,
+               n,
+               word_str(
+                   got
+               ),
+               watch_delay,
+               h_word[n][mod(
+                   kc-watch_delay, HistDepth
+               )].stub
+               ));
       end
     end
     compare_ranges(kc, quiet);
@@ -1250,7 +1339,6 @@ module tb_aligner_spec;
   function automatic void begin_crossing(int k, output bit rst_now, output bit stretch);
     int s;
     rx_stub_t w;
-    bit clean;
     s = mod(k, HistDepth);
     if (req_reset) begin
       reset_left = ResetXings;
@@ -1301,13 +1389,7 @@ module tb_aligner_spec;
       w = gen_word(n, rst_now);
       h_word[n][s] = w;
       h_locked[s][n] = !rst_now && !g_hold[n] && g_mode[n] != GenDead && !w.restart;
-      clean = word_clean(w);
-      if (!clean) g_run_len[n] = 0;
-      else if (g_run_len[n] > 0 && lsb_follows(w.stub, g_prev_lsb[n], c_orbit)) g_run_len[n]++;
-      else g_run_len[n] = 1;
-      g_prev_lsb[n] = w.stub[StubBxLsbHi:StubBxLsbLo];
-      if (clean && w.stub[StubBc0Bit]) g_bc0_last[n] = k;
-      h_run_start[n][s]  = (g_run_len[n] > 0) ? k - g_run_len[n] + 1 : k + 1;
+      if (word_clean(w) && w.stub[StubBc0Bit]) g_bc0_last[n] = k;
       h_bc0_last[n][s]   = g_bc0_last[n];
       h_stim_clean[n][s] = g_stim_clean[n];
     end
@@ -1512,9 +1594,11 @@ module tb_aligner_spec;
   endfunction
 
   task automatic begin_test(string name, longint unsigned seed);
-    test_name = name;
-    test_fail = 0;
-    rng_state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+    test_name  = name;
+    test_fail  = 0;
+    watch_link = -1;
+    phase_fail = 0;
+    rng_state  = seed ^ 64'h9E37_79B9_7F4A_7C15;
     for (int n = 0; n < NumLinks; n++) begin
       g_mode[n] = GenNormal;
       g_hold[n] = 1'b0;
@@ -1529,7 +1613,7 @@ module tb_aligner_spec;
     c_in_span = 16;
     c_timeout = 2000;
     c_guard = 2;
-    tight_readmit = 1'b0;
+    g_search_kinds = 1'b0;
     req_apply = 1'b0;
     apply_armed = 1'b0;
     $display("test %s", name);
@@ -1579,7 +1663,7 @@ module tb_aligner_spec;
       @(ev_xing);
     if (m_cnt_readmit[n] > earlier && m_mode[n] == ModeAligned)
       note($sformatf(
-           "%s: link %0d readmitted %0d crossings after clean data reached the output",
+           "%s: link %0d readmitted %0d crossings after readable data began",
            what,
            n,
            m_readmit_time[n]
@@ -1591,6 +1675,31 @@ module tb_aligner_spec;
   task automatic wait_lc(int n, int lc);
     while (g_lc[n] != lc) @(ev_xing);
   endtask
+
+  // the first crossing from crossing first on in which a clean word of link n with the marker enters
+  task automatic wait_marker(int n, int first, output int marker_k);
+    rx_stub_t w;
+    marker_k = -1;
+    for (int k = first; marker_k < 0; k++) begin
+      while (k > k_cur) @(ev_xing);
+      w = h_word[n][mod(k, HistDepth)];
+      if (word_clean(w) && w.stub[StubBc0Bit]) marker_k = k;
+    end
+  endtask
+
+  // the first row with link n is the row after crossing x
+  function automatic void expect_readmit_at(int n, int x, string what);
+    if (m_cnt_readmit[n] == 0)
+      fail($sformatf("link %0d never readmitted, expected in crossing %0d", n, x));
+    else if (m_last_readmit[n] - 1 != x)
+      fail($sformatf(
+           "link %0d readmitted in crossing %0d, expected in %0d (%s)",
+           n,
+           m_last_readmit[n] - 1,
+           x,
+           what
+           ));
+  endfunction
 
   task automatic inject(int n, int lc, logic [4:0] flags, stub_t flip);
     wait_lc(n, lc);
@@ -1809,6 +1918,9 @@ module tb_aligner_spec;
     int err_total;
     bit diverged;
     if (!pipe_seen) fail("no aligned BC0 row to check the row timing on");
+    if (watch_wrong > 1)
+      fail($sformatf(
+           "%0d clean words of another crossing in all on link %0d", watch_wrong, watch_link));
     oos_total = cleared_oos;
     err_total = cleared_err;
     diverged  = 1'b0;
@@ -2034,7 +2146,7 @@ module tb_aligner_spec;
     expect_states("after every check", state);
     for (int n = 0; n < 12; n++)
       note($sformatf(
-           "link %0d: %0d errored, %0d out of sync, readmitted %0d after clean data",
+           "link %0d: %0d errored, %0d out of sync, readmitted %0d after readable data began",
            n,
            m_cnt_err[n],
            m_cnt_oos[n],
@@ -2072,7 +2184,8 @@ module tb_aligner_spec;
       fail("stimulus did not produce the expected out-of-sync pattern");
     for (int n = 2; n <= 12; n++)
       if (m_cnt_oos[n] != 0)
-        note($sformatf("link %0d readmitted %0d crossings after clean data", n, m_readmit_time[n]));
+        note($sformatf(
+             "link %0d readmitted %0d crossings after readable data began", n, m_readmit_time[n]));
     end_test();
   endtask
 
@@ -2102,7 +2215,7 @@ module tb_aligner_spec;
     if (m_cnt_oos[4] != 1)
       fail($sformatf("model counts %0d out-of-sync declarations", m_cnt_oos[4]));
     note($sformatf(
-         "link 4: %0d errored words, readmitted %0d after clean data",
+         "link 4: %0d errored words, readmitted %0d after readable data began",
          m_cnt_err[4],
          m_readmit_time[4]
          ));
@@ -2212,7 +2325,9 @@ module tb_aligner_spec;
 
   task automatic t_disabled();
     int arrival[NumLinks];
-    int state  [NumLinks];
+    int state[NumLinks];
+    int enable_k;
+    int marker_k;
     begin_test("disabled_links", 10);
     spread(arrival, 50, 60);
     arrival[3] = 170;
@@ -2231,19 +2346,26 @@ module tb_aligner_spec;
     xings(2 * c_orbit);
     state[7] = StDisabled;
     expect_states("link 7 disabled", state);
+    // the first row with an enabled link is that of b + orbit + 2, b its first marker from S on
     c_enable[7] = 1'b1;
+    enable_k = k_cur + 1;
     xings(2);
     pulse_resync();
+    wait_marker(7, enable_k, marker_k);
     wait_aligned(16'h0080, 3 * c_orbit, "link 7 enabled again");
+    expect_readmit_at(7, marker_k + c_orbit + 1, "an orbit after its first marker");
     state[7] = StAligned;
     // link 3 comes up with its BC0 in range
     g_mode[3] = GenNormal;
     g_lc[3] = mod(g_lc[7], c_orbit);
     g_stim_clean[3] = k_cur + 1;
     c_enable[3] = 1'b1;
+    enable_k = k_cur + 1;
     xings(4);
     pulse_resync();
+    wait_marker(3, enable_k, marker_k);
     wait_aligned(16'h0008, 3 * c_orbit, "link 3 enabled");
+    expect_readmit_at(3, marker_k + c_orbit + 1, "an orbit after its first marker");
     state[3] = StAligned;
     xings(c_orbit);
     expect_states("after enabling", state);
@@ -2294,9 +2416,10 @@ module tb_aligner_spec;
     all_states(state, StAligned);
     state[5] = StOutOfRange;
     expect_states("link 5 out of range", state);
-    // a Resync restarts the out-of-range link alone, which is found out of range an orbit later
+    // a Resync restarts the out-of-range link alone, which is found out of range an orbit after
+    // its first marker
     pulse_resync();
-    xings(2 * c_orbit);
+    xings(2 * c_orbit + 10);
     expect_states("after Resync", state);
     if (m_cnt_oor[5] != 1 || p_oor_xings != 1)
       fail($sformatf(
@@ -2545,7 +2668,7 @@ module tb_aligner_spec;
     for (int n = 0; n < NumLinks; n++)
       if (m_cnt_oos[n] != 0)
         note($sformatf(
-             "link %0d: %0d out of sync, last readmission %0d crossings after clean data",
+             "link %0d: %0d out of sync, last readmission %0d crossings after readable data began",
              n,
              m_cnt_oos[n],
              m_readmit_time[n]
@@ -2725,7 +2848,6 @@ module tb_aligner_spec;
     reference = int'(stat.reference_arrival);
     all_states(state, StAligned);
     expect_states("before the slips", state);
-    tight_readmit = 1'b1;
     // receiver slip: flagged word, restart, stream one crossing later
     wait_lc(2, 150);
     g_os_flags[2] = 5'b10000;
@@ -2755,10 +2877,13 @@ module tb_aligner_spec;
   localparam int LateLink = 15;
   localparam int CaseDelay = 16;
 
-  task automatic start_case(string name, longint unsigned seed, output int arrival[NumLinks]);
+  task automatic start_case(string name, longint unsigned seed, input int orbit,
+                            output int arrival[NumLinks]);
     int state[NumLinks];
     begin_test(name, seed);
+    c_orbit = orbit;
     c_guard = 0;
+    if (orbit > 2000) c_timeout = 8000;
     spread(arrival, 50, 56);
     arrival[0] = 50;
     arrival[LateLink] = 110;
@@ -2774,6 +2899,7 @@ module tb_aligner_spec;
            stat.delay[LateLink],
            CaseDelay
            ));
+    begin_phase("the fault");
   endtask
 
   task automatic lose_lock(int n, int lc, int length);
@@ -2825,7 +2951,7 @@ module tb_aligner_spec;
   task automatic t_corrupt_near(int after);
     int arrival[NumLinks];
     int corrupt_k;
-    start_case($sformatf("corrupted_marker_%0d_after_first", after), 30 + 64'(after), arrival);
+    start_case($sformatf("corrupted_marker_%0d_after_first", after), 30 + 64'(after), 200, arrival);
     watch_link  = CaseLink;
     watch_delay = CaseDelay;
     lose_lock(CaseLink, 120, 30);
@@ -2844,7 +2970,7 @@ module tb_aligner_spec;
     int corrupt_k;
     string place;
     place = after_real ? "after" : "before";
-    start_case({"corrupted_marker_far_", place, "_real"}, 36 + 64'(after_real), arrival);
+    start_case({"corrupted_marker_far_", place, "_real"}, 36 + 64'(after_real), 200, arrival);
     watch_link  = CaseLink;
     watch_delay = CaseDelay;
     lose_lock(CaseLink, after_real ? 120 : 20, 30);
@@ -2862,7 +2988,7 @@ module tb_aligner_spec;
   task automatic t_corrupt_missing();
     int arrival[NumLinks];
     int corrupt_k;
-    start_case("marker_lost_and_corrupted_delay_0", 38, arrival);
+    start_case("marker_lost_and_corrupted_delay_0", 38, 200, arrival);
     watch_link  = LateLink;
     watch_delay = 0;
     inject(LateLink, 0, 5'b00001, stub_t'(1) << StubBc0Bit);
@@ -2876,8 +3002,8 @@ module tb_aligner_spec;
     end_test();
   endtask
 
-  // commanded realign-all with a corrupted marker on the latest link one crossing before its
-  // real one, after every other link's marker
+  // commanded realign-all with a corrupted marker on the latest link four crossings before its
+  // real one, which gives the arrival until the real marker takes it over an orbit later
   task automatic t_realign_corrupted();
     int arrival[NumLinks];
     int state[NumLinks];
@@ -2891,7 +3017,7 @@ module tb_aligner_spec;
     wait_aligned('1, 4 * c_orbit, "alignment");
     wait_counter(20);
     pulse_realign();
-    inject(LateLink, c_orbit - 1, 5'b00000, stub_t'(1) << StubBc0Bit);
+    inject(LateLink, c_orbit - 4, 5'b00000, stub_t'(1) << StubBc0Bit);
     xings(10);
     wait_aligned('1, 3 * c_orbit, "realign-all");
     xings(c_orbit);
@@ -2918,7 +3044,7 @@ module tb_aligner_spec;
   task automatic t_resync_searching();
     int arrival [NumLinks];
     int clean_k;
-    start_case("resyncs_on_searching_link", 40, arrival);
+    start_case("resyncs_on_searching_link", 40, 200, arrival);
     wait_lc(CaseLink, 120);
     g_mode[CaseLink] = GenDead;
     xings(30);
@@ -2942,11 +3068,13 @@ module tb_aligner_spec;
     int arrival[NumLinks];
     int state[NumLinks];
     int resync_k;
-    start_case("resync_on_out_of_range_link", 41, arrival);
+    int marker_k;
+    start_case("resync_on_out_of_range_link", 41, 200, arrival);
     all_states(state, StAligned);
     wait_lc(LateLink, 100);
     relock(LateLink, 1, 6);
-    xings(c_orbit + 40);
+    wait_marker(LateLink, k_cur + 1, marker_k);
+    xings(marker_k + c_orbit + 20 - k_cur);
     state[LateLink] = StOutOfRange;
     expect_states("latest link one crossing later", state);
     if (m_cnt_oor[LateLink] != 1 || d_oor_count[LateLink] != 1 || p_oor_xings != 1)
@@ -2962,16 +3090,18 @@ module tb_aligner_spec;
     xings(10);
     state[LateLink] = StMasked;
     expect_states("after the Resync", state);
-    xings(resync_k + c_orbit + 12 - k_cur);
+    wait_marker(LateLink, resync_k + 2, marker_k);
+    xings(marker_k + c_orbit + 12 - k_cur);
     state[LateLink] = StOutOfRange;
-    expect_states("an orbit after the Resync", state);
-    if (d_pulse_k != resync_k + 2 + c_orbit || d_oor_rise[LateLink] != resync_k + 2 + c_orbit)
+    expect_states("an orbit after the first marker after the Resync", state);
+    if (d_pulse_k != marker_k + c_orbit + 1 || d_oor_rise[LateLink] != marker_k + c_orbit + 1)
       fail($sformatf(
-           "out of range again in crossing %0d, shown from %0d, Resync in %0d, expected in %0d",
+           "out of range again in crossing %0d, shown from %0d, Resync in %0d, marker in %0d, expected in %0d",
            d_pulse_k,
            d_oor_rise[LateLink],
            resync_k,
-           resync_k + 2 + c_orbit
+           marker_k,
+           marker_k + c_orbit + 1
            ));
     if (m_cnt_oor[LateLink] != 2 || d_oor_count[LateLink] != 2 || p_oor_xings != 2)
       fail($sformatf(
@@ -2980,6 +3110,205 @@ module tb_aligner_spec;
            d_oor_count[LateLink],
            p_oor_xings
            ));
+    end_test();
+  endtask
+
+  // a loss of lock, then clean data with the same timing whose first marker is cleared and a
+  // fake marker set in transmitter crossing fake_lc of the same orbit: the fake gives the
+  // arrival, the next real marker takes it back and confirms it an orbit later
+  task automatic t_lost_then_fake(int fake_lc);
+    int arrival[NumLinks];
+    int lost_k;
+    int fake_k;
+    stub_t bc0_bit;
+    start_case($sformatf("lost_marker_then_fake_at_%0d", fake_lc), 50 + 64'(fake_lc), OrbitDefault,
+               arrival);
+    bc0_bit = stub_t'(1) << StubBc0Bit;
+    watch_link = CaseLink;
+    watch_delay = CaseDelay;
+    lose_lock(CaseLink, c_orbit - 50, 40);
+    inject(CaseLink, 0, 5'b00000, bc0_bit);
+    lost_k = k_cur;
+    inject(CaseLink, fake_lc, 5'b00000, bc0_bit);
+    fake_k = k_cur;
+    wait_readmit(CaseLink, 0, 3 * c_orbit, "marker lost, then a fake one");
+    expect_readmit_at(CaseLink, lost_k + 2 * c_orbit + 1, "an orbit after the next real marker");
+    expect_readmitted(CaseLink, CaseDelay, fake_k, "the fake marker");
+    if (m_cnt_readmit[CaseLink] != 1)
+      fail($sformatf("link %0d readmitted %0d times", CaseLink, m_cnt_readmit[CaseLink]));
+    expect_never_out_of_range(CaseLink);
+    end_test();
+  endtask
+
+  // word errors at 1e-3 on four links from reset: the first realign-all confirms every link an
+  // orbit after its first marker and admits it
+  task automatic t_realign_isolated_errors();
+    int arrival[NumLinks];
+    int state[NumLinks];
+    int errored[4] = '{1, 6, 9, 14};
+    begin_test("realign_all_isolated_errors", 51);
+    c_orbit = OrbitDefault;
+    c_guard = 0;
+    c_timeout = 8000;
+    g_search_kinds = 1'b1;
+    spread(arrival, 50, 56);
+    foreach (errored[i]) g_rate[errored[i]] = 1000;
+    start_epoch(arrival);
+    wait_aligned('1, 3 * c_orbit, "first realign-all");
+    note($sformatf(
+         "wait ended in crossing %0d, measurement in %0d, %0d later",
+         ra_wait_end,
+         ra_end,
+         ra_end - ra_wait_end
+         ));
+    if (ra_end - ra_wait_end > 2 * c_orbit)
+      fail(
+          $sformatf(
+          "measurement ended %0d crossings after the wait, past E + 2 * orbit", ra_end - ra_wait_end
+          ));
+    if (al_span != '1) fail($sformatf("span %04x, every link expected", al_span));
+    for (int n = 0; n < NumLinks; n++)
+      if (m_cnt_admit[n] != 1) fail($sformatf("link %0d admitted %0d times", n, m_cnt_admit[n]));
+    xings(2 * c_orbit);
+    foreach (errored[i]) g_rate[errored[i]] = 0;
+    xings(AutoDelayMax + 2 * CheckLag);
+    note($sformatf(
+         "errored words on links 1 6 9 14: %0d %0d %0d %0d",
+         m_cnt_err[1],
+         m_cnt_err[6],
+         m_cnt_err[9],
+         m_cnt_err[14]
+         ));
+    if (m_cnt_err[1] + m_cnt_err[6] + m_cnt_err[9] + m_cnt_err[14] < 8)
+      fail("too few errored words injected");
+    for (int n = 0; n < NumLinks; n++)
+      if (m_cnt_oos[n] != 0) fail($sformatf("link %0d out of sync on isolated errors", n));
+    all_states(state, StAligned);
+    expect_states("after isolated errors", state);
+    end_test();
+  endtask
+
+  // word errors at 1e-3 on a link that loses lock: readmitted within two orbits of clean data
+  task automatic t_masked_isolated_errors();
+    int arrival [NumLinks];
+    int clean_k;
+    start_case("isolated_errors_on_a_masked_link", 52, OrbitDefault, arrival);
+    g_search_kinds   = 1'b1;
+    g_rate[CaseLink] = 1000;
+    xings(c_orbit / 2);
+    lose_lock(CaseLink, 1000, 40);
+    clean_k = k_cur + 1;
+    wait_readmit(CaseLink, 0, 3 * c_orbit, "isolated errors");
+    note($sformatf(
+         "link %0d readmitted in crossing %0d, %0d after clean data",
+         CaseLink,
+         m_last_readmit[CaseLink] - 1,
+         m_last_readmit[CaseLink] - 1 - clean_k
+         ));
+    if (m_cnt_readmit[CaseLink] != 0 && m_last_readmit[CaseLink] - 1 - clean_k > 2 * c_orbit)
+      fail($sformatf(
+           "link %0d readmitted %0d crossings after clean data, over two orbits",
+           CaseLink,
+           m_last_readmit[CaseLink] - 1 - clean_k
+           ));
+    expect_readmitted(CaseLink, CaseDelay, clean_k, "clean data");
+    g_rate[CaseLink] = 0;
+    xings(AutoDelayMax + 2 * CheckLag);
+    note($sformatf("link %0d: %0d errored words", CaseLink, m_cnt_err[CaseLink]));
+    if (m_cnt_oos[CaseLink] != 1)
+      fail($sformatf("link %0d out of sync %0d times, expected once", CaseLink, m_cnt_oos[CaseLink]
+           ));
+    expect_never_out_of_range(CaseLink);
+    end_test();
+  endtask
+
+  // a transmitter slip by a multiple of four on a link whose arrival is not yet confirmed: the
+  // new marker becomes the arrival and is confirmed an orbit after it
+  task automatic t_slip_searching(int shift);
+    int arrival [NumLinks];
+    int first_k;
+    int slip_k;
+    int new_k;
+    start_case($sformatf("slip_%0d_on_a_searching_link", shift), 60 + 64'(shift + 8), 200, arrival);
+    lose_lock(CaseLink, 120, 30);
+    watch_link  = CaseLink;
+    watch_delay = CaseDelay - shift;
+    wait_marker(CaseLink, k_cur + 1, first_k);
+    wait_lc(CaseLink, 100);
+    tx_slip(CaseLink, shift);
+    slip_k = k_cur + 1;
+    wait_marker(CaseLink, slip_k, new_k);
+    if (new_k != first_k + c_orbit + shift)
+      fail($sformatf("marker after the slip in crossing %0d, first marker in %0d", new_k, first_k));
+    wait_readmit(CaseLink, 0, 3 * c_orbit, "slip on a searching link");
+    expect_readmit_at(CaseLink, new_k + c_orbit + 1, "an orbit after the new marker");
+    expect_readmitted(CaseLink, CaseDelay - shift, slip_k, "the slip");
+    expect_never_out_of_range(CaseLink);
+    end_test();
+  endtask
+
+  // errored words on a link whose arrival is not yet confirmed: err_consecutive of them, or
+  // err_in_span in one block, end the run and the next marker gives the arrival afresh
+  task automatic t_search_run_end(bit spread_out, int count);
+    int arrival[NumLinks];
+    int first_k;
+    int last_k;
+    int limit;
+    bit ends;
+    string name;
+    name = spread_out ? "in_one_block" : "consecutive";
+    start_case($sformatf("search_run_%0d_errored_words_%s", count, name), 70 + 64'(count), 200,
+               arrival);
+    watch_link  = CaseLink;
+    watch_delay = CaseDelay;
+    lose_lock(CaseLink, 120, 30);
+    wait_marker(CaseLink, k_cur + 1, first_k);
+    // link crossings 34 to 97 make one block of the arrival counter
+    if (spread_out) begin
+      for (int i = 0; i < count; i++) inject(CaseLink, 37 + 4 * i, 5'b00001, '0);
+      limit = c_in_span;
+    end else begin
+      inject_run(CaseLink, 40, count, 5'b00001);
+      limit = c_consecutive;
+    end
+    last_k = k_cur;
+    ends   = count >= limit;
+    wait_readmit(CaseLink, 0, 3 * c_orbit, "errored words in the search");
+    expect_readmit_at(CaseLink, first_k + (ends ? 2 : 1) * c_orbit + 1,
+                      ends ? "an orbit after the first marker of the new run" :
+                      "an orbit after the first marker");
+    expect_readmitted(CaseLink, CaseDelay, last_k, "the last errored word");
+    expect_never_out_of_range(CaseLink);
+    end_test();
+  endtask
+
+  // a fake marker on an out-of-range link with a confirmed arrival, where it would give a delay
+  // in range: the link stays out of range and is never readmitted
+  task automatic t_fake_on_confirmed();
+    int arrival[NumLinks];
+    int state[NumLinks];
+    int marker_k;
+    start_case("fake_marker_on_an_out_of_range_link", 49, 200, arrival);
+    all_states(state, StAligned);
+    wait_lc(LateLink, 100);
+    relock(LateLink, 1, 6);
+    wait_marker(LateLink, k_cur + 1, marker_k);
+    xings(marker_k + c_orbit + 20 - k_cur);
+    state[LateLink] = StOutOfRange;
+    expect_states("latest link one crossing later", state);
+    begin_phase("the fake marker");
+    inject(LateLink, c_orbit - 10, 5'b00000, stub_t'(1) << StubBc0Bit);
+    xings(2 * c_orbit);
+    expect_states("two orbits after the fake marker", state);
+    if (m_cnt_oor[LateLink] != 1 || d_oor_count[LateLink] != 1 || p_oor_xings != 1)
+      fail($sformatf(
+           "found out of range %0d times, shown %0d times, %0d pulses, expected once each",
+           m_cnt_oor[LateLink],
+           d_oor_count[LateLink],
+           p_oor_xings
+           ));
+    if (m_cnt_readmit[LateLink] != 0)
+      fail($sformatf("link %0d readmitted %0d times", LateLink, m_cnt_readmit[LateLink]));
     end_test();
   endtask
 
@@ -3024,6 +3353,23 @@ module tb_aligner_spec;
     if (only == "" || only == "realign_corrupt") t_realign_corrupted();
     if (only == "" || only == "resync_search") t_resync_searching();
     if (only == "" || only == "resync_range") t_resync_out_of_range();
+    if (only == "" || only == "lost_fake") begin
+      t_lost_then_fake(OrbitDefault - 8);
+      t_lost_then_fake(OrbitDefault - 4);
+    end
+    if (only == "" || only == "realign_errors") t_realign_isolated_errors();
+    if (only == "" || only == "masked_errors") t_masked_isolated_errors();
+    if (only == "" || only == "slip_search") begin
+      t_slip_searching(4);
+      t_slip_searching(-4);
+    end
+    if (only == "" || only == "run_end") begin
+      t_search_run_end(1'b0, 7);
+      t_search_run_end(1'b0, 8);
+      t_search_run_end(1'b1, 15);
+      t_search_run_end(1'b1, 16);
+    end
+    if (only == "" || only == "fake_confirmed") t_fake_on_confirmed();
     if (only == "" || only == "random") begin
       foreach (random_seeds[i]) t_random(random_seeds[i]);
     end
