@@ -40,12 +40,13 @@ and misplaced.
 
 A re-phase moves the core against every link by one core cycle. After a re-phase every link FIFO is
 restarted through its flush handshake and a realign-all is started, so the trigger latency is restored
-to within one core cycle and every row keeps its place in time. Core crossing numbers count strobes, so
-after ``k`` re-phases the row of a given core crossing number holds the words of a link crossing ``k / 2``
+to within one core cycle and every row keeps its place in time. Core crossing numbers count the
+crossings that the flywheel runs, and a re-phase stretches one of them to three cycles. After ``k``
+re-phases the row of a given core crossing number therefore holds the words of a link crossing ``k / 2``
 later than before, rounded either way. Words are delivered as errored until the links are readmitted.
 
-Core crossing ``w`` is the crossing whose phase-0 cycle is the ``w``-th strobe cycle after the one that
-set the phase.
+Core crossing ``w`` is the ``w``-th crossing that the flywheel runs after the strobe that set the phase,
+counted from 0, and a crossing whose strobe is missing is counted like any other.
 Every crossing number below refers to this count. The 12-bit crossing counter ``bx`` counts core
 crossings modulo the orbit length. It is set to 0 in the crossing that carries a crossing-counter reset
 and wraps from ``orbit - 1`` to 0.
@@ -72,12 +73,14 @@ low. A reset pin must be held low for at least 32 cycles of its own clock.
        trigger slot valid bit,
        ``trig_strobe_o`` and ``throttle_o`` are low, ``i2c_sda_oe_o`` is low (SDA released) and fast
        commands are ignored. After release the configuration holds its reset values, every link FIFO is
-       restarted through the flush handshake and a realign-all runs. The event counter is 0 and every
-       row already in the latency buffer is stale (see `Stale rows`_). The coordinate tables keep their
-       contents. ``COORD_ENABLE`` and ``COORD_STATUS`` are cleared, so every slot is raw, and the
-       scrubber returns to table 0, entry 0, and drops a pending write-back, whose entry is found again
-       at its next read. Both output FIFOs are emptied, without counting a dropped fragment, and
-       ``OUTPUT_ENABLE`` returns to output 0 alone.
+       restarted through the flush handshake and a realign-all runs. The link receiver counters
+       ``k`` = 0 to 4 and the latched statuses in ``LINK_LATCHED`` take only the events of words sampled
+       at the pins from the first ordinary core cycle on. The events of words sampled earlier are dropped.
+       The event counter is 0 and every row already in the latency buffer is stale (see `Stale rows`_).
+       The coordinate tables keep their contents. ``COORD_ENABLE`` and ``COORD_STATUS`` are cleared, so
+       every slot is raw, and the scrubber returns to table 0, entry 0, and drops a pending write-back,
+       whose entry is found again at its next read. Both output FIFOs are emptied, without counting a
+       dropped fragment, and ``OUTPUT_ENABLE`` returns to output 0 alone.
    * - rx ``n``
      - The receive side of link ``n`` is cleared. The core side sees a restart of link ``n`` only: its
        words are errored until the flush handshake completes and the FIFO refills, the link is declared
@@ -972,12 +975,13 @@ enter the link's delay line, one a crossing, in every crossing and whatever the 
 run, the arrival of the link within that run, and whether that arrival is confirmed.
 
 A word is readable when both of its word statuses are normal, it has no order error, no FIFO parity
-error and no restart or slip flag, and its crossing LSBs are the ones that the run expects. The first
-word of a run that passes the status, order, parity and FIFO tests sets the expected LSBs. From the next
+error and no restart or slip flag, and its crossing LSBs are the ones that the run expects and are 00
+if it carries the marker. The first word of a run that passes the status, order, parity and FIFO tests
+sets the expected LSBs, and it is readable unless it carries the marker with other LSBs. From the next
 crossing on the expectation steps by one every crossing, whatever the words, and it is 00 in every
 crossing whose arrival counter equals the arrival. A word that carries the marker and LSBs 00 also meets
 an expectation of ``orbit mod 4``, because the LSBs do not step by one at the end of an orbit whose
-length is no multiple of four, and the expectation steps on from 00 after it.
+length is no multiple of four, and after such a readable word the expectation steps on from 00.
 
 A word is errored for the search when it is not readable, when it carries the marker in a crossing whose
 arrival counter differs from the arrival, or when it lacks the marker in the crossing whose arrival
@@ -991,9 +995,10 @@ Without an arrival, the first readable word of the run that carries the marker g
 arrival counter of its crossing. The crossing whose arrival counter equals the arrival is its marker
 crossing, once an orbit. In a marker crossing a readable word with the marker confirms the arrival. A
 readable word without the marker takes the confirmation away. If exactly one readable word with the
-marker entered after the last marker crossing, or after the crossing that gave the arrival, the
-arrival counter of that word's crossing becomes the arrival, unconfirmed. Otherwise the arrival stays,
-unconfirmed. A word in a marker crossing that is not readable changes nothing. An arrival is therefore
+marker entered after the last marker crossing with a readable word, or after the crossing that gave the
+arrival, the arrival counter of that word's crossing becomes the arrival, unconfirmed. Otherwise the
+arrival stays, unconfirmed. A word in a marker crossing that is not readable changes nothing, and the
+markers entered since the last marker crossing with a readable word go on counting. An arrival is therefore
 confirmed only when its marker has entered again in the same crossing of a later orbit of its run, the
 next orbit when no marker is lost. A single corrupted marker never gives a confirmed arrival, because
 its crossing carries no marker an orbit later, and a marker that is lost, corrupted or in a word that is
@@ -1008,7 +1013,10 @@ search. The link is readmitted when its automatic delay is between 0 and ``63 + 
 the last realign-all, and its delay has followed the confirmed arrival since the crossing before. The
 first row with the link is the row after the crossing of its readmission. Readmission happens within two
 orbits of the start of clean data, and within two orbits of the last corrupted word when corrupted words
-come in the clean data and leave the transmitter timing unchanged. A link whose confirmed arrival gives a
+come in the clean data and leave the transmitter timing unchanged. A transmitter slip that moves the
+crossing LSBs makes every word errored for the search until the run ends at the ``err_consecutive``
+count, so the two orbits then start with the new run, up to ``err_consecutive`` crossings after the
+slip. A link whose confirmed arrival gives a
 delay out of range is found out of range. It stays masked, reports it in ``LINK_OUT_OF_RANGE`` and
 ``LINK_STATUS``, and is counted by monitor event 31 in the crossing in which it is found. It stays so while
 its arrival stays confirmed. It shows masked and searches again from the crossing after the one in which
