@@ -840,19 +840,20 @@ module tb_aligner_spec;
     frozen = ra_phase == RaAdmit && kc >= ra_end && kc <= ra_end + AdmitDelay;
     if (mod(kc - m_release + delta, orbit) % BlockLen == 0) tr_span[n] = 0;
 
-    // readable word and expected LSBs
+    // readable word and expected LSBs, a word with the marker only with LSBs 00
     if (!tr_expect_set[n]) begin
-      readable = word_clean(w);
-      if (readable) begin
+      readable = word_clean(w) && (!marker || lsb == 2'd0);
+      if (word_clean(w)) begin
         tr_expect_set[n] = 1'b1;
         tr_expect[n] = lsb + 2'd1;
       end
     end else begin
       expected = at_marker ? 2'd0 : tr_expect[n];
-      // the LSBs do not step by one at the end of an orbit of no multiple of four
+      // the LSBs do not step by one at the end of an orbit of no multiple of four, and only a
+      // readable marker word moves the expectation to 00 there
       wrap = marker && lsb == 2'd0 && expected == 2'(orbit % 4);
-      readable = word_clean(w) && (lsb == expected || wrap);
-      tr_expect[n] = (wrap ? 2'd0 : expected) + 2'd1;
+      readable = word_clean(w) && (lsb == expected || wrap) && (!marker || lsb == 2'd0);
+      tr_expect[n] = ((wrap && readable) ? 2'd0 : expected) + 2'd1;
     end
 
     // errored words and the end of the run
@@ -864,7 +865,8 @@ module tb_aligner_spec;
     ended = w.restart || w.slip || tr_consec[n] >= threshold(c_consecutive) ||
         tr_span[n] >= threshold(c_in_span);
 
-    // arrival, confirmation and the one-other-marker switch
+    // arrival, confirmation and the one-other-marker switch; an unreadable word in the marker
+    // crossing leaves the confirmation, the count of other markers and the one recorded alone
     if (!held) begin
       if (readable && marker && !frozen) begin
         tr_arrival[n] = kc;
@@ -3002,22 +3004,26 @@ module tb_aligner_spec;
     end_test();
   endtask
 
-  // commanded realign-all with a corrupted marker on the latest link four crossings before its
-  // real one, which gives the arrival until the real marker takes it over an orbit later
-  task automatic t_realign_corrupted();
+  // commanded realign-all with a corrupted marker on the latest link in its crossing fake_lc
+  // before the real one: with the LSBs 11 of that crossing it gives no arrival, and with LSBs 00
+  // it gives the arrival until the real marker takes it over an orbit later
+  task automatic t_realign_corrupted(int fake_lc);
     int arrival[NumLinks];
     int state[NumLinks];
     int expected;
-    begin_test("realign_all_corrupted_marker_latest_link", 39);
+    if (fake_lc % 4 == 0)
+      begin_test("realign_all_corrupted_marker_lsb_00_latest_link", 42);
+    else begin_test("realign_all_corrupted_marker_latest_link", 39);
     c_guard = 0;
     spread(arrival, 50, 56);
     arrival[0] = 50;
     arrival[LateLink] = 110;
     start_epoch(arrival);
     wait_aligned('1, 4 * c_orbit, "alignment");
+    begin_phase("the realign-all");
     wait_counter(20);
     pulse_realign();
-    inject(LateLink, c_orbit - 4, 5'b00000, stub_t'(1) << StubBc0Bit);
+    inject(LateLink, fake_lc, 5'b00000, stub_t'(1) << StubBc0Bit);
     xings(10);
     wait_aligned('1, 3 * c_orbit, "realign-all");
     xings(c_orbit);
@@ -3037,6 +3043,66 @@ module tb_aligner_spec;
              ));
     end
     expect_never_out_of_range(LateLink);
+    end_test();
+  endtask
+
+  // a corrupted marker with the LSBs 11 of its crossing, before the first real marker of the
+  // search: no arrival, so the real marker gives it and confirms it an orbit later
+  task automatic t_corrupt_lsb_11();
+    int arrival[NumLinks];
+    int corrupt_k;
+    int marker_k;
+    start_case("corrupted_marker_lsb_11_before_real", 43, 200, arrival);
+    watch_link  = CaseLink;
+    watch_delay = CaseDelay;
+    lose_lock(CaseLink, 20, 30);
+    inject(CaseLink, 99, 5'b00000, stub_t'(1) << StubBc0Bit);
+    corrupt_k = k_cur;
+    if (h_word[CaseLink][mod(corrupt_k, HistDepth)].stub[StubBxLsbHi:StubBxLsbLo] != 2'd3)
+      fail($sformatf("corrupted marker in crossing %0d without LSBs 11", corrupt_k));
+    wait_marker(CaseLink, corrupt_k + 1, marker_k);
+    wait_readmit(CaseLink, 0, 3 * c_orbit, "corrupted marker with LSBs 11");
+    expect_readmit_at(CaseLink, marker_k + c_orbit + 1, "an orbit after the real marker");
+    expect_readmitted(CaseLink, CaseDelay, corrupt_k + 1,
+                      "the clean data after the corrupted word");
+    if (m_cnt_readmit[CaseLink] != 1)
+      fail($sformatf("link %0d readmitted %0d times", CaseLink, m_cnt_readmit[CaseLink]));
+    expect_never_out_of_range(CaseLink);
+    end_test();
+  endtask
+
+  // orbit 3,563: the first marker of the search comes at the wrap, where the LSBs go from 10
+  // to 00 against an expectation of 11. Readable, it gives the arrival and the expectation
+  // steps on from 00. With a receiver error it is not readable, the expectation steps on from
+  // 11 and the words after it are errored until the run ends, so the next marker gives the
+  // arrival.
+  task automatic t_wrap_marker(bit corrupted);
+    int arrival[NumLinks];
+    int marker_k;
+    int corrupt_k;
+    start_case(corrupted ? "wrap_marker_errored_orbit_3563" : "wrap_marker_orbit_3563",
+               45 + 64'(corrupted), 3563, arrival);
+    watch_link  = CaseLink;
+    watch_delay = CaseDelay;
+    lose_lock(CaseLink, c_orbit - 50, 40);
+    if (corrupted) begin
+      inject(CaseLink, 0, 5'b00001, '0);
+      corrupt_k = k_cur;
+      wait_marker(CaseLink, corrupt_k + 1, marker_k);
+      if (marker_k != corrupt_k + c_orbit)
+        fail($sformatf("next marker in crossing %0d, errored one in %0d", marker_k, corrupt_k));
+    end else begin
+      wait_marker(CaseLink, k_cur + 1, marker_k);
+      corrupt_k = -1;
+    end
+    wait_readmit(CaseLink, 0, 3 * c_orbit, corrupted ? "errored marker at the wrap" :
+                 "marker at the wrap");
+    expect_readmit_at(CaseLink, marker_k + c_orbit + 1, "an orbit after the marker");
+    if (corrupted)
+      expect_readmitted(CaseLink, CaseDelay, corrupt_k + 1,
+                        "the clean data after the errored marker");
+    else expect_readmitted(CaseLink, CaseDelay, marker_k, "the marker at the wrap");
+    expect_never_out_of_range(CaseLink);
     end_test();
   endtask
 
@@ -3350,7 +3416,15 @@ module tb_aligner_spec;
       t_corrupt_far(1'b1);
     end
     if (only == "" || only == "corrupt_lost") t_corrupt_missing();
-    if (only == "" || only == "realign_corrupt") t_realign_corrupted();
+    if (only == "" || only == "realign_corrupt") begin
+      t_realign_corrupted(199);
+      t_realign_corrupted(196);
+    end
+    if (only == "" || only == "corrupt_lsb") t_corrupt_lsb_11();
+    if (only == "" || only == "wrap_marker") begin
+      t_wrap_marker(1'b0);
+      t_wrap_marker(1'b1);
+    end
     if (only == "" || only == "resync_search") t_resync_searching();
     if (only == "" || only == "resync_range") t_resync_out_of_range();
     if (only == "" || only == "lost_fake") begin
