@@ -213,6 +213,7 @@ module tb_aligner_spec;
   logic [4:0] g_os_flags[NumLinks];
   stub_t g_os_xor[NumLinks];
   int g_stim_clean[NumLinks];
+  int g_timing_k[NumLinks];
   int g_bc0_last[NumLinks];
   bit g_search_kinds;
   bit g_rq_seen[NumLinks];
@@ -222,6 +223,7 @@ module tb_aligner_spec;
   rx_stub_t h_word[NumLinks][HistDepth];
   int h_bc0_last[NumLinks][HistDepth];
   int h_stim_clean[NumLinks][HistDepth];
+  int h_timing_k[NumLinks][HistDepth];
   logic [NumLinks-1:0] h_locked[HistDepth];
   logic [NumLinks-1:0] h_enable[HistDepth];
   bit h_reset[HistDepth];
@@ -255,7 +257,6 @@ module tb_aligner_spec;
   bit r_confirmed[NumLinks][HistDepth];
   bit r_errored[NumLinks][HistDepth];
   int r_start[NumLinks][HistDepth];
-  bit tr_expect_set[NumLinks];
   logic [1:0] tr_expect[NumLinks];
   int tr_arrival[NumLinks];
   bit tr_confirmed[NumLinks];
@@ -401,10 +402,14 @@ module tb_aligner_spec;
     w = '0;
     w.present = 1'b1;
     case (g_mode[n])
-      GenFrozen: s = g_frozen[n];
+      GenFrozen: begin
+        s = g_frozen[n];
+        g_stim_clean[n] = k_cur + 1;
+      end
       GenDead: begin
         s = stub_t'(rnd32());
         w.rx_error = 1'b1;
+        g_stim_clean[n] = k_cur + 1;
       end
       default:   s = make_stub(lc);
     endcase
@@ -640,11 +645,14 @@ module tb_aligner_spec;
     end
   endfunction
 
-  // readable data begins with the run, or after the last corrupted word when the run goes on
+  // readable data begins with the run, or after the last corrupted word when the run goes on.
+  // A transmitter timing change within the run carries no bound, because the run keeps the
+  // arrival of the old timing until a marker crossing finds the new one.
   function automatic void step_readmit(int n, int kc, aligned_word_t got, int arrival);
     int x;
     int auto_delay;
     int clean;
+    bit timing_kept;
     x = kc - 1;
     auto_delay = mod(m_ref - arrival, m_orbit);
     if (auto_delay > AlignSkewMax + m_guard)
@@ -655,7 +663,8 @@ module tb_aligner_spec;
     if (m_enable_k[n] > clean) clean = m_enable_k[n];
     m_last_readmit[n] = kc;
     m_readmit_time[n] = x - clean;
-    if (x - clean > 2 * m_orbit)
+    timing_kept = h_timing_k[n][mod(x, HistDepth)] <= r_start[n][mod(x, HistDepth)];
+    if (x - clean > 2 * m_orbit && timing_kept)
       fail($sformatf(
            "k %0d link %0d readmitted in crossing %0d, %0d crossings after readable data began, over two orbits",
            kc,
@@ -794,7 +803,6 @@ module tb_aligner_spec;
   endfunction
 
   function automatic void new_run(int n, int first);
-    tr_expect_set[n] = 1'b0;
     tr_arrival[n] = -1;
     tr_confirmed[n] = 1'b0;
     tr_consec[n] = 0;
@@ -815,7 +823,6 @@ module tb_aligner_spec;
     bit marker;
     bit held;
     bit at_marker;
-    bit wrap;
     bit readable;
     bit errored;
     bit ended;
@@ -840,21 +847,10 @@ module tb_aligner_spec;
     frozen = ra_phase == RaAdmit && kc >= ra_end && kc <= ra_end + AdmitDelay;
     if (mod(kc - m_release + delta, orbit) % BlockLen == 0) tr_span[n] = 0;
 
-    // readable word and expected LSBs, a word with the marker only with LSBs 00
-    if (!tr_expect_set[n]) begin
-      readable = word_clean(w) && (!marker || lsb == 2'd0);
-      if (word_clean(w)) begin
-        tr_expect_set[n] = 1'b1;
-        tr_expect[n] = lsb + 2'd1;
-      end
-    end else begin
-      expected = at_marker ? 2'd0 : tr_expect[n];
-      // the LSBs do not step by one at the end of an orbit of no multiple of four, and only a
-      // readable marker word moves the expectation to 00 there
-      wrap = marker && lsb == 2'd0 && expected == 2'(orbit % 4);
-      readable = word_clean(w) && (lsb == expected || wrap) && (!marker || lsb == 2'd0);
-      tr_expect[n] = ((wrap && readable) ? 2'd0 : expected) + 2'd1;
-    end
+    // readable word, LSBs expected only while an arrival is held and counted from it
+    expected = at_marker ? 2'd0 : tr_expect[n];
+    readable = word_clean(w) && (!held || lsb == expected) && (!marker || lsb == 2'd0);
+    tr_expect[n] = expected + 2'd1;
 
     // errored words and the end of the run
     errored = !readable || (held && marker != at_marker);
@@ -865,24 +861,28 @@ module tb_aligner_spec;
     ended = w.restart || w.slip || tr_consec[n] >= threshold(c_consecutive) ||
         tr_span[n] >= threshold(c_in_span);
 
-    // arrival, confirmation and the one-other-marker switch; an unreadable word in the marker
-    // crossing leaves the confirmation, the count of other markers and the one recorded alone
+    // arrival, confirmation and the one-other-marker switch
     if (!held) begin
       if (readable && marker && !frozen) begin
         tr_arrival[n] = kc;
+        tr_expect[n] = 2'd1;
         tr_markers[n] = 0;
       end
     end else if (at_marker) begin
+      // a lack is judged whatever its LSBs, and an unreadable word with the marker changes
+      // nothing, so the markers counted so far stay for the next marker crossing
       if (readable && marker) begin
         tr_confirmed[n] = 1'b1;
         tr_markers[n]   = 0;
-      end else if (readable) begin
+      end else if (word_clean(w) && !marker) begin
         tr_confirmed[n] = 1'b0;
         if (tr_markers[n] == 1 && !frozen) tr_arrival[n] = tr_marker_k[n];
         tr_markers[n] = 0;
       end
-    end else if (readable && marker && !frozen) begin
-      if (tr_markers[n] == 0) tr_marker_k[n] = kc;
+    end else if (readable && marker) begin
+      // a marker in M to M + 20 counts as more than one, so the next lack keeps the arrival
+      if (frozen) tr_markers[n] = 2;
+      else if (tr_markers[n] == 0) tr_marker_k[n] = kc;
       if (tr_markers[n] < 2) tr_markers[n]++;
     end
 
@@ -1394,6 +1394,7 @@ module tb_aligner_spec;
       if (word_clean(w) && w.stub[StubBc0Bit]) g_bc0_last[n] = k;
       h_bc0_last[n][s]   = g_bc0_last[n];
       h_stim_clean[n][s] = g_stim_clean[n];
+      h_timing_k[n][s] = g_timing_k[n];
     end
   endfunction
 
@@ -1724,12 +1725,14 @@ module tb_aligner_spec;
   task automatic tx_slip(int n, int shift);
     g_lc[n] = mod(g_lc[n] - shift, c_orbit);
     g_stim_clean[n] = k_cur + 1;
+    g_timing_k[n] = k_cur + 1;
   endtask
 
   // the receiver restarts its FIFO and comes back shift crossings later
   task automatic relock(int n, int shift, int length);
     g_restart_left[n] = length;
     g_lc[n] = mod(g_lc[n] - shift, c_orbit);
+    g_timing_k[n] = k_cur + 1;
   endtask
 
   // one upset in every word of link EccLink's delay line, between two core edges
@@ -3072,10 +3075,9 @@ module tb_aligner_spec;
   endtask
 
   // orbit 3,563: the first marker of the search comes at the wrap, where the LSBs go from 10
-  // to 00 against an expectation of 11. Readable, it gives the arrival and the expectation
-  // steps on from 00. With a receiver error it is not readable, the expectation steps on from
-  // 11 and the words after it are errored until the run ends, so the next marker gives the
-  // arrival.
+  // to 00. With no arrival held no LSBs are expected, so the marker is readable and gives the
+  // arrival. With a receiver error it gives none and the run goes on, so the next marker gives
+  // the arrival an orbit later.
   task automatic t_wrap_marker(bit corrupted);
     int arrival[NumLinks];
     int marker_k;
@@ -3091,6 +3093,12 @@ module tb_aligner_spec;
       wait_marker(CaseLink, corrupt_k + 1, marker_k);
       if (marker_k != corrupt_k + c_orbit)
         fail($sformatf("next marker in crossing %0d, errored one in %0d", marker_k, corrupt_k));
+      if (r_start[CaseLink][mod(marker_k, HistDepth)] > corrupt_k)
+        fail($sformatf(
+             "model run from crossing %0d, the errored marker in %0d ended the run before",
+             r_start[CaseLink][mod(marker_k, HistDepth)],
+             corrupt_k
+             ));
     end else begin
       wait_marker(CaseLink, k_cur + 1, marker_k);
       corrupt_k = -1;
@@ -3102,6 +3110,44 @@ module tb_aligner_spec;
       expect_readmitted(CaseLink, CaseDelay, corrupt_k + 1,
                         "the clean data after the errored marker");
     else expect_readmitted(CaseLink, CaseDelay, marker_k, "the marker at the wrap");
+    expect_never_out_of_range(CaseLink);
+    end_test();
+  endtask
+
+  // orbit 3,563: the transmitter of an aligned link moves by four crossings later. In the next
+  // marker crossing the word lacks the marker and carries LSBs 11, which still takes the
+  // confirmation away. The new marker four crossings later is readable and counted, so in the
+  // marker crossing an orbit on it becomes the arrival and is confirmed four crossings after.
+  // The link goes out of sync at the end of that aligned orbit and is readmitted with the new
+  // delay from the crossing after the later of the confirmation and the out-of-sync crossing.
+  task automatic t_slip_aligned();
+    int arrival[NumLinks];
+    int old_k;
+    int slip_k;
+    int new_k;
+    int due;
+    start_case("slip_4_on_an_aligned_link_orbit_3563", 47, 3563, arrival);
+    watch_link  = CaseLink;
+    watch_delay = CaseDelay;
+    wait_marker(CaseLink, k_cur + 1, old_k);
+    wait_lc(CaseLink, 1000);
+    tx_slip(CaseLink, 4);
+    slip_k = k_cur + 1;
+    wait_marker(CaseLink, slip_k, new_k);
+    if (new_k != old_k + c_orbit + 4)
+      fail($sformatf("marker after the slip in crossing %0d, the one before in %0d", new_k, old_k));
+    while (m_cnt_oos[CaseLink] == 0 && k_cur < new_k + 2 * c_orbit) @(ev_xing);
+    if (m_cnt_oos[CaseLink] != 1)
+      fail($sformatf("model counts %0d out-of-sync declarations, expected 1",
+                     m_cnt_oos[CaseLink]));
+    watch_delay = CaseDelay - 4;
+    wait_readmit(CaseLink, 0, 3 * c_orbit, "slip on an aligned link");
+    due = new_k + c_orbit + 1;
+    if (m_oos_k[CaseLink] + 1 > due) due = m_oos_k[CaseLink] + 1;
+    expect_readmit_at(CaseLink, due, "after the confirmation and the out-of-sync crossing");
+    if (m_cnt_readmit[CaseLink] != 1)
+      fail($sformatf("link %0d readmitted %0d times", CaseLink, m_cnt_readmit[CaseLink]));
+    expect_readmitted(CaseLink, CaseDelay - 4, slip_k, "the slip");
     expect_never_out_of_range(CaseLink);
     end_test();
   endtask
@@ -3378,6 +3424,51 @@ module tb_aligner_spec;
     end_test();
   endtask
 
+  // an out-of-range link whose marker is cleared once: the marker crossing without it takes the
+  // confirmation away, so the link shows masked from the crossing after, and the next marker
+  // confirms the arrival again and finds the link out of range once more
+  task automatic t_lost_on_out_of_range();
+    int arrival[NumLinks];
+    int state[NumLinks];
+    int marker_k;
+    int lost_k;
+    start_case("lost_marker_on_an_out_of_range_link", 48, 200, arrival);
+    all_states(state, StAligned);
+    wait_lc(LateLink, 100);
+    relock(LateLink, 1, 6);
+    wait_marker(LateLink, k_cur + 1, marker_k);
+    xings(marker_k + c_orbit + 20 - k_cur);
+    state[LateLink] = StOutOfRange;
+    expect_states("latest link one crossing later", state);
+    begin_phase("the lost marker");
+    inject(LateLink, 0, 5'b00000, stub_t'(1) << StubBc0Bit);
+    lost_k = k_cur;
+    xings(10);
+    state[LateLink] = StMasked;
+    expect_states("after the lost marker", state);
+    xings(lost_k + c_orbit + 10 - k_cur);
+    state[LateLink] = StOutOfRange;
+    expect_states("an orbit after the lost marker", state);
+    if (d_pulse_k != lost_k + c_orbit + 1 || d_oor_rise[LateLink] != lost_k + c_orbit + 1)
+      fail($sformatf(
+           "out of range again in crossing %0d, shown from %0d, marker lost in %0d, expected in %0d",
+           d_pulse_k,
+           d_oor_rise[LateLink],
+           lost_k,
+           lost_k + c_orbit + 1
+           ));
+    if (m_cnt_oor[LateLink] != 2 || d_oor_count[LateLink] != 2 || p_oor_xings != 2)
+      fail($sformatf(
+           "found out of range %0d times, shown %0d times, %0d pulses, expected twice each",
+           m_cnt_oor[LateLink],
+           d_oor_count[LateLink],
+           p_oor_xings
+           ));
+    if (m_cnt_readmit[LateLink] != 0)
+      fail($sformatf("link %0d readmitted %0d times", LateLink, m_cnt_readmit[LateLink]));
+    end_test();
+  endtask
+
   initial begin
     string only;
     static int random_seeds[5] = '{101, 202, 303, 404, 505};
@@ -3444,6 +3535,8 @@ module tb_aligner_spec;
       t_search_run_end(1'b1, 16);
     end
     if (only == "" || only == "fake_confirmed") t_fake_on_confirmed();
+    if (only == "" || only == "slip_aligned") t_slip_aligned();
+    if (only == "" || only == "lost_range") t_lost_on_out_of_range();
     if (only == "" || only == "random") begin
       foreach (random_seeds[i]) t_random(random_seeds[i]);
     end
