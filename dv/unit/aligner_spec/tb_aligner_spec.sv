@@ -284,7 +284,7 @@ module tb_aligner_spec;
   realign_e ra_phase = RaIdle;
   int ra_start;
   int ra_wait_end;
-  int ra_end;
+  int ra_end = -1;
   int ra_quiet_from = -1;
   int ra_quiet_to = -1;
   logic [NumLinks-1:0] ra_part;
@@ -844,12 +844,15 @@ module tb_aligner_spec;
     lsb = w.stub[StubBxLsbHi:StubBxLsbLo];
     held = tr_arrival[n] >= 0;
     at_marker = held && mod(kc - tr_arrival[n], orbit) == 0;
-    frozen = ra_phase == RaAdmit && kc >= ra_end && kc <= ra_end + AdmitDelay;
+    // no marker gives or becomes the arrival in M, nor in M + 1 to M + 20 when the realign-all
+    // confirmed an arrival
+    frozen = kc == ra_end || (ra_phase == RaAdmit && kc > ra_end && kc <= ra_end + AdmitDelay);
     if (mod(kc - m_release + delta, orbit) % BlockLen == 0) tr_span[n] = 0;
 
-    // readable word, LSBs expected only while an arrival is held and counted from it
+    // a marker is readable by its own LSBs 00, any other word by the LSBs counted from the
+    // arrival while one is held
     expected = at_marker ? 2'd0 : tr_expect[n];
-    readable = word_clean(w) && (!held || lsb == expected) && (!marker || lsb == 2'd0);
+    readable = word_clean(w) && (marker ? lsb == 2'd0 : !held || lsb == expected);
     tr_expect[n] = expected + 2'd1;
 
     // errored words and the end of the run
@@ -1250,8 +1253,8 @@ module tb_aligner_spec;
         ModeAligned: step_aligned(n, kc, got, no_oos);
         default: ;
       endcase
-      // out of range from the verdict to the crossing in which the arrival loses its
-      // confirmation or its run ends
+      // out of range from the verdict up to the crossing whose word takes the confirmation
+      // away or ends the run, masked from the crossing after it
       if (m_mode[n] == ModeSearch && !quiet && !m_oor[n]) begin
         if (verdict(n, kc) == VerdictOutOfRange) begin
           m_oor[n] = 1'b1;
@@ -3114,40 +3117,67 @@ module tb_aligner_spec;
     end_test();
   endtask
 
-  // orbit 3,563: the transmitter of an aligned link moves by four crossings later. In the next
-  // marker crossing the word lacks the marker and carries LSBs 11, which still takes the
-  // confirmation away. The new marker four crossings later is readable and counted, so in the
-  // marker crossing an orbit on it becomes the arrival and is confirmed four crossings after.
-  // The link goes out of sync at the end of that aligned orbit and is readmitted with the new
-  // delay from the crossing after the later of the confirmation and the out-of-sync crossing.
-  task automatic t_slip_aligned();
+  // orbit 3,563: the transmitter of an aligned link moves by four crossings. Later by four, the
+  // word in the next marker crossing lacks the marker and carries LSBs 11, which still takes the
+  // confirmation away, and the new marker comes four crossings after it. Earlier by four, the new
+  // marker comes four crossings before the marker crossing, where the run expects LSBs 11, and is
+  // readable by its own 00 and counted. The first marker crossing after the new marker switches
+  // to it, it is confirmed an orbit after it, and the link goes out of sync at the end of the
+  // aligned orbit whose crossing 0 misses the marker. It is readmitted with the new delay from
+  // the crossing after the later of the confirmation and the out-of-sync crossing.
+  task automatic t_slip_aligned(int shift);
     int arrival[NumLinks];
     int old_k;
     int slip_k;
     int new_k;
+    int lack_k;
+    int switch_k;
     int due;
-    start_case("slip_4_on_an_aligned_link_orbit_3563", 47, 3563, arrival);
+    int s;
+    start_case($sformatf("slip_%0d_on_an_aligned_link_orbit_3563", shift), shift > 0 ? 47 : 53,
+               3563, arrival);
     watch_link  = CaseLink;
     watch_delay = CaseDelay;
     wait_marker(CaseLink, k_cur + 1, old_k);
     wait_lc(CaseLink, 1000);
-    tx_slip(CaseLink, 4);
+    tx_slip(CaseLink, shift);
     slip_k = k_cur + 1;
     wait_marker(CaseLink, slip_k, new_k);
-    if (new_k != old_k + c_orbit + 4)
+    if (new_k != old_k + c_orbit + shift)
       fail($sformatf("marker after the slip in crossing %0d, the one before in %0d", new_k, old_k));
+
+    // the first marker crossing after the slip takes the confirmation away, and the first after
+    // the new marker switches to it
+    lack_k = old_k + c_orbit;
+    switch_k = shift > 0 ? lack_k + c_orbit : lack_k;
+    while (m_next <= switch_k) @(ev_xing);
+    s = mod(lack_k, HistDepth);
+    if (!s_confirmed[CaseLink][s] || r_confirmed[CaseLink][s] ||
+        mod(r_arrival[CaseLink][s] - (shift > 0 ? old_k : new_k), c_orbit) != 0)
+      fail($sformatf("marker crossing %0d after the slip: %s, the new marker in %0d", lack_k,
+                     run_str(CaseLink, lack_k), new_k));
+    s = mod(switch_k, HistDepth);
+    if (r_confirmed[CaseLink][s] || mod(r_arrival[CaseLink][s] - new_k, c_orbit) != 0)
+      fail($sformatf("marker crossing %0d after the new marker: %s, the new marker in %0d",
+                     switch_k, run_str(CaseLink, switch_k), new_k));
+
+    // out of sync at the end of the aligned orbit whose crossing 0 misses the marker
     while (m_cnt_oos[CaseLink] == 0 && k_cur < new_k + 2 * c_orbit) @(ev_xing);
     if (m_cnt_oos[CaseLink] != 1)
       fail($sformatf("model counts %0d out-of-sync declarations, expected 1",
                      m_cnt_oos[CaseLink]));
-    watch_delay = CaseDelay - 4;
+    else if (m_oos_k[CaseLink] != lack_k + CaseDelay + c_orbit - 1)
+      fail($sformatf("model declares out of sync in crossing %0d, the aligned orbit ends in %0d",
+                     m_oos_k[CaseLink], lack_k + CaseDelay + c_orbit - 1));
+
+    watch_delay = CaseDelay - shift;
     wait_readmit(CaseLink, 0, 3 * c_orbit, "slip on an aligned link");
     due = new_k + c_orbit + 1;
     if (m_oos_k[CaseLink] + 1 > due) due = m_oos_k[CaseLink] + 1;
     expect_readmit_at(CaseLink, due, "after the confirmation and the out-of-sync crossing");
     if (m_cnt_readmit[CaseLink] != 1)
       fail($sformatf("link %0d readmitted %0d times", CaseLink, m_cnt_readmit[CaseLink]));
-    expect_readmitted(CaseLink, CaseDelay - 4, slip_k, "the slip");
+    expect_readmitted(CaseLink, CaseDelay - shift, slip_k, "the slip");
     expect_never_out_of_range(CaseLink);
     end_test();
   endtask
@@ -3535,7 +3565,10 @@ module tb_aligner_spec;
       t_search_run_end(1'b1, 16);
     end
     if (only == "" || only == "fake_confirmed") t_fake_on_confirmed();
-    if (only == "" || only == "slip_aligned") t_slip_aligned();
+    if (only == "" || only == "slip_aligned") begin
+      t_slip_aligned(4);
+      t_slip_aligned(-4);
+    end
     if (only == "" || only == "lost_range") t_lost_on_out_of_range();
     if (only == "" || only == "random") begin
       foreach (random_seeds[i]) t_random(random_seeds[i]);
