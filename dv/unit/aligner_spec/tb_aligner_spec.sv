@@ -365,7 +365,9 @@ module tb_aligner_spec;
   bit m_diverged[NumLinks];
   // what the design showed of out-of-range verdicts
   int d_oor_rise[NumLinks];
+  int d_oor_fall[NumLinks];
   int d_oor_count[NumLinks];
+  int m_oor_lost[NumLinks];
   int p_oor_xings;
   int d_pulse_k;
   // rows of one link whose clean words must be the input at a known delay
@@ -1015,6 +1017,7 @@ module tb_aligner_spec;
         d_oor_rise[n] = kc;
         d_oor_count[n]++;
       end
+      if (!o_out_of_range[s][n] && o_out_of_range[sp][n]) d_oor_fall[n] = kc;
       if (quiet || !(m_mode[n] inside {ModeSearch, ModeAligned, ModeAdmit})) continue;
       match = 1'b0;
       for (int j = 0; j <= VerdictSlack; j++)
@@ -1253,8 +1256,8 @@ module tb_aligner_spec;
         ModeAligned: step_aligned(n, kc, got, no_oos);
         default: ;
       endcase
-      // out of range from the verdict up to the crossing whose word takes the confirmation
-      // away or ends the run, masked from the crossing after it
+      // out of range from the crossing of the verdict, masked again from the crossing whose
+      // word takes the confirmation away or ends the run
       if (m_mode[n] == ModeSearch && !quiet && !m_oor[n]) begin
         if (verdict(n, kc) == VerdictOutOfRange) begin
           m_oor[n] = 1'b1;
@@ -1262,8 +1265,11 @@ module tb_aligner_spec;
           m_pulse_row[s] = 1'b1;
         end
       end
+      if (m_oor[n] && !r_confirmed[n][s]) begin
+        m_oor[n] = 1'b0;
+        m_oor_lost[n] = kc;
+      end
       m_oor_row[s][n] = m_oor[n];
-      if (m_oor[n] && !r_confirmed[n][s]) m_oor[n] = 1'b0;
       // a link declared out of sync in kc already follows its arrival in kc
       if (m_mode[n] == ModeAligned) m_follow[n][s] = m_arrival[n];
       else if (s_arrival[n][s] >= 0) m_follow[n][s] = mod(s_arrival[n][s], h_orbit[s]);
@@ -1589,7 +1595,9 @@ module tb_aligner_spec;
       m_cnt_missing[n] = 0;
       m_cnt_oor[n] = 0;
       d_oor_rise[n] = -1;
+      d_oor_fall[n] = -1;
       d_oor_count[n] = 0;
+      m_oor_lost[n] = -1;
       m_diverged[n] = 1'b0;
       g_rq_count[n] = 0;
       m_readmit_time[n] = -1;
@@ -3455,8 +3463,8 @@ module tb_aligner_spec;
   endtask
 
   // an out-of-range link whose marker is cleared once: the marker crossing without it takes the
-  // confirmation away, so the link shows masked from the crossing after, and the next marker
-  // confirms the arrival again and finds the link out of range once more
+  // confirmation away, so the link shows masked from that crossing, and the next marker confirms
+  // the arrival again and finds the link out of range once more
   task automatic t_lost_on_out_of_range();
     int arrival[NumLinks];
     int state[NumLinks];
@@ -3476,6 +3484,19 @@ module tb_aligner_spec;
     xings(10);
     state[LateLink] = StMasked;
     expect_states("after the lost marker", state);
+    note($sformatf(
+         "marker lost in crossing %0d, confirmation taken away in %0d, masked shown from %0d",
+         lost_k,
+         m_oor_lost[LateLink],
+         d_oor_fall[LateLink]
+         ));
+    if (m_oor_lost[LateLink] != lost_k || d_oor_fall[LateLink] != lost_k)
+      fail($sformatf(
+           "marker lost in crossing %0d, confirmation taken away in %0d, masked shown from %0d",
+           lost_k,
+           m_oor_lost[LateLink],
+           d_oor_fall[LateLink]
+           ));
     xings(lost_k + c_orbit + 10 - k_cur);
     state[LateLink] = StOutOfRange;
     expect_states("an orbit after the lost marker", state);
