@@ -51,6 +51,8 @@
 #define FLUSH_WAIT 160
 /* accepts looked ahead to tell a missing fragment from a corrupted one */
 #define LOOKAHEAD 64
+/* an out-of-range link taken from the hand-over whose run the model has not seen confirmed */
+#define OOR_HANDED_OVER (-2)
 /* a realign-all admits its links this many crossings after its measurement ends */
 #define REALIGN_ADMIT 20
 /* the lock test of a realign-all starts with a wait count of 8 */
@@ -77,27 +79,37 @@ typedef struct {
   int64_t t_pin;
 } inst_t;
 
-/* clean run at the delay-line input */
+/* search at the delay-line input: the run, its arrival and the confirmation of that arrival */
 typedef struct {
-  int active;
-  int lsb;
+  int active;        /* its first word has entered */
+  int expect;        /* LSBs the next word must carry, -1 until a word passes the word tests */
   int64_t start_seq;
-  int64_t start_t; /* pin time of its first word */
+  int64_t start_t;   /* pin time of its first word */
   int64_t words;
-  int64_t arrival; /* index in the run of its first marker, -1 none */
-  int arrival_bad; /* that marker was not sent in the transmitter's crossing 0 */
-  int64_t bound_t; /* pin time of the start of clean data or of the last corrupted word */
+  uint64_t errors;   /* errored words among its last 64, the latest in bit 0 */
+  int consec;
+  int64_t arrival;   /* index in the run of the word whose crossing is the arrival, -1 none */
+  int others;        /* readable markers outside the marker crossing since the last one, counted to 2 */
+  int64_t other;     /* index of the first of them */
+  int other_frozen;  /* it entered while a realign-all froze the arrivals */
+  int confirmed;
+  int64_t confirm_seq;
+  int64_t confirm_t; /* pin time of the word that confirmed the arrival */
+  int64_t judge_seq; /* first word after that one not errored for the search, -1 none yet */
+  int64_t judge_arrival_seq;
+  int64_t held_t;    /* the last confirmation lost: held from held_t until the word sampled at lost_t */
+  int64_t lost_t;
+  int64_t open_t;    /* pin time of the first word that may have ended the run by the count in a block */
+  int64_t bound_t;   /* pin time of its first word or of its last errored word */
 } run_t;
-
-enum { RUN_CONTINUED = 0, RUN_ENDED, RUN_STARTED };
 
 typedef struct {
   inst_t hist[HIST];
   int64_t by_k[MAX_ORBIT][2];
-  /* clean run at the input, followed in pin order */
+  /* search at the input, followed in pin order */
   run_t run;
   int64_t last_seq;
-  int64_t hold_seq; /* a restart of the run: words before this one, or sampled before hold_t, are not clean */
+  int64_t hold_seq; /* a restart of the run: words before this one, or sampled before hold_t, are held back */
   int64_t hold_t;
   int64_t last_push_t;
   /* alignment state */
@@ -112,17 +124,14 @@ typedef struct {
   int64_t restart_clean_t;
   int64_t restart_t0;
   int64_t drain_delta;
-  int may_early;
   int64_t admit_from; /* first row a search may admit the link in */
   int64_t enable_s;   /* crossing of the LINK_ENABLE set the search follows, -1 none */
-  int64_t enable_b;   /* crossing in which its first marker from then on entered the delay line */
-  int prev_delay;     /* total delay before the link was disabled */
   int last_normal;    /* both words of the latest stub normal */
   int64_t entry_c;    /* a stub of sequence seq enters the delay line in crossing seq + entry_c */
   int entry_known;
   int delay;      /* total delay from LINK_STATUS, -1 unknown */
   int skew;       /* automatic delay less the guard, crossings taken off the latency */
-  int64_t oor_run_t; /* clean run in which the link was last found out of range */
+  int64_t oor_confirm_t; /* confirmation of the arrival on which the link was last found out of range */
   double fifo_lat; /* crossings from the pin to the delay-line input */
   int have_fifo_lat;
   /* latency in crossings from the second word's pin edge to the frame, less the delay */
@@ -260,7 +269,11 @@ static struct {
   int64_t ra_arrival[SM_LINKS];
   /* runs of the measurement from crossing E, followed in delay-line order up to the admission */
   run_t ra_run[SM_LINKS];
-  uint32_t ra_broken;
+  uint32_t ra_kept;   /* links still confirmed when M + 20 begins */
+  uint32_t ra_follow; /* links whose runs are followed in delay-line order */
+  /* arrival counter: 0 in crossing arr_w0, in the orbit in force, where the model knows it */
+  int arr_known;
+  int64_t arr_w0;
   int64_t no_oos_row;
   int64_t apply_at;
   int64_t last_apply;
@@ -350,6 +363,7 @@ static link_t *L(int n) { return &m.links[n]; }
 static row_t *row_at(int64_t w) { return &m.rows[((w % ROWS) + ROWS) % ROWS]; }
 static void realign_start(int64_t w);
 static int realign_row(row_t *r, int n);
+static void run_reset(run_t *u);
 static void runs_clear(void);
 static void outputs_reset(int64_t w);
 static void outputs_crossing(int64_t w);
@@ -504,13 +518,11 @@ static void link_clear_state(link_t *l) {
   l->bc0_orbit_valid = 0;
   l->search_from_t = 0;
   l->restart_clean_t = 0;
-  l->may_early = 0;
   l->admit_from = -1;
   l->enable_s = -1;
-  l->enable_b = -1;
   l->drain_delta = -1;
   l->delay = -1;
-  l->oor_run_t = -1;
+  l->oor_confirm_t = -1;
   l->first_seen_after_search = -1;
   l->slip_open = 0;
   l->slip_row = -1;
@@ -533,6 +545,7 @@ void sm_init(void) {
     link_t *l = L(n);
     for (int k = 0; k < MAX_ORBIT; k++) l->by_k[k][0] = l->by_k[k][1] = -1;
     link_clear_state(l);
+    run_reset(&l->run);
     l->last_seq = -1;
     l->lat_min = 1e9;
     l->lat_max = -1e9;
@@ -578,6 +591,7 @@ void sm_core_reset(int64_t w, int64_t t_ps) {
   }
   m.ra_active = 0;
   m.ra_done = 0;
+  m.arr_known = 0;
   /* fragments not completely received are gone with the core state */
   m.stat[SM_STAT_RESET_CLEARED] += m.acc_tail - m.acc_head;
   for (int p = 0; p < SM_PORTS; p++) m.stat[SM_STAT_RESET_CLEARED] += m.ports[p].held_tail - m.ports[p].held_head;
@@ -607,48 +621,126 @@ void sm_core_release(int64_t w) {
   if (w > m.e_lo) m.e_lo = w;
 }
 
-/* clean runs */
+/* search at the delay-line input */
 
 static int marker_of(const inst_t *x) { return (int)((x->stub >> 30) & 1); }
 
-/* a marker where the transmitter sent none, or none where it sent one */
-static int marker_corrupted(const inst_t *x) { return x->k >= 0 && marker_of(x) != (x->k == 0); }
-
 static int run_held(const link_t *l, const inst_t *x) { return x->seq < l->hold_seq || x->t_pin < l->hold_t; }
 
-static int run_confirmed(const run_t *u, int orbit) { return u->active && u->arrival >= 0 && u->words >= orbit; }
+/* arrival counter in crossing c, -1 where the model does not know it */
+static int arrival_count(int64_t c) {
+  if (!m.arr_known || c < 0) return -1;
+  return (int)(((c - m.arr_w0) % m.orbit + m.orbit) % m.orbit);
+}
 
-/* One word entering the delay line, NULL for one that is not clean. A new run started by a word that
-   breaks the marker rule keeps the readmission bound when it only undoes a corrupted arrival. */
-static int run_word(run_t *u, const inst_t *x, int orbit) {
-  if (!x || !x->clean) {
-    u->active = 0;
-    return RUN_ENDED;
+static void run_reset(run_t *u) {
+  memset(u, 0, sizeof *u);
+  u->arrival = -1;
+  u->judge_seq = -1;
+  u->held_t = u->lost_t = -1;
+  u->open_t = -1;
+}
+
+static void run_lose(run_t *u, int64_t t) {
+  if (!u->confirmed) return;
+  u->confirmed = 0;
+  u->held_t = u->confirm_t;
+  u->lost_t = t;
+}
+
+static void run_close(run_t *u, int64_t t) {
+  run_lose(u, t);
+  u->active = 0;
+  u->arrival = -1;
+}
+
+static void run_open(run_t *u, const inst_t *x) {
+  int64_t held_t = u->held_t, lost_t = u->lost_t;
+  run_reset(u);
+  u->held_t = held_t;
+  u->lost_t = lost_t;
+  u->active = 1;
+  u->expect = -1;
+  u->start_seq = x->seq;
+  u->start_t = x->t_pin;
+  u->bound_t = x->t_pin;
+}
+
+/* One word entering the delay line in crossing c (-1 unknown), NULL for one held back by a restart,
+   which ends the run as its flag does. While frozen no marker gives the arrival or becomes it. The
+   marker crossing comes every orbit words after the word that gave the arrival. Returns 1 when the
+   word is errored for the search. */
+static int run_word(run_t *u, const inst_t *x, int64_t c, int frozen, int orbit) {
+  if (!x) {
+    run_close(u, -1);
+    return 1;
   }
+  if (!u->active) run_open(u, x);
+  int64_t index = u->words++;
   int marker = marker_of(x);
   int lsb = (int)((x->stub >> 28) & 3);
-  int follows = u->active && (lsb == ((u->lsb + 1) & 3) || (marker && lsb == 0 && u->lsb == ((orbit - 1) & 3)));
-  int agrees = u->arrival < 0 || (((u->words - u->arrival) % orbit) == 0) == marker;
-  int event = RUN_CONTINUED;
-  if (!follows || !agrees) {
-    if (!follows || !u->arrival_bad || marker_corrupted(x)) u->bound_t = x->t_pin;
-    u->active = 1;
-    u->start_seq = x->seq;
-    u->start_t = x->t_pin;
-    u->words = 0;
-    u->arrival = -1;
-    u->arrival_bad = 0;
-    event = RUN_STARTED;
-  } else if (marker_corrupted(x)) {
-    u->bound_t = x->t_pin;
+  int held = u->arrival >= 0;
+  int at_marker = held && index > u->arrival && (index - u->arrival) % orbit == 0;
+
+  /* expected LSBs */
+  if (at_marker)
+    u->expect = 0;
+  else if (u->expect < 0 && x->clean)
+    u->expect = lsb;
+  int readable = x->clean && u->expect >= 0 && (lsb == u->expect || (marker && lsb == 0 && u->expect == (orbit & 3)));
+  if (readable && marker && lsb == 0) u->expect = 0;
+  int errored = !readable || (held && marker != at_marker);
+
+  /* arrival and its confirmation */
+  if (!held) {
+    if (readable && marker && !frozen) {
+      u->arrival = index;
+      u->others = 0;
+    }
+  } else if (at_marker) {
+    if (readable && marker && !u->confirmed) {
+      u->confirmed = 1;
+      u->confirm_seq = x->seq;
+      u->confirm_t = x->t_pin;
+      u->judge_seq = -1;
+    } else if (readable && !marker) {
+      run_lose(u, x->t_pin);
+      if (u->others == 1 && !u->other_frozen && !frozen) u->arrival = u->other;
+    }
+    u->others = 0;
+  } else if (readable && marker) {
+    if (u->others == 0) {
+      u->other = index;
+      u->other_frozen = frozen;
+    }
+    if (u->others < 2) u->others++;
   }
-  if (marker && u->arrival < 0) {
-    u->arrival = u->words;
-    u->arrival_bad = marker_corrupted(x);
+  if (u->confirmed && u->judge_seq < 0 && x->seq > u->confirm_seq && !errored) {
+    u->judge_seq = x->seq;
+    u->judge_arrival_seq = u->start_seq + u->arrival;
   }
-  u->lsb = lsb;
-  u->words++;
-  return event;
+  if (u->expect >= 0) u->expect = (u->expect + 1) & 3;
+
+  /* run end by the out-of-sync counts */
+  u->errors = (u->errors << 1) | (uint64_t)errored;
+  if (!errored) {
+    u->consec = 0;
+    return 0;
+  }
+  u->bound_t = x->t_pin;
+  u->consec++;
+  /* Without the arrival counter of the crossing the block is not known, so the last 64 words stand for
+     every block the word may fall in. A count reached there only may end the run, which the model
+     keeps going and marks open. */
+  int count = arrival_count(c);
+  int place = count >= 0 ? count % 64 : 63;
+  uint64_t block = place == 63 ? ~0ull : (1ull << (place + 1)) - 1;
+  int in_block = __builtin_popcountll(u->errors & block);
+  if (u->consec >= m.err_consecutive || (count >= 0 && in_block >= m.err_in_span))
+    run_close(u, x->t_pin);
+  else if (count < 0 && in_block >= m.err_in_span && u->open_t < 0)
+    u->open_t = x->t_pin;
+  return 1;
 }
 
 static void run_restart(int n, int64_t seq0, int64_t t0, int receiver);
@@ -687,7 +779,7 @@ void sm_link_push(int link, int64_t seq, int k, uint32_t stub, int st0, int st1,
     if (m.verbose) printf("[model] link %d word phase moved at %lld ps\n", link, (long long)t_pin_ps);
     sm_link_restart(link, smr_misplaced(link) ? NEVER : t_pin_ps + CROSSING_PS);
   }
-  run_word(&l->run, run_held(l, e) ? NULL : e, m.orbit);
+  run_word(&l->run, run_held(l, e) ? NULL : e, l->entry_known ? seq + l->entry_c : -1, 0, m.orbit);
   l->last_push_t = t_pin_ps;
   l->last_normal = st0 == SM_RX_NORMAL && st1 == SM_RX_NORMAL;
   if (((stub >> 30) & 1) && t_pin_ps > m.last_marker_t) m.last_marker_t = t_pin_ps;
@@ -704,15 +796,14 @@ void sm_link_restart(int link, int64_t t_clean_ps) {
   l->entry_known = 0;
   l->enable_s = -1;
   l->restart_clean_t = t_clean_ps;
-  /* the receive side counts its clean run afresh */
+  /* the receive side starts its run afresh */
   if (t_clean_ps == NEVER)
-    l->run.active = 0;
+    run_close(&l->run, -1);
   else
     run_restart(link, 0, t_clean_ps, 1);
   l->search_from_t = t_clean_ps;
-  l->may_early = 0;
   l->delay = -1;
-  l->oor_run_t = -1;
+  l->oor_confirm_t = -1;
   l->first_seen_after_search = -1;
 }
 
@@ -794,6 +885,13 @@ static double median_fifo_lat(void) {
   return v[c / 2];
 }
 
+/* the words of link n already pushed from seq on are followed again by its run */
+static void run_follow(int n, int64_t seq) {
+  link_t *l = L(n);
+  for (int64_t q = seq; q <= l->last_seq; q++)
+    run_word(&l->run, inst_by_seq(n, q), l->entry_known ? q + l->entry_c : -1, 0, m.orbit);
+}
+
 /* The run of link n restarts with the first word from seq0 on that was sampled at t0 or later, and
    the words already pushed from there on are followed again. The clean time of a receiver restart
    replaces the one before, because a stopped clock is given a clean time that never comes and the
@@ -802,17 +900,19 @@ static void run_restart(int n, int64_t seq0, int64_t t0, int receiver) {
   link_t *l = L(n);
   if (seq0 > l->hold_seq) l->hold_seq = seq0;
   if (receiver || t0 > l->hold_t) l->hold_t = t0;
-  memset(&l->run, 0, sizeof l->run);
+  run_reset(&l->run);
   int64_t first = l->last_seq + 1;
   while (first > 0 && first > l->last_seq - HIST + 2) {
     inst_t *x = inst_by_seq(n, first - 1);
     if (!x || run_held(l, x)) break;
     first--;
   }
-  for (int64_t q = first; q <= l->last_seq; q++) run_word(&l->run, inst_by_seq(n, q), m.orbit);
+  run_follow(n, first);
 }
 
-/* the run of link n restarts with the word entering its delay line in crossing c, which starts at t_c */
+/* The run of link n restarts with the word entering its delay line in crossing c, which starts at t_c.
+   Where the entry is not known the run takes one word more at its start, because a marker there can
+   only confirm the arrival early, inside the window of the search. */
 static void run_restart_at(int n, int64_t c, int64_t t_c) {
   link_t *l = L(n);
   if (l->entry_known) {
@@ -820,7 +920,7 @@ static void run_restart_at(int n, int64_t c, int64_t t_c) {
     return;
   }
   double lat = l->have_fifo_lat ? l->fifo_lat : median_fifo_lat();
-  run_restart(n, 0, t_c - (int64_t)((lat + 0.5) * CROSSING_PS), 0);
+  run_restart(n, 0, t_c - (int64_t)((lat + 1.5) * CROSSING_PS), 0);
 }
 
 /* row computation */
@@ -844,7 +944,6 @@ static void declare_out_of_sync(link_t *l, row_t *r) {
   l->state = SM_LS_SEARCH;
   l->enable_s = -1;
   l->search_from_t = r->t;
-  l->may_early = 0;
   l->first_seen_after_search = -1;
   m.stat[SM_STAT_OUT_OF_SYNC]++;
   sm_spy_out_of_sync((int)(l - m.links), r->w);
@@ -903,32 +1002,34 @@ static void row_aligned(row_t *r, int n) {
   if (oos) declare_out_of_sync(l, r);
 }
 
-static int64_t arrival_between(int n, int64_t lo, int64_t hi);
-
-/* A link enabled again in crossing S with a clean input from S on comes back in the row of S + orbit + 1
-   when its arrival is unchanged, otherwise in the row after the later of S + orbit and b + 2, b being
-   the crossing in which its first marker from S on entered the delay line. Returns 0 where the model
-   cannot follow it and the search is judged within its window. */
+/* A link enabled again in crossing S is followed by its run from the word entering in S. The crossing
+   after the one that confirms its arrival gives the verdict, or a later one while the entering word
+   is errored for the search, and the row after the verdict is the first with the link. With a clean
+   input that is the row of b + orbit + 2, b being the crossing in which its first marker from S on
+   entered the delay line. Returns 0 where the model cannot follow it and the search is judged within
+   its window. */
 static int enable_search(row_t *r, int n) {
   link_t *l = L(n);
+  run_t *u = &l->run;
   int64_t s = l->enable_s;
-  if (!l->entry_known || !m.align_known || l->prev_delay < 0 || m.ra_active) return 0;
-  inst_t *first = inst_by_seq(n, s - l->entry_c);
-  if (!first || !l->run.active || l->run.start_t > first->t_pin) return 0;
-  if (l->enable_b < 0) l->enable_b = arrival_between(n, s, r->w - 1);
+  if (!l->entry_known || !m.align_known || m.ra_active || u->open_t >= 0) return 0;
+  if (!inst_by_seq(n, s - l->entry_c)) return 0;
   r->status[n] = SM_ST_MASKED;
   r->stub[n] = 0;
   r->ok[n] = SM_OK_MASKED;
-  if (l->enable_b < 0) return 1;
+  if (u->judge_seq < 0 || r->w <= u->judge_seq + l->entry_c) return 1;
   int orbit = m.stream_orbit;
   int64_t zero_row = m.a_w0 - m.a_k0;
-  int total = (int)(((zero_row - l->enable_b) % orbit + orbit) % orbit);
-  int64_t admit = total == l->prev_delay ? s + orbit + 1 : (s + orbit > l->enable_b + 2 ? s + orbit : l->enable_b + 2) + 1;
-  if (r->w < admit) return 1;
+  int64_t b = u->judge_arrival_seq + l->entry_c;
+  int total = (int)(((zero_row - b) % orbit + orbit) % orbit);
   int autod = total - m.offset;
   l->enable_s = -1;
   if (autod < 0 || autod > 63 + m.ref_guard) {
     l->state = SM_LS_OUT_OF_RANGE;
+    l->oor_confirm_t = u->confirm_t;
+    m.stat[SM_STAT_OUT_OF_RANGE]++;
+    if (m.verbose) printf("[model] link %d enabled in crossing %lld found out of range at row %lld\n", n, (long long)s,
+                          (long long)r->w);
     return 1;
   }
   l->state = SM_LS_ALIGNED;
@@ -979,40 +1080,60 @@ static void row_search(row_t *r, int n) {
     clean_t = l->restart_clean_t;
   else
     clean_t = l->search_from_t;
-  int64_t run_t = l->run.active ? l->run.start_t : NEVER;
-  if (run_t == NEVER) {
-    r->ok[n] = down;
-    return;
+  run_t *u = &l->run;
+  /* An out-of-range link stays so while the arrival it was found on stays confirmed, and then searches
+     again. One taken from the hand-over before the model saw its run confirmed keeps the first
+     confirmation that comes. */
+  if (l->state == SM_LS_OUT_OF_RANGE && l->oor_confirm_t == OOR_HANDED_OVER) {
+    if (!u->confirmed) {
+      r->ok[n] = down;
+      return;
+    }
+    l->oor_confirm_t = u->confirm_t;
   }
-  /* an out-of-range link stays so until a realign-all, a Resync or a new clean run */
-  if (l->state == SM_LS_OUT_OF_RANGE && run_t == l->oor_run_t) {
-    r->ok[n] = down;
-    return;
+  if (l->state == SM_LS_OUT_OF_RANGE) {
+    if (u->confirmed && u->confirm_t == l->oor_confirm_t) {
+      r->ok[n] = down;
+      return;
+    }
+    l->state = SM_LS_SEARCH;
   }
   /* between the application of a new orbit and its arrival in the aligned stream the run may be
      judged against either orbit, and the realign-all it starts may come first */
   int orbit_pending = m.stream_orbit != m.orbit;
   int orbit_short = m.orbit < m.stream_orbit ? m.orbit : m.stream_orbit;
   int orbit_long = m.orbit > m.stream_orbit ? m.orbit : m.stream_orbit;
-  int64_t start = l->run.bound_t > clean_t ? l->run.bound_t : clean_t;
-  int64_t earliest = run_t + (int64_t)(orbit_short - 1) * CROSSING_PS;
-  if (earliest < clean_t || l->may_early) earliest = clean_t;
+
+  /* The verdict comes in the crossing after the confirmation and the row after it shows the link, so
+     no row before the pin time of the confirming word does. The run is followed as the words reach
+     the pins, ahead of the delay line, so a confirmation seen lost may still hold there for a few
+     crossings. Where a count in a block may have ended the run, the new run of the chip can be
+     confirmed from an orbit after that word. */
+  int64_t earliest = u->confirmed ? u->confirm_t : NEVER;
+  if (u->lost_t >= 0 && r->t < u->lost_t + (int64_t)((lat + 2) * CROSSING_PS) && u->held_t < earliest)
+    earliest = u->held_t;
+  if (u->active && u->open_t >= 0 && u->open_t + (int64_t)(orbit_short - 1) * CROSSING_PS < earliest)
+    earliest = u->open_t + (int64_t)(orbit_short - 1) * CROSSING_PS;
+  if (earliest < clean_t) earliest = clean_t;
+  /* readmitted within two orbits of the start of clean data or of the last word errored for the search */
+  int64_t start = u->bound_t > clean_t ? u->bound_t : clean_t;
   int64_t latest = start + (int64_t)(2 * orbit_long + 6) * CROSSING_PS;
 
   if (m.debug_link == n && (r->w % 256) == 0)
-    printf("[model] debug link %d row %lld state %d delta %lld autod %.2f t %lld earliest %lld latest %lld run %lld\n", n,
-           (long long)r->w, l->state, (long long)delta, autod, (long long)r->t, (long long)earliest, (long long)latest,
-           (long long)run_t);
-  if (out_range && r->t >= earliest && sm_guard_exact(autod, l->have_fifo_lat) &&
-      (l->state != SM_LS_OUT_OF_RANGE || l->oor_run_t != run_t)) {
+    printf("[model] debug link %d row %lld state %d delta %lld autod %.2f t %lld earliest %lld latest %lld confirmed %d "
+           "at %lld\n",
+           n, (long long)r->w, l->state, (long long)delta, autod, (long long)r->t, (long long)earliest, (long long)latest,
+           u->confirmed, (long long)u->confirm_t);
+  if (out_range && u->confirmed && r->t >= u->confirm_t && r->t >= clean_t && sm_guard_exact(autod, l->have_fifo_lat) &&
+      (l->state != SM_LS_OUT_OF_RANGE || l->oor_confirm_t != u->confirm_t)) {
     l->state = SM_LS_OUT_OF_RANGE;
-    l->oor_run_t = run_t;
+    l->oor_confirm_t = u->confirm_t;
     m.stat[SM_STAT_OUT_OF_RANGE]++;
     if (m.verbose) printf("[model] link %d found out of range at row %lld\n", n, (long long)r->w);
   }
   if (out_range || r->t < earliest || r->w < l->admit_from) {
     r->ok[n] = down;
-  } else if (r->t < latest || !in_range || orbit_pending) {
+  } else if (r->t < latest || !in_range || orbit_pending || !u->confirmed) {
     r->ok[n] = (uint8_t)(down | SM_OK_EXACT);
   } else {
     /* must be readmitted by now */
@@ -1092,14 +1213,14 @@ void sm_reg_write(int addr, uint32_t value, int64_t w_lo, int64_t w_hi) {
 }
 
 /* Applied before the row of S + 1. A cleared link is masked from that row. A set one searches with its
-   clean run counted from the word entering in S and is admitted no earlier than the row of S + orbit + 1. */
+   run started by the word entering in S, and its first marker from S on is confirmed an orbit later at
+   the earliest, so it is admitted no earlier than the row of S + orbit + 2. */
 static void apply_enable(uint32_t value, int64_t w, int64_t t) {
   for (int n = 0; n < SM_LINKS; n++) {
     link_t *l = L(n);
     int was = ((m.enable & ~m.prbs) >> n) & 1, now = (value >> n) & 1;
     if (was == now) continue;
     if (!now) {
-      l->prev_delay = l->state == SM_LS_ALIGNED ? l->delay : -1;
       l->state = SM_LS_DISABLED;
       l->delay = -1;
       continue;
@@ -1108,10 +1229,8 @@ static void apply_enable(uint32_t value, int64_t w, int64_t t) {
     l->state = SM_LS_SEARCH;
     l->search_from_t = t - CROSSING_PS;
     run_restart_at(n, w - 1, t - CROSSING_PS);
-    l->may_early = 1;
-    l->admit_from = w + m.orbit;
+    l->admit_from = w + m.orbit + 1;
     l->enable_s = w - 1;
-    l->enable_b = -1;
     l->first_seen_after_search = -1;
   }
 }
@@ -1146,18 +1265,10 @@ static int link_locked(int n, int64_t w, int64_t t) {
   return t - l->last_push_t <= CROSSING_PS && l->last_normal;
 }
 
-/* the first clean word with the BC0 marker entering the delay line in crossings lo to hi */
-static int64_t arrival_between(int n, int64_t lo, int64_t hi) {
-  link_t *l = L(n);
-  for (int64_t e = lo; e <= hi; e++) {
-    inst_t *x = inst_by_seq(n, e - l->entry_c);
-    if (!x || x->st0 != SM_RX_NORMAL || x->st1 != SM_RX_NORMAL) continue;
-    if (((x->stub >> 31) & 1) == 1 && ((x->stub >> 15) & 1) == 0 && ((x->stub >> 30) & 1)) return e;
-  }
-  return -1;
-}
-
-static void realign_admit(int64_t w, int64_t t) {
+/* Links in the span still confirmed when M + 20 begins are admitted, and a confirmed one outside it is
+   out of range unless the word entering in M + 20 is errored for the search. The runs followed through
+   the measurement go on at the pins. */
+static void realign_admit(int64_t w, int64_t t, uint32_t errored) {
   int orbit = m.orbit;
   int p[SM_LINKS];
   int best = -1, best_cnt = 0, best_m = 0;
@@ -1187,17 +1298,21 @@ static void realign_admit(int64_t w, int64_t t) {
     l->consec = l->span = 0;
     l->bc0_orbit_valid = 0;
     l->first_seen_after_search = -1;
-    l->may_early = 0;
-    if (d >= 0 && d < 64 && !((m.ra_broken >> n) & 1)) {
+    int kept = (m.ra_kept >> n) & 1;
+    if ((m.ra_follow >> n) & 1) {
+      l->run = m.ra_run[n];
+      run_follow(n, w - l->entry_c);
+    }
+    if (d >= 0 && d < 64 && kept) {
       l->state = SM_LS_ALIGNED;
       l->delay = ((R - p[n]) % orbit + orbit) % orbit + m.offset;
       l->skew = l->delay - m.offset - m.ra_guard;
       l->delta = l->entry_c + l->delay;
     } else {
-      l->state = d >= 64 && !((m.ra_broken >> n) & 1) ? SM_LS_OUT_OF_RANGE : SM_LS_SEARCH;
+      l->state = d >= 64 && kept && !((errored >> n) & 1) ? SM_LS_OUT_OF_RANGE : SM_LS_SEARCH;
       l->delay = -1;
       l->search_from_t = t;
-      l->oor_run_t = d >= 0 && l->run.active ? l->run.start_t : -1;
+      l->oor_confirm_t = l->state == SM_LS_OUT_OF_RANGE ? m.ra_run[n].confirm_t : -1;
     }
   }
   m.ref_guard = m.ra_guard;
@@ -1215,18 +1330,23 @@ static void realign_admit(int64_t w, int64_t t) {
            (long long)m.ra_start, (long long)m.ra_end, (long long)m.ra_measured, (long long)w);
 }
 
-/* The runs of the measurement are followed from E in delay-line order. The last word taken is the one
-   that entered in w - 1. Returns 0 where that needs a delay-line entry the model does not know. */
-static int realign_runs(int64_t w, uint32_t *broken) {
+/* The runs of the measurement are followed from E in delay-line order, for every enabled link whose
+   entry is known. The last word taken is the one that entered in w - 1. Returns 0 where a link taking
+   part has an entry the model does not know, or a run it may not have ended where the chip did. */
+static int realign_runs(int64_t w, int frozen, uint32_t *errored) {
   for (int n = 0; n < SM_LINKS; n++) {
-    if (!((m.ra_part >> n) & 1) || !((enabled_links() >> n) & 1)) continue;
+    if (!((m.ra_follow >> n) & 1)) continue;
     link_t *l = L(n);
-    if (!l->entry_known) return 0;
+    int part = ((m.ra_part & enabled_links()) >> n) & 1;
+    if (!l->entry_known || !((enabled_links() >> n) & 1)) {
+      if (part) return 0;
+      m.ra_follow &= ~(1u << n);
+      continue;
+    }
     inst_t *x = inst_by_seq(n, w - 1 - l->entry_c);
     if (x && run_held(l, x)) x = NULL;
-    if (run_word(&m.ra_run[n], x, m.orbit) != RUN_CONTINUED && broken) *broken |= 1u << n;
-    /* a first marker more than an orbit into its run leaves open when its arrival counts as confirmed */
-    if (m.ra_run[n].arrival >= m.orbit) return 0;
+    if (run_word(&m.ra_run[n], x, w - 1, frozen, m.orbit)) *errored |= 1u << n;
+    if (part && m.ra_run[n].open_t >= 0) return 0;
   }
   return 1;
 }
@@ -1249,11 +1369,13 @@ static void realign_step(int64_t w, int64_t t) {
     }
     m.ra_end = w;
     m.ra_part = locked;
-    m.ra_broken = 0;
+    m.ra_kept = 0;
+    m.ra_follow = 0;
     for (int n = 0; n < SM_LINKS; n++) {
       m.ra_arrival[n] = -1;
-      memset(&m.ra_run[n], 0, sizeof m.ra_run[n]);
+      run_reset(&m.ra_run[n]);
       if (((locked >> n) & 1) && !L(n)->entry_known) m.ra_exact = 0;
+      if (((enabled_links() >> n) & 1) && L(n)->entry_known) m.ra_follow |= 1u << n;
       /* every run starts afresh with the word entering in E */
       run_restart_at(n, w, t);
     }
@@ -1264,14 +1386,15 @@ static void realign_step(int64_t w, int64_t t) {
     return;
   }
   if (m.ra_active == 2 && w > m.ra_end) {
-    if (!realign_runs(w, NULL)) {
+    uint32_t errored = 0;
+    if (!realign_runs(w, 0, &errored)) {
       m.ra_active = 4;
       return;
     }
     int all = 1, any = 0;
     for (int n = 0; n < SM_LINKS; n++) {
       if (!((m.ra_part >> n) & 1) || !((enabled_links() >> n) & 1)) continue;
-      if (run_confirmed(&m.ra_run[n], m.orbit))
+      if (m.ra_run[n].confirmed)
         any = 1;
       else
         all = 0;
@@ -1281,7 +1404,7 @@ static void realign_step(int64_t w, int64_t t) {
     /* each link gives the arrival its run holds at the start of M, once confirmed */
     for (int n = 0; n < SM_LINKS; n++) {
       run_t *u = &m.ra_run[n];
-      if (((m.ra_part >> n) & 1) && ((enabled_links() >> n) & 1) && run_confirmed(u, m.orbit))
+      if (((m.ra_part >> n) & 1) && ((enabled_links() >> n) & 1) && u->confirmed)
         m.ra_arrival[n] = u->start_seq + u->arrival + L(n)->entry_c;
     }
     if (!any) {
@@ -1294,14 +1417,20 @@ static void realign_step(int64_t w, int64_t t) {
     m.ra_admit = w + REALIGN_ADMIT;
     return;
   }
-  /* a run that ends or starts anew from M until the admission keeps its link masked */
-  if (m.ra_active == 3 && w <= m.ra_admit && !realign_runs(w, &m.ra_broken)) {
-    m.ra_active = 4;
-    return;
-  }
-  if (m.ra_active == 3 && w == m.ra_admit + 1) {
-    m.ra_active = 0;
-    realign_admit(w, t);
+  /* from M to M + 20 no marker gives the arrival or becomes it */
+  if (m.ra_active == 3 && w <= m.ra_admit + 1) {
+    uint32_t errored = 0;
+    if (!realign_runs(w, 1, &errored)) {
+      m.ra_active = 4;
+      return;
+    }
+    if (w == m.ra_admit)
+      for (int n = 0; n < SM_LINKS; n++)
+        if (m.ra_run[n].confirmed && m.ra_arrival[n] >= 0) m.ra_kept |= 1u << n;
+    if (w == m.ra_admit + 1) {
+      m.ra_active = 0;
+      realign_admit(w, t, errored);
+    }
   }
 }
 
@@ -1313,11 +1442,13 @@ static int realign_row(row_t *r, int n) {
   r->stub[n] = 0;
   r->ok[n] = SM_OK_MASKED;
   if (m.ra_active == 4) {
-    /* no arrival is confirmed before a whole orbit of its run has entered. Where a FIFO read point is
-       unknown the earliest end of the wait is taken, because lock is then judged from arrival times
-       alone and may be seen a crossing or two late. */
+    /* No arrival is confirmed before the marker an orbit after the first one from E, so M comes at
+       E + orbit + 1 at the earliest and the rows stay open from M + 21 on until the hand-over, however
+       late the markers were. Where a FIFO read point is unknown the earliest end of the wait is taken,
+       because lock is then judged from arrival times alone and may be seen a crossing or two late.
+       The runs of such a realign-all go on at the pins without the arrivals frozen from M. */
     int64_t wait_end = m.ra_end >= 0 && m.ra_exact ? m.ra_end : m.ra_start + LOCK_EARLIEST + 1;
-    int64_t earliest = wait_end + m.orbit + REALIGN_ADMIT + 1;
+    int64_t earliest = wait_end + m.orbit + REALIGN_ADMIT + 2;
     if (m.ra_measured >= 0) earliest = m.ra_measured + REALIGN_ADMIT + 1;
     if (r->w >= earliest) {
       r->ok[n] = SM_OK_ALL;
@@ -1458,8 +1589,10 @@ static void apply_shadow(int64_t w, int64_t t) {
     m.stream_delta = m.offset - old_offset;
   }
   if (m.orbit != old_orbit) {
-    /* row w keeps the old delays and counts in the old orbit, and the new orbit starts a realign-all */
+    /* row w keeps the old delays and counts in the old orbit, and the new orbit starts a realign-all;
+       the arrival counter is known again from the next hand-over */
     m.orbit_masked_row = w + 1;
+    m.arr_known = 0;
     realign_start(w);
     /* the realign-all cannot end before an arrival, and lock is judged 8 crossings into it, so no marker
        sampled before t - 4 crossings can end it. That bounds its discontinuity unless another
@@ -1900,8 +2033,8 @@ void sm_crossing(int64_t w, int64_t t_ps, int strobe, int byte) {
             if (l->state != SM_LS_OUT_OF_RANGE) continue;
             l->state = SM_LS_SEARCH;
             l->search_from_t = t_ps + 2 * CROSSING_PS;
-            l->admit_from = w + 3 + m.orbit;
-            l->oor_run_t = -1;
+            l->admit_from = w + 4 + m.orbit;
+            l->oor_confirm_t = -1;
             l->enable_s = -1;
             run_restart_at(n, w + 2, t_ps + 2 * CROSSING_PS);
           }
@@ -2061,7 +2194,7 @@ int sm_align(int64_t w, uint32_t align_reference, const uint32_t *link_status, u
       case 2:
         l->state = SM_LS_OUT_OF_RANGE;
         l->search_from_t = probe.t;
-        l->oor_run_t = l->run.active ? l->run.start_t : -1;
+        l->oor_confirm_t = l->run.confirmed ? l->run.confirm_t : OOR_HANDED_OVER;
         break;
       default:
         l->state = SM_LS_SEARCH;
@@ -2069,6 +2202,26 @@ int sm_align(int64_t w, uint32_t align_reference, const uint32_t *link_status, u
         break;
     }
   }
+
+  /* the arrival counter from the marker crossings of the aligned links, which must agree with the
+     counter the model followed since the hand-over before */
+  int found = 0, agree = 1;
+  int64_t w0 = 0;
+  for (int n = 0; n < SM_LINKS; n++) {
+    link_t *l = L(n);
+    int64_t seq = l->by_k[0][0];
+    if (state[n] != 1 || l->state != SM_LS_ALIGNED || seq < 0) continue;
+    int64_t c = seq + l->entry_c;
+    if (m.arr_known && arrival_count(c) != p[n])
+      fails += failf("link %d arrival %d, the arrival counter is %d in crossing %lld of its marker", n, p[n],
+                     arrival_count(c), (long long)c);
+    if (!found) w0 = c - p[n];
+    else if ((c - p[n] - w0) % orbit != 0) agree = 0;
+    found = 1;
+  }
+  m.arr_known = found && agree;
+  m.arr_w0 = w0;
+  if (m.verbose && found && !agree) printf("[model] hand-over: the aligned links disagree on the arrival counter\n");
   if (!fails) sm_pass();
   return fails;
 }
@@ -2151,7 +2304,7 @@ static void explain_stub(const row_t *r, int n, uint32_t stub) {
 }
 
 /* The first row that a frame shows without a link in its slip window is the one in which the slip
-   acts: its word is delivered errored, the link is masked from the next row and searches with a clean
+   acts: its word is delivered errored, the link is masked from the next row and searches with a new
    run that starts no earlier than that row. The growth is taken from the last word that entered the
    delay line before the slip, because the row itself holds a word that entered a delay earlier. */
 static void slip_seen(int n, row_t *r) {

@@ -34,7 +34,7 @@ enum {
 enum {
   SM_LS_UNKNOWN = 0, /* not handed over yet */
   SM_LS_ALIGNED,     /* admitted, checked on every row */
-  SM_LS_SEARCH,      /* masked after out of sync, waiting for a clean orbit */
+  SM_LS_SEARCH,      /* masked after out of sync, waiting for a confirmed arrival */
   SM_LS_RESTART,     /* flush or slip: errored or masked until readmitted */
   SM_LS_DISABLED,    /* LINK_ENABLE bit clear */
   SM_LS_OUT_OF_RANGE /* outside the span, or new delay outside 0 to 63 + guard */

@@ -740,22 +740,24 @@ static void test_write_timing(void) {
   expect(wrong == 0, "LINK_ENABLE: rows up to S as sent, masked from S + 1");
   expect(sm_active(SM_ACT_ENABLE) == (0xFFFF & ~(1 << 7)), "LINK_ENABLE value in force");
 
-  /* set again with its input clean and its arrival unchanged: back in the row of S + orbit + 1 */
+  /* set again with its input clean: back in the row of b + orbit + 2, b the crossing in which its
+     first marker from S on enters the delay line */
   s = w_now + 3;
   sm_reg_write(SEY_REG_LINK_ENABLE, 0xFFFF, s, s);
-  for (int i = 0; i < ORBIT + 10; i++) step(0, 0);
+  int64_t b = s + ((off[7] + FIFO - s) % ORBIT + ORBIT) % ORBIT;
+  while (w_now < b + ORBIT + 10) step(0, 0);
   wrong = 0;
-  for (int64_t w = s + ORBIT - 1; w <= s + ORBIT + 3; w++) {
+  for (int64_t w = b + ORBIT - 1; w <= b + ORBIT + 5; w++) {
     int st, ok;
     uint32_t stub, truth;
     if (!sm_row_get(w, 7, &st, &stub, &ok)) {
       wrong++;
       continue;
     }
-    if (w <= s + ORBIT && (ok != SM_OK_MASKED || st != SM_ST_MASKED)) wrong++;
-    if (w > s + ORBIT && (ok != SM_OK_EXACT || st != truth_status(7, w, &truth) || stub != truth)) wrong++;
+    if (w < b + ORBIT + 2 && (ok != SM_OK_MASKED || st != SM_ST_MASKED)) wrong++;
+    if (w >= b + ORBIT + 2 && (ok != SM_OK_EXACT || st != truth_status(7, w, &truth) || stub != truth)) wrong++;
   }
-  expect(wrong == 0, "LINK_ENABLE set: masked up to the row of S + orbit, as sent from S + orbit + 1");
+  expect(wrong == 0, "LINK_ENABLE set: masked up to the row of b + orbit + 1, as sent from b + orbit + 2");
 }
 
 /* a realign-all command at guard 2 with nothing moved: masked from the row after its crossing, lock in S + 9,
@@ -769,7 +771,18 @@ static void test_realign(void) {
   sm_reg_write(SEY_REG_ALIGN_CONTROL, 2, w_now + 1, w_now + 1);
   int64_t s = w_now + 3;
   sm_reg_write(SEY_REG_COMMAND, SEY_COMMAND_REALIGN, s, s);
-  for (int i = 0; i < ORBIT + 200; i++) step(0, 0);
+  /* isolated word errors away from the marker crossings during the measurement */
+  st_override[2][(s + 300) % 8192] = SM_RX_ERRPROP;
+  st_override[2][(s + 1500) % 8192] = SM_RX_ERRPROP;
+  st_override[5][(s + 2500) % 8192] = SM_RX_IDLE;
+  /* each link is confirmed in the crossing one orbit after its first marker from E, and M is the
+     crossing after the last of them */
+  int64_t e = s + 9, last = -1;
+  for (int n = 0; n < SM_LINKS; n++) {
+    int64_t b = e + ((off[n] + FIFO - e) % ORBIT + ORBIT) % ORBIT;
+    if (b > last) last = b;
+  }
+  while (w_now < last + ORBIT + 300) step(0, 0);
   int64_t start = -1, end = -1;
   int timeout = sm_align_wait(&start, &end);
   expect(timeout == 0 && start == s && end == s + 9, "realign-all lock wait ends in S + 9");
@@ -790,8 +803,9 @@ static void test_realign(void) {
       if (!masked && (ok != SM_OK_EXACT || st != truth_status(l, w, &truth) || stub != truth)) wrong++;
     }
   }
-  expect(first == end + ORBIT + 21 && wrong == 0,
-         "realign-all rows masked until its admission in M + 20, M an orbit after the lock, then later by the guard of 2");
+  expect(first == last + ORBIT + 22 && wrong == 0,
+         "realign-all rows masked until its admission in M + 20, M the crossing after the last confirmation, with "
+         "isolated word errors, then later by the guard of 2");
 }
 
 /* both order markers wrong in consecutive crossings of link 4: below RX_CONTROL the stubs are errored,
@@ -1052,26 +1066,81 @@ static int rows_are(int n, int64_t lo, int64_t hi, int exact) {
   return wrong;
 }
 
-/* A corrupted marker four crossings after the first marker of the search starts a new run, and the
-   next real marker another one, so the link stays masked until that run has lasted an orbit and is
-   readmitted within two orbits of the corrupted word. */
-static void test_marker_rule(void) {
+/* The marker that would confirm the earliest link is lost in a word error, so the measurement ends at
+   its limit E + 2 * orbit + 2 without that link, which stays masked and searches. The reference is that
+   of the lostst link and does not move. */
+static void test_realign_limit(void) {
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  global_offset = 0;
+  start_system();
+  for (int i = 0; i < 200; i++) step(0, 0);
+  int64_t s = w_now + 3;
+  sm_reg_write(SEY_REG_COMMAND, SEY_COMMAND_REALIGN, s, s);
+  int64_t e = s + 9, first = INT64_MAX;
+  int lost = 0;
+  for (int n = 0; n < SM_LINKS; n++) {
+    int64_t b = e + ((off[n] + FIFO - e) % ORBIT + ORBIT) % ORBIT;
+    if (b < first) {
+      first = b;
+      lost = n;
+    }
+  }
+  st_override[lost][(first + ORBIT - FIFO) % 8192] = SM_RX_ERRPROP;
+  while (w_now < e + 2 * ORBIT + 300) step(0, 0);
+  int64_t admit = e + 2 * ORBIT + 2 + 21;
+  int wrong = 0;
+  for (int n = 0; n < SM_LINKS; n++) {
+    if (n == lost) continue;
+    wrong += rows_are(n, s + 1, admit - 1, 0);
+    wrong += rows_are(n, admit, w_now - 1, 1);
+  }
+  wrong += rows_are(lost, s + 1, w_now - 1, 0);
+  expect(wrong == 0 && sm_realign_done() == admit - 1 && sm_link_state(lost) == SM_LS_SEARCH,
+         "realign-all ended at E + 2 * orbit + 2 with a link whose confirming marker was lost left searching");
+}
+
+/* Link n out of sync after a loss of signal, with the first marker of its clean data at least eight
+   crossings into it; returns the crossing in which that marker is sent. */
+static int64_t lose_signal_before_marker(int n) {
+  for (int i = 0; i < 100; i++) step_link(n, 0, 0, 0);
+  for (int i = 0; i < 20; i++) step_link(n, SM_RX_LOS, 0, 0);
+  while (((off[n] - w_now) % ORBIT + ORBIT) % ORBIT < 8) step_link(n, SM_RX_LOS, 0, 0);
+  return w_now + ((off[n] - w_now) % ORBIT + ORBIT) % ORBIT;
+}
+
+/* One corrupted marker sent flip crossings after the first marker of the search of link 3. The rows
+   must be masked up to masked_to and as sent from exact_from, both counted from that marker. */
+static void marker_case(int flip, int64_t masked_to, int64_t exact_from, const char *what) {
   const int link = 3;
   memset(stubs, 0, sizeof stubs);
   memset(st_override, 0, sizeof st_override);
   global_offset = 0;
   start_system();
-  int64_t clean = lose_signal(link);
-  int64_t marker = clean + ((off[link] - clean) % ORBIT + ORBIT) % ORBIT;
-  while (w_now < marker + 4) step_link(link, 0, 0, 0);
+  int64_t marker = lose_signal_before_marker(link);
+  int64_t clean = w_now;
+  while (w_now < marker + flip) step_link(link, 0, 0, 0);
   step_link(link, 0, 1, 0);
-  int wrong = 0;
-  while (w_now < marker + 2 * ORBIT) step_link(link, 0, 0, 0);
-  wrong += rows_are(link, clean + 128, marker + 2 * ORBIT - 2, 0);
-  while (w_now < marker + 2 * ORBIT + 200) step_link(link, 0, 0, 0);
-  wrong += rows_are(link, marker + 2 * ORBIT + 12, w_now - 1, 1);
-  expect(wrong == 0 && sm_link_state(link) == SM_LS_ALIGNED,
-         "a corrupted marker keeps a searching link masked until the run from the next real marker lasts an orbit");
+  while (w_now < marker + exact_from + 200) step_link(link, 0, 0, 0);
+  int wrong = rows_are(link, clean + 128, marker + masked_to, 0);
+  wrong += rows_are(link, marker + exact_from, w_now - 1, 1);
+  expect(wrong == 0 && sm_link_state(link) == SM_LS_ALIGNED, what);
+}
+
+static void test_marker_rule(void) {
+  /* the marker an orbit later confirms the arrival, and the corrupted word only moves the latest
+     readmission to two orbits after it */
+  marker_case(4, ORBIT - 1, 2 * ORBIT + 12,
+              "a corrupted marker after the first marker of the search leaves its confirmation an orbit later");
+  /* the corrupted marker gives the arrival, and its crossing an orbit later, readable without the
+     marker, moves the arrival to the one real marker since */
+  marker_case(-4, ORBIT - 1, 3 * ORBIT + 8,
+              "a corrupted marker before the first marker of the search, in step with its LSBs, gives way to it");
+  /* An orbit after the corrupted marker the expected LSBs are 00 where the words carry 11, so no word
+     is readable from there and the run ends at the eighth. The new run starts after the next real
+     marker and is confirmed an orbit after the one that follows. */
+  marker_case(-5, 3 * ORBIT - 1, 3 * ORBIT + 12,
+              "a corrupted marker before the first marker of the search, out of step with its LSBs, ends the run");
 }
 
 /* a Resync restarts out-of-range links two crossings later and leaves a searching link's run alone */
@@ -2224,6 +2293,7 @@ int main(void) {
   test_write_timing();
   test_guard();
   test_realign();
+  test_realign_limit();
   test_marker_rule();
   test_resync_search();
   test_restart_clean_time();
