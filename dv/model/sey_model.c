@@ -82,16 +82,15 @@ typedef struct {
 /* search at the delay-line input: the run, its arrival and the confirmation of that arrival */
 typedef struct {
   int active;        /* its first word has entered */
-  int expect;        /* LSBs the next word must carry, -1 until a word passes the word tests */
+  int expect;        /* LSBs the next word must carry while an arrival is held */
   int64_t start_seq;
   int64_t start_t;   /* pin time of its first word */
   int64_t words;
   uint64_t errors;   /* errored words among its last 64, the latest in bit 0 */
   int consec;
   int64_t arrival;   /* index in the run of the word whose crossing is the arrival, -1 none */
-  int others;        /* readable markers outside the marker crossing since the last one, counted to 2 */
+  int others;        /* readable markers outside the marker crossing since the last hit or lack, counted to 2 */
   int64_t other;     /* index of the first of them */
-  int other_frozen;  /* it entered while a realign-all froze the arrivals */
   int confirmed;
   int64_t confirm_seq;
   int64_t confirm_t; /* pin time of the word that confirmed the arrival */
@@ -660,16 +659,16 @@ static void run_open(run_t *u, const inst_t *x) {
   u->held_t = held_t;
   u->lost_t = lost_t;
   u->active = 1;
-  u->expect = -1;
   u->start_seq = x->seq;
   u->start_t = x->t_pin;
   u->bound_t = x->t_pin;
 }
 
 /* One word entering the delay line in crossing c (-1 unknown), NULL for one held back by a restart,
-   which ends the run as its flag does. While frozen no marker gives the arrival or becomes it. The
-   marker crossing comes every orbit words after the word that gave the arrival. Returns 1 when the
-   word is errored for the search. */
+   which ends the run as its flag does. While frozen no marker gives the arrival or becomes it, and a
+   readable marker outside the marker crossing keeps the next marker crossing from moving the arrival.
+   The marker crossing comes every orbit words after the word that gave the arrival. Returns 1 when
+   the word is errored for the search. */
 static int run_word(run_t *u, const inst_t *x, int64_t c, int frozen, int orbit) {
   if (!x) {
     run_close(u, -1);
@@ -682,13 +681,9 @@ static int run_word(run_t *u, const inst_t *x, int64_t c, int frozen, int orbit)
   int held = u->arrival >= 0;
   int at_marker = held && index > u->arrival && (index - u->arrival) % orbit == 0;
 
-  /* expected LSBs */
-  if (at_marker)
-    u->expect = 0;
-  else if (u->expect < 0 && x->clean)
-    u->expect = lsb;
-  int readable = x->clean && u->expect >= 0 && (lsb == u->expect || (marker && lsb == 0 && u->expect == (orbit & 3)));
-  if (readable && marker && lsb == 0) u->expect = 0;
+  /* LSBs are expected only while an arrival is held, 00 in its marker crossing */
+  if (at_marker) u->expect = 0;
+  int readable = x->clean && (!held || lsb == u->expect) && (!marker || lsb == 0);
   int errored = !readable || (held && marker != at_marker);
 
   /* arrival and its confirmation */
@@ -696,30 +691,31 @@ static int run_word(run_t *u, const inst_t *x, int64_t c, int frozen, int orbit)
     if (readable && marker && !frozen) {
       u->arrival = index;
       u->others = 0;
+      u->expect = 0;
     }
   } else if (at_marker) {
-    if (readable && marker && !u->confirmed) {
-      u->confirmed = 1;
-      u->confirm_seq = x->seq;
-      u->confirm_t = x->t_pin;
-      u->judge_seq = -1;
-    } else if (readable && !marker) {
+    if (readable && marker) {
+      if (!u->confirmed) {
+        u->confirmed = 1;
+        u->confirm_seq = x->seq;
+        u->confirm_t = x->t_pin;
+        u->judge_seq = -1;
+      }
+      u->others = 0;
+    } else if (x->clean && !marker) {
       run_lose(u, x->t_pin);
-      if (u->others == 1 && !u->other_frozen && !frozen) u->arrival = u->other;
+      if (u->others == 1 && !frozen) u->arrival = u->other;
+      u->others = 0;
     }
-    u->others = 0;
   } else if (readable && marker) {
-    if (u->others == 0) {
-      u->other = index;
-      u->other_frozen = frozen;
-    }
-    if (u->others < 2) u->others++;
+    if (u->others == 0) u->other = index;
+    u->others = frozen ? 2 : u->others + (u->others < 2);
   }
   if (u->confirmed && u->judge_seq < 0 && x->seq > u->confirm_seq && !errored) {
     u->judge_seq = x->seq;
     u->judge_arrival_seq = u->start_seq + u->arrival;
   }
-  if (u->expect >= 0) u->expect = (u->expect + 1) & 3;
+  if (u->arrival >= 0) u->expect = (u->expect + 1) & 3;
 
   /* run end by the out-of-sync counts */
   u->errors = (u->errors << 1) | (uint64_t)errored;

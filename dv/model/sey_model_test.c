@@ -1031,18 +1031,22 @@ static void test_guard(void) {
 
 /* one crossing with fresh stubs and fast-command code, link n sent with status st and, when corrupt is
    set, with its marker bit inverted */
-static void step_link(int n, int st, int corrupt, int code) {
+/* one crossing with only link n sending, its word at status st and, where flip is not 0, a word with
+   the bits of flip inverted */
+static void step_link_word(int n, int st, uint32_t flip, int code) {
   for (int j = 0; j < SM_LINKS; j++) {
     stubs[j][w_now % 8192] = 0;
     st_override[j][w_now % 8192] = 0;
   }
   st_override[n][w_now % 8192] = st;
-  if (corrupt) {
+  if (flip) {
     int k = (int)(((w_now - off[n]) % ORBIT + ORBIT) % ORBIT);
-    stubs[n][w_now % 8192] = make_stub(k, 1, 5, rnd() & 0x3FFFFF) ^ (1u << 30);
+    stubs[n][w_now % 8192] = make_stub(k, 1, 5, rnd() & 0x3FFFFF) ^ flip;
   }
   step(0, code);
 }
+
+static void step_link(int n, int st, int corrupt, int code) { step_link_word(n, st, corrupt ? 1u << 30 : 0, code); }
 
 /* link n out of sync after a loss of signal; returns the first crossing of clean data */
 static int64_t lose_signal(int n) {
@@ -1109,9 +1113,12 @@ static int64_t lose_signal_before_marker(int n) {
   return w_now + ((off[n] - w_now) % ORBIT + ORBIT) % ORBIT;
 }
 
-/* One corrupted marker sent flip crossings after the first marker of the search of link 3. The rows
-   must be masked up to masked_to and as sent from exact_from, both counted from that marker. */
-static void marker_case(int flip, int64_t masked_to, int64_t exact_from, const char *what) {
+/* One corrupted marker sent flip crossings after the first marker of the search of link 3, and where
+   second is not 0 the word sent second crossings after that marker at status st with the bits of
+   second_flip inverted. The rows must be masked up to masked_to and as sent from exact_from, both
+   counted from the first marker. */
+static void marker_case(int flip, int second, int st, uint32_t second_flip, int64_t masked_to, int64_t exact_from,
+                        const char *what) {
   const int link = 3;
   memset(stubs, 0, sizeof stubs);
   memset(st_override, 0, sizeof st_override);
@@ -1119,10 +1126,17 @@ static void marker_case(int flip, int64_t masked_to, int64_t exact_from, const c
   start_system();
   int64_t marker = lose_signal_before_marker(link);
   int64_t clean = w_now;
-  while (w_now < marker + flip) step_link(link, 0, 0, 0);
-  step_link(link, 0, 1, 0);
-  while (w_now < marker + exact_from + 200) step_link(link, 0, 0, 0);
-  int wrong = rows_are(link, clean + 128, marker + masked_to, 0);
+  int wrong = 0;
+  while (w_now < marker + exact_from + 200) {
+    if (w_now == marker + flip)
+      step_link_word(link, 0, 1u << 30, 0);
+    else if (second && w_now == marker + second)
+      step_link_word(link, st, second_flip, 0);
+    else
+      step_link(link, 0, 0, 0);
+    /* the row ring holds less than the longest case, so masked rows are checked as they are made */
+    if (w_now == marker + masked_to + 2) wrong += rows_are(link, clean + 128, marker + masked_to, 0);
+  }
   wrong += rows_are(link, marker + exact_from, w_now - 1, 1);
   expect(wrong == 0 && sm_link_state(link) == SM_LS_ALIGNED, what);
 }
@@ -1130,17 +1144,23 @@ static void marker_case(int flip, int64_t masked_to, int64_t exact_from, const c
 static void test_marker_rule(void) {
   /* the marker an orbit later confirms the arrival, and the corrupted word only moves the latest
      readmission to two orbits after it */
-  marker_case(4, ORBIT - 1, 2 * ORBIT + 12,
+  marker_case(4, 0, 0, 0, ORBIT - 1, 2 * ORBIT + 12,
               "a corrupted marker after the first marker of the search leaves its confirmation an orbit later");
   /* the corrupted marker gives the arrival, and its crossing an orbit later, readable without the
      marker, moves the arrival to the one real marker since */
-  marker_case(-4, ORBIT - 1, 3 * ORBIT + 8,
+  marker_case(-4, 0, 0, 0, ORBIT - 1, 3 * ORBIT + 8,
               "a corrupted marker before the first marker of the search, in step with its LSBs, gives way to it");
-  /* An orbit after the corrupted marker the expected LSBs are 00 where the words carry 11, so no word
-     is readable from there and the run ends at the eighth. The new run starts after the next real
-     marker and is confirmed an orbit after the one that follows. */
-  marker_case(-5, 3 * ORBIT - 1, 3 * ORBIT + 12,
-              "a corrupted marker before the first marker of the search, out of step with its LSBs, ends the run");
+  /* a marker with LSBs 11 is not readable, so the real marker gives the arrival */
+  marker_case(-5, 0, 0, 0, ORBIT - 1, 2 * ORBIT + 12,
+              "a corrupted marker with LSBs other than 00 before the first marker of the search gives no arrival");
+  /* The word in the marker crossing of the corrupted marker an orbit later fails the status tests, so
+     the real marker before it and the one after it are both counted and the next marker crossing keeps
+     the arrival. The one after that moves it to the real marker, which confirms it at 3 * orbit. */
+  marker_case(-4, ORBIT - 4, SM_RX_ERRPROP, 0, 3 * ORBIT - 1, 5 * ORBIT + 8,
+              "an unreadable word in the marker crossing leaves the count of other markers going on");
+  /* the word in that marker crossing lacks the marker and has LSBs 01, which still moves the arrival */
+  marker_case(-4, ORBIT - 4, 0, 1u << 28, ORBIT - 1, 3 * ORBIT + 8,
+              "a word without the marker in the marker crossing moves the arrival whatever its LSBs");
 }
 
 /* a Resync restarts out-of-range links two crossings later and leaves a searching link's run alone */
