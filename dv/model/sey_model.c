@@ -99,7 +99,8 @@ typedef struct {
   int64_t held_t;    /* the last confirmation lost: held from held_t until the word sampled at lost_t */
   int64_t lost_t;
   int64_t open_t;    /* pin time of the first word that may have ended the run by the count in a block */
-  int64_t bound_t;   /* pin time of its first word or of its last errored word */
+  int64_t bound_t;   /* pin time of its first word, of its last errored word or of a word out of step */
+  int last_lsb;      /* LSBs of the word before when it passed the status tests, else -1 */
 } run_t;
 
 typedef struct {
@@ -638,6 +639,7 @@ static void run_reset(run_t *u) {
   u->judge_seq = -1;
   u->held_t = u->lost_t = -1;
   u->open_t = -1;
+  u->last_lsb = -1;
 }
 
 static void run_lose(run_t *u, int64_t t) {
@@ -680,6 +682,11 @@ static int run_word(run_t *u, const inst_t *x, int64_t c, int frozen, int orbit)
   int lsb = (int)((x->stub >> 28) & 3);
   int held = u->arrival >= 0;
   int at_marker = held && index > u->arrival && (index - u->arrival) % orbit == 0;
+
+  /* A run without an arrival takes a repeated stub as readable, so a word whose LSBs do not follow the
+     word before moves the start of the readmission window as an errored word does. */
+  if (x->clean && u->last_lsb >= 0 && lsb != ((u->last_lsb + 1) & 3)) u->bound_t = x->t_pin;
+  u->last_lsb = x->clean ? lsb : -1;
 
   /* LSBs are expected only while an arrival is held, 00 in its marker crossing */
   if (at_marker) u->expect = 0;
@@ -1114,6 +1121,10 @@ static void row_search(row_t *r, int n) {
   /* readmitted within two orbits of the start of clean data or of the last word errored for the search */
   int64_t start = u->bound_t > clean_t ? u->bound_t : clean_t;
   int64_t latest = start + (int64_t)(2 * orbit_long + 6) * CROSSING_PS;
+  /* a confirmation that comes after that bound still gives the first row two crossings after the
+     confirming word enters the delay line */
+  if (u->confirmed && u->confirm_t + (int64_t)((lat + 3) * CROSSING_PS) > latest)
+    latest = u->confirm_t + (int64_t)((lat + 3) * CROSSING_PS);
 
   if (m.debug_link == n && (r->w % 256) == 0)
     printf("[model] debug link %d row %lld state %d delta %lld autod %.2f t %lld earliest %lld latest %lld confirmed %d "
