@@ -688,9 +688,10 @@ static int run_word(run_t *u, const inst_t *x, int64_t c, int frozen, int orbit)
   if (x->clean && u->last_lsb >= 0 && lsb != ((u->last_lsb + 1) & 3)) u->bound_t = x->t_pin;
   u->last_lsb = x->clean ? lsb : -1;
 
-  /* LSBs are expected only while an arrival is held, 00 in its marker crossing */
+  /* a marker word is judged by its own 00, any other word by the LSBs expected while an arrival is held,
+     00 in its marker crossing */
   if (at_marker) u->expect = 0;
-  int readable = x->clean && (!held || lsb == u->expect) && (!marker || lsb == 0);
+  int readable = x->clean && (marker ? lsb == 0 : !held || lsb == u->expect);
   int errored = !readable || (held && marker != at_marker);
 
   /* arrival and its confirmation */
