@@ -1015,6 +1015,10 @@ marker crossing that confirms the arrival. A link with clean words from crossing
 later than crossing ``s + 2 * orbit`` when ``s`` is the start of clean data, the first word of a run, or
 the crossing after the last corrupted word, if the corrupted words leave the transmitter timing unchanged
 and come singly, at most one in an orbit. Isolated errors away from the marker crossings do not delay it.
+After a change of the transmitter timing the arrival of the new timing is confirmed one orbit after its
+first marker, and an aligned link is readmitted no earlier than the crossing after it is declared out of
+sync, which the marker rule does at the end of its aligned orbit. A slip of an aligned link can
+therefore be readmitted up to two orbits plus the slip and the link's total delay after it.
 
 A link whose confirmed arrival gives a delay out of range is found out of range. It stays masked, reports
 it in ``LINK_OUT_OF_RANGE`` and ``LINK_STATUS``, and is counted by monitor event 31 in the crossing in
