@@ -182,6 +182,7 @@ module sey_aligner
   logic [Links-1:0]          lane_ecc_single;
   logic [Links-1:0]          lane_ecc_double;
   logic [Links-1:0]          lane_sync_loss;
+  logic [Links-1:0]          lane_sync_cause;
   logic [Links-1:0]          lane_range_found;
   logic [Links-1:0]          lane_enable;
   logic [Links-1:0]          lane_seu;
@@ -249,6 +250,7 @@ module sey_aligner
         .ecc_single_o     (lane_ecc_single[link]),
         .ecc_double_o     (lane_ecc_double[link]),
         .sync_loss_o      (lane_sync_loss[link]),
+        .sync_cause_o     (lane_sync_cause[link]),
         .range_found_o    (lane_range_found[link]),
         .counter_o        (stat.counter[link]),
         .seu_o            (lane_seu[link])
@@ -542,7 +544,9 @@ module sey_aligner
   assign ecc_single_o   = |lane_ecc_single;
   assign ecc_double_o   = |lane_ecc_double;
   assign out_of_sync_o  = (|lane_sync_loss) & ~realign_start;
-  assign link_error_o   = (|lane_errored) | out_of_sync_o;
+  // an errored word is a link error by itself, so only the out-of-sync causes
+  // without one join here, which keeps the error counts off this port path
+  assign link_error_o   = (|lane_errored) | ((|lane_sync_cause) & ~realign_start);
   assign out_of_range_o = (|lane_range_found) & ~realign_start;
   assign timeout_o      = tick & timeout_event & ~realign_start;
 

@@ -41,6 +41,7 @@ module sey_aligner_lane
     output logic                                                   ecc_single_o,
     output logic                                                   ecc_double_o,
     output logic                                                   sync_loss_o,
+    output logic                                                   sync_cause_o,
     output logic                                                   range_found_o,
     output logic          [AlignCountersPerLink-1:0][CounterW-1:0] counter_o,
     output logic                                                   seu_o
@@ -581,6 +582,7 @@ module sey_aligner_lane
   assign ecc_single_o = tick_i & aligned_now & from_ram & stored_single;
   assign ecc_double_o = tick_i & aligned_now & from_ram & stored_double;
   assign sync_loss_o = tick_i & sync_loss;
+  assign sync_cause_o = tick_i & aligned_now & running_i & (input_loss | marker_hit);
   assign range_found_o = tick_i & range_found;
 
 endmodule
