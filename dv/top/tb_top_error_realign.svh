@@ -16,8 +16,7 @@ localparam int ErrorRealignLead = 1500;
 // link whose measurement by COMMAND first takes the arrival from an inverted BC0 bit this many
 // crossings before its marker
 localparam int ErrorFakeLink = 8;
-// A multiple of four: the search expects LSBs 00 in the crossing of the arrival one orbit on, and
-// other LSBs there would end the run instead of moving the arrival to the marker.
+// a multiple of four, so the inverted BC0 bit has LSBs 00 and gives the arrival
 localparam int ErrorFakeLead = 700;
 // lock is judged from S + 9, and an error word there can put the end of the wait off a few crossings
 localparam int ErrorLockSlack = 60;
@@ -36,11 +35,7 @@ localparam int KindBc0 = 6;
 bit error_on = 1'b0;
 longint error_stubs[NumLinks];
 longint error_kind_count[ErrorKinds];
-// no error in stubs sent in these crossings
-longint error_quiet_from = -1;
-longint error_quiet_to = -1;
-// per link: no BC0 error before this stub, and none in this one stub
-longint bc0_quiet_until[NumLinks];
+// per link: no error in this one stub
 longint error_quiet_seq[NumLinks] = '{default: -1};
 
 function automatic int ctl_status(input logic [2:0] ctl);
@@ -67,8 +62,9 @@ endfunction
 
 // The driver has just put the first word of a new stub on the pins. An error goes into that word, or
 // into the second word before it is sent, and the driver reports the pair to the model as sent.
-// Stubs of transmitter crossing 0 are left clean, so no marker crossing of the search holds an error,
-// and so is a stub whose marker the test inverts itself.
+// Stubs of transmitter crossing 0 are left clean because an error on either of a link's first two
+// marker words from E puts its confirmation off by an orbit and keeps the measurement to its limit.
+// The stub whose marker the test inverts, and the one an orbit after it, are left clean likewise.
 for (genvar n = 0; n < NumLinks; n++) begin : g_word_error
   if (n == 4 || n == 8 || n == 11 || n == 15) begin : g_error_link
     int unsigned rng;
@@ -86,8 +82,7 @@ for (genvar n = 0; n < NumLinks; n++) begin : g_word_error
       if (error_on && !g_link[n].u_driver.second && g_link[n].u_driver.k != 0 &&
           g_link[n].u_driver.seq - last_seq > ErrorGap &&
           g_link[n].u_driver.seq != link_marker_flip_seq[n] &&
-          g_link[n].u_driver.seq != error_quiet_seq[n] &&
-          !(w_now >= error_quiet_from && w_now <= error_quiet_to)) begin
+          g_link[n].u_driver.seq != error_quiet_seq[n]) begin
         bit first, hit;
         int kind;
         first = (xorshift(rng) % 1_000_000) < ErrorPpm;
@@ -96,8 +91,6 @@ for (genvar n = 0; n < NumLinks; n++) begin : g_word_error
           logic [15:0] word;
           logic [ 2:0] ctl;
           kind = first ? int'(xorshift(rng) % ErrorKinds) : int'(xorshift(rng) % (KindOrder + 1));
-          if (kind == KindBc0 && g_link[n].u_driver.seq < bc0_quiet_until[n])
-            kind = int'(xorshift(rng) % KindBc0);
           if (first) begin
             word = g_link[n].u_driver.word0;
             ctl  = g_link[n].u_driver.ctl0;
@@ -280,24 +273,10 @@ task automatic test_error_realign();
   quality_mode = 1;
   for (int n = 0; n < NumLinks; n++)
     link_offset[n] = ErrorMarkerOffset + (n * 7) % ErrorMarkerSpread;
-
-  // A BC0 error before the first marker of a measurement gives the link an arrival that moves to
-  // the marker only when its LSBs are 00 and no other marker comes in the orbit after it, and puts
-  // the confirmation off by an orbit otherwise, so the errored links get none there. The words
-  // entering around M + 20 are kept clean too, so that the admission does not depend on how an
-  // errored word in that crossing is taken.
-  for (int i = 0; i < ErrorLinkCount; i++)
-    bc0_quiet_until[ErrorLinks[i]] = longint'(link_offset[ErrorLinks[i]] + 1);
   error_on = 1'b1;
   watch_rows(0);
   power_up();
   orbit = sm_active(ActOrbit);
-  next  = 0;
-  for (int n = 0; n < NumLinks; n++)
-    if (marker_send_crossing(n, longint'(link_offset[n])) > next)
-      next = marker_send_crossing(n, longint'(link_offset[n]));
-  error_quiet_from = next + orbit + 1 + ErrorAdmitRows - 9;
-  error_quiet_to   = next + orbit + 1 + 6 + ErrorAdmitRows + 1;
 
   // first realign-all
   wait_x(16);
@@ -328,7 +307,6 @@ task automatic test_error_realign();
   error_count("after the first realign-all");
 
   // realign-all by COMMAND, timed to start well before the next markers
-  for (int i = 0; i < ErrorLinkCount; i++) bc0_quiet_until[ErrorLinks[i]] = 64'h7FFF_FFFF_FFFF_FFFF;
   t0 = w_now;
   wr(RegCommand, 32'(1 << CmdBitClearCounters));
   clear_took = u_i2c.write_sampled_w + 1 - t0;
@@ -356,8 +334,6 @@ task automatic test_error_realign();
           ));
     if (next + orbit + 1 > measured) measured = next + orbit + 1;
   end
-  error_quiet_from = measured + ErrorAdmitRows - 9;
-  error_quiet_to   = measured + ErrorAdmitRows + 1;
 
   // the next marker of each errored link is the first of the measurement, and one link takes its
   // arrival from a BC0 bit set before it
@@ -369,11 +345,9 @@ task automatic test_error_realign();
     sent = marker_send_crossing(n, marker);
     check(sent > lock && sent < lock + orbit, $sformatf(
           "link %0d sends its first marker of the measurement in crossing %0d", n, sent));
-    bc0_quiet_until[n] = marker + 1;
     if (n == ErrorFakeLink) begin
       link_marker_flip_seq[n] = marker - ErrorFakeLead;
       error_quiet_seq[n] = marker - ErrorFakeLead + orbit;
-      bc0_quiet_until[n] = marker + orbit + 1;
       fake_sent = marker_send_crossing(n, marker - ErrorFakeLead);
       check(fake_sent > w_now + 10 && fake_sent > lock + ErrorLockSlack, $sformatf(
             "link %0d BC0 bit inverted in crossing %0d, after the lock wait", n, fake_sent));
