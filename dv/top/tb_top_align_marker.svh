@@ -5,6 +5,7 @@ localparam int MarkerErrorCrossing = 20;
 localparam int MarkerErrorWords = 80;
 localparam int MarkerNearFlip = 4;
 localparam int MarkerFarFlip = -100;
+localparam int MarkerLateFlip = 100;
 localparam int MarkerAcceptPpm = 20000;
 localparam int MarkerRxResetCycles = 64;
 localparam int MarkerResyncStep = 2000;
@@ -69,9 +70,11 @@ endtask
 
 // Error propagation from two words after the first word of the link's crossing 20 takes its lock,
 // and the stub flip crossings after the first marker of its search, or before it when flip is
-// negative, carries a corrupted marker. Either comes before its clean run reaches one orbit.
+// negative, carries a corrupted marker. Either comes before its clean run reaches one orbit. A marker
+// after the real one leaves the readmission at the crossing after the real one's repeat, whose first
+// row is the one after it.
 task automatic marker_round(input string label, input int flip, input logic [31:0] status0);
-  longint seq20, flipped, found0;
+  longint seq20, flipped, found0, sent, repeat_row, shown;
   int orbit;
   orbit  = sm_active(ActOrbit);
   found0 = smd_stat(StatOutOfRange);
@@ -86,7 +89,20 @@ task automatic marker_round(input string label, input int flip, input logic [31:
   $display("[tb] %s: link %0d errors from crossing %0d, corrupted marker sent in crossing %0d",
            label, MarkerLink, marker_send_crossing(MarkerLink, seq20), marker_send_crossing(
            MarkerLink, flipped));
+  sent = marker_send_crossing(MarkerLink, seq20 - MarkerErrorCrossing + 2 * orbit);
   marker_status_by(label, marker_send_crossing(MarkerLink, flipped + 1) + 2 * orbit, status0);
+  if (flip > 0) begin
+    repeat_row = marker_row(sent, MarkerDelay);
+    shown = u_monitor.first_row_after(MarkerLink, sent - orbit);
+    check(repeat_row >= 0 && shown == repeat_row - MarkerDelay + 2, $sformatf(
+          "%s: link %0d first shown again in row %0d, expected %0d (marker entered in %0d)",
+          label,
+          MarkerLink,
+          shown,
+          repeat_row - MarkerDelay + 2,
+          repeat_row - MarkerDelay
+          ));
+  end
   marker_counts(label, found0);
 endtask
 
@@ -131,9 +147,14 @@ task automatic test_align_marker();
   wait_x(sm_active(ActDepth) + 16);
   tready_low_pct = 10;
   accept_ppm = MarkerAcceptPpm;
+  // the link takes a slot in every row it is in, so its first row is seen
+  link_force_best[MarkerLink] = 1'b1;
   marker_round("near", MarkerNearFlip, status0);
   accept_ppm = MarkerAcceptPpm;
   marker_round("far", MarkerFarFlip, status0);
+  accept_ppm = MarkerAcceptPpm;
+  marker_round("late", MarkerLateFlip, status0);
+  link_force_best[MarkerLink] = 1'b0;
   marker_resyncs(status0);
   accept_ppm = MarkerAcceptPpm;
   wait_x(1000);
