@@ -45,9 +45,10 @@ missing feature.
 - Aligner with a 256 x 41 SECDED delay line per link: realign-all from BC0 markers, a programmable guard
   of 0 to 3 crossings, a 5-bit global offset, per-word checks, out-of-sync detection flagged in the row,
   masking and readmission of one link without touching the others, out-of-range reporting, and the
-  pattern multiplexer in its output stage. Arrivals are taken only when a whole orbit of the link's clean
-  run agrees with them, so a single corrupted or lost BC0 marker never sets a delay, a reference or an
-  out-of-range verdict, and a Resync restarts only links that are out of range.
+  pattern multiplexer in its output stage. An arrival is confirmed only when its BC0 marker enters again
+  in the same crossing an orbit later, so a single corrupted or lost marker never sets a delay, a
+  reference or an out-of-range verdict. Isolated word errors end no search and do not hold a realign-all
+  back, and a Resync restarts only links that are out of range.
 - Pattern unit: a 256-word SECDED pattern memory per link played on command or test pulse, a
   self-synchronizing 32-bit parallel PRBS-31 checker per link with lock, errored-pair and lock-loss
   counters, and a 64-word SECDED spy of one link's aligned words with five trigger sources and a
@@ -229,15 +230,32 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
   port delay, so it is one of the paths between units.
 - OpenSTA has no bus-skew check, so the skew between the bits of a Gray pointer or count is bounded only
   through the 6 ns data-path bound of each crossing path.
-- The model judges a searching link from the words as they are pushed at the pins, so it sees the end of a
-  clean run a few crossings before the delay-line input does, and it allows for that in its readmission
-  window. It applies a Resync to the links out of range in the Resync's own crossing rather than in the
-  next one, it does not freeze the arrivals of links left searching by a realign-all from the end of the
-  measurement to the admission, and a realign-all in which a run's first marker comes more than an orbit
-  into the run is not predicted but left open until its hand-over.
-- `top_align_marker` places its far corrupted marker before the real one. At the top a marker more than
-  64 crossings after the real one comes after the run has reached one orbit, when the link is admitted
-  already, so that case is tested only in `aligner_spec`.
+- The model follows a searching link's run at the pins, a FIFO latency ahead of the delay line, and
+  predicts its readmission and out-of-range verdicts as a window of rows rather than an exact crossing:
+  rows are masked before the confirming word, settled by the frames up to the later of the last errored
+  or out-of-step word plus 2 * orbit + 6 crossings and the confirming word plus the FIFO latency plus 3,
+  and exact after that. Where it does not know a crossing's arrival counter it takes the last 64 words
+  for the block of 64, and a count reached only there leaves the run open. It does not model FIFO parity
+  errors in the search. A realign-all whose lock-wait end or link entries it does not follow is not
+  predicted, its runs go on without the freeze from M to M + 20, and its rows stay open until the
+  hand-over. It applies a Resync to the links out of range in the Resync's own crossing rather than in
+  the next one.
+- Two corrupted markers exactly one orbit apart, before a searching link's first real marker, give a
+  confirmed wrong arrival, because they look like a real marker followed by one corrupted marker. A real
+  slip followed by a corrupted marker exactly in the old marker crossing one orbit later confirms the old
+  arrival. A slip is found only at the next marker crossing, so a realign-all whose measurement ends less
+  than an orbit after a slip forms its reference from the old arrival, and the marker rule then takes
+  that link out of sync. Each needs two faults at exact crossings, and none is tested.
+- An error on one of a link's first two marker words after the start of a realign-all's measurement
+  delays its confirmation by one orbit, which keeps the measurement to its limit of E + 2 * orbit + 2 and
+  leaves that link to the search. `top_error_realign` keeps the marker words of its errored links clean
+  for this reason, and the word one orbit after the marker it corrupts itself, and the unit tests place
+  at most one corrupted marker in an orbit. Corrupted markers with LSBs 00 before a link's first real
+  marker are rare in its runs, and the test does not record where they fell.
+- A slip of an aligned link is readmitted up to two orbits plus the slip and the link's total delay after
+  the slip, beyond the two orbits of clean data of the requirements: the marker rule finds the slip at the
+  end of the aligned orbit and the new arrival is confirmed one orbit after its first marker (440
+  crossings at an orbit of 200 for a slip by 4 crossings, `make aligner_spec`).
 - The gate-level runs use the stock cell models in Icarus and the cells' Liberty functions in Verilator, with no timing annotation.
 - An unchanged link whose receive clock edge lies within a few ps of the jitter limit at the row edge can still move by one row at a restart, because the pointer samples cannot tell it from a moved link (specification, Link receiver); with the guard at 0 the latest link then stays masked until a realign-all.
 - Two-copy upsets of readout control state and of the strobe copies can lose, duplicate or merge fragments or stop the readout until a core reset, as the specification states, and are not tested.
