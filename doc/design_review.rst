@@ -410,10 +410,15 @@ Alignment search and receiver crossings
        and for about 4,400 rows its stubs of another crossing were delivered as valid.
      - high
      - An arrival is confirmed only when its marker enters again in the same crossing of a later orbit
-       of its run. A readable word without the marker in that crossing takes the confirmation away, and
-       a single readable marker elsewhere in the orbit before it becomes the arrival.
+       of its run. A word that passes the status tests without the marker in that crossing takes the
+       confirmation away whatever its LSBs, and a single readable marker elsewhere in the orbit before
+       it becomes the arrival. A marker is readable only with LSBs 00, judged by its own LSBs, so a
+       flipped marker with other LSBs gives no arrival and a slip by four crossings is found at orbits
+       that are no multiple of four.
      - ``aligner_spec`` (a lost marker and a flipped marker four and eight crossings before the next
-       real one, a slip by four crossings); ``top_lost_marker``; ``aligner``
+       real one, a flipped marker with LSBs 11, slips by four crossings on a searching link and by four
+       either way on an aligned link at an orbit of 3,563); ``top_lost_marker``; ``top_align_marker``;
+       ``aligner``
    * - DR-35
      - Every word that was not clean ended the run, so a link with word errors at 1e-3 saw an orbit of
        clean words about once in 1,250 attempts. The first realign-all after a core reset ran its
