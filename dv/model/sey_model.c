@@ -98,6 +98,7 @@ typedef struct {
   int64_t judge_arrival_seq;
   int64_t held_t;    /* the last confirmation lost: held from held_t until the word sampled at lost_t */
   int64_t lost_t;
+  int64_t lost_seq;  /* the word that took it away, -1 none or a word held back */
   int64_t open_t;    /* pin time of the first word that may have ended the run by the count in a block */
   int64_t bound_t;   /* pin time of its first word, of its last errored word or of a word out of step */
   int last_lsb;      /* LSBs of the word before when it passed the status tests, else -1 */
@@ -121,6 +122,7 @@ typedef struct {
   int bc0_others;
   int bc0_orbit_valid;
   int64_t search_from_t;
+  int64_t oos_w;      /* row of the last out-of-sync declaration, -1 none */
   int64_t restart_clean_t;
   int64_t restart_t0;
   int64_t drain_delta;
@@ -517,6 +519,7 @@ static void link_clear_state(link_t *l) {
   l->bc0_others = 0;
   l->bc0_orbit_valid = 0;
   l->search_from_t = 0;
+  l->oos_w = -1;
   l->restart_clean_t = 0;
   l->admit_from = -1;
   l->enable_s = -1;
@@ -638,28 +641,31 @@ static void run_reset(run_t *u) {
   u->arrival = -1;
   u->judge_seq = -1;
   u->held_t = u->lost_t = -1;
+  u->lost_seq = -1;
   u->open_t = -1;
   u->last_lsb = -1;
 }
 
-static void run_lose(run_t *u, int64_t t) {
+static void run_lose(run_t *u, int64_t t, int64_t seq) {
   if (!u->confirmed) return;
   u->confirmed = 0;
   u->held_t = u->confirm_t;
   u->lost_t = t;
+  u->lost_seq = seq;
 }
 
-static void run_close(run_t *u, int64_t t) {
-  run_lose(u, t);
+static void run_close(run_t *u, int64_t t, int64_t seq) {
+  run_lose(u, t, seq);
   u->active = 0;
   u->arrival = -1;
 }
 
 static void run_open(run_t *u, const inst_t *x) {
-  int64_t held_t = u->held_t, lost_t = u->lost_t;
+  int64_t held_t = u->held_t, lost_t = u->lost_t, lost_seq = u->lost_seq;
   run_reset(u);
   u->held_t = held_t;
   u->lost_t = lost_t;
+  u->lost_seq = lost_seq;
   u->active = 1;
   u->start_seq = x->seq;
   u->start_t = x->t_pin;
@@ -673,7 +679,7 @@ static void run_open(run_t *u, const inst_t *x) {
    the word is errored for the search. */
 static int run_word(run_t *u, const inst_t *x, int64_t c, int frozen, int orbit) {
   if (!x) {
-    run_close(u, -1);
+    run_close(u, -1, -1);
     return 1;
   }
   if (!u->active) run_open(u, x);
@@ -711,7 +717,7 @@ static int run_word(run_t *u, const inst_t *x, int64_t c, int frozen, int orbit)
       }
       u->others = 0;
     } else if (x->clean && !marker) {
-      run_lose(u, x->t_pin);
+      run_lose(u, x->t_pin, x->seq);
       if (u->others == 1 && !frozen) u->arrival = u->other;
       u->others = 0;
     }
@@ -741,7 +747,7 @@ static int run_word(run_t *u, const inst_t *x, int64_t c, int frozen, int orbit)
   uint64_t block = place == 63 ? ~0ull : (1ull << (place + 1)) - 1;
   int in_block = __builtin_popcountll(u->errors & block);
   if (u->consec >= m.err_consecutive || (count >= 0 && in_block >= m.err_in_span))
-    run_close(u, x->t_pin);
+    run_close(u, x->t_pin, x->seq);
   else if (count < 0 && in_block >= m.err_in_span && u->open_t < 0)
     u->open_t = x->t_pin;
   return 1;
@@ -797,12 +803,13 @@ void sm_link_restart(int link, int64_t t_clean_ps) {
   /* the restart comes within the current crossing, so every word sampled before its end may be in the FIFO */
   l->restart_t0 = m.w_last >= 0 ? row_at(m.w_last)->t + CROSSING_PS : 0;
   l->state = SM_LS_RESTART;
+  l->oos_w = -1;
   l->entry_known = 0;
   l->enable_s = -1;
   l->restart_clean_t = t_clean_ps;
   /* the receive side starts its run afresh */
   if (t_clean_ps == NEVER)
-    run_close(&l->run, -1);
+    run_close(&l->run, -1, -1);
   else
     run_restart(link, 0, t_clean_ps, 1);
   l->search_from_t = t_clean_ps;
@@ -948,6 +955,7 @@ static void declare_out_of_sync(link_t *l, row_t *r) {
   l->state = SM_LS_SEARCH;
   l->enable_s = -1;
   l->search_from_t = r->t;
+  l->oos_w = r->w;
   l->first_seen_after_search = -1;
   m.stat[SM_STAT_OUT_OF_SYNC]++;
   sm_spy_out_of_sync((int)(l - m.links), r->w);
@@ -1114,8 +1122,12 @@ static void row_search(row_t *r, int n) {
      crossings. Where a count in a block may have ended the run, the new run of the chip can be
      confirmed from an orbit after that word. */
   int64_t earliest = u->confirmed ? u->confirm_t : NEVER;
-  if (u->lost_t >= 0 && r->t < u->lost_t + (int64_t)((lat + 2) * CROSSING_PS) && u->held_t < earliest)
-    earliest = u->held_t;
+  int held = u->lost_t >= 0 && r->t < u->lost_t + (int64_t)((lat + 2) * CROSSING_PS) && u->held_t < earliest;
+  /* With the delay-line entry known, a confirmation taken away no later than the crossing after the
+     out-of-sync row gave the chip no crossing to readmit the link on it. */
+  if (held && l->entry_known && u->lost_seq >= 0 && l->oos_w >= 0 && u->lost_seq + l->entry_c <= l->oos_w + 1)
+    held = 0;
+  if (held) earliest = u->held_t;
   if (u->active && u->open_t >= 0 && u->open_t + (int64_t)(orbit_short - 1) * CROSSING_PS < earliest)
     earliest = u->open_t + (int64_t)(orbit_short - 1) * CROSSING_PS;
   if (earliest < clean_t) earliest = clean_t;
