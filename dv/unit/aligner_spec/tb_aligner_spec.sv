@@ -3213,13 +3213,9 @@ module tb_aligner_spec;
     end_test();
   endtask
 
-  // a Resync restarts the search of a link out of range, which is found again an orbit later
-  task automatic t_resync_out_of_range();
-    int arrival[NumLinks];
-    int state[NumLinks];
-    int resync_k;
+  // the latest link relocked one crossing later, found out of range one orbit after its marker
+  task automatic late_link_out_of_range(output int state[NumLinks]);
     int marker_k;
-    start_case("resync_on_out_of_range_link", 41, 200, arrival);
     all_states(state, StAligned);
     wait_lc(LateLink, 100);
     relock(LateLink, 1, 6);
@@ -3227,6 +3223,16 @@ module tb_aligner_spec;
     xings(marker_k + c_orbit + 20 - k_cur);
     state[LateLink] = StOutOfRange;
     expect_states("latest link one crossing later", state);
+  endtask
+
+  // a Resync restarts the search of a link out of range, which is found again an orbit later
+  task automatic t_resync_out_of_range();
+    int arrival[NumLinks];
+    int state[NumLinks];
+    int resync_k;
+    int marker_k;
+    start_case("resync_on_out_of_range_link", 41, 200, arrival);
+    late_link_out_of_range(state);
     if (m_cnt_oor[LateLink] != 1 || d_oor_count[LateLink] != 1 || p_oor_xings != 1)
       fail($sformatf(
            "found out of range %0d times, shown %0d times, %0d pulses, expected once each",
@@ -3437,15 +3443,8 @@ module tb_aligner_spec;
   task automatic t_fake_on_confirmed();
     int arrival[NumLinks];
     int state[NumLinks];
-    int marker_k;
     start_case("fake_marker_on_an_out_of_range_link", 49, 200, arrival);
-    all_states(state, StAligned);
-    wait_lc(LateLink, 100);
-    relock(LateLink, 1, 6);
-    wait_marker(LateLink, k_cur + 1, marker_k);
-    xings(marker_k + c_orbit + 20 - k_cur);
-    state[LateLink] = StOutOfRange;
-    expect_states("latest link one crossing later", state);
+    late_link_out_of_range(state);
     begin_phase("the fake marker");
     inject(LateLink, c_orbit - 10, 5'b00000, stub_t'(1) << StubBc0Bit);
     xings(2 * c_orbit);
@@ -3468,16 +3467,9 @@ module tb_aligner_spec;
   task automatic t_lost_on_out_of_range();
     int arrival[NumLinks];
     int state[NumLinks];
-    int marker_k;
     int lost_k;
     start_case("lost_marker_on_an_out_of_range_link", 48, 200, arrival);
-    all_states(state, StAligned);
-    wait_lc(LateLink, 100);
-    relock(LateLink, 1, 6);
-    wait_marker(LateLink, k_cur + 1, marker_k);
-    xings(marker_k + c_orbit + 20 - k_cur);
-    state[LateLink] = StOutOfRange;
-    expect_states("latest link one crossing later", state);
+    late_link_out_of_range(state);
     begin_phase("the lost marker");
     inject(LateLink, 0, 5'b00000, stub_t'(1) << StubBc0Bit);
     lost_k = k_cur;
