@@ -115,7 +115,7 @@ in one process, Verilator made it one function that took the C++ compiler about 
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, undriven or multiply driven nets and lost triplicated copies |
 | `make formal` | every SymbiYosys task in `formal/` but the deep ones, failing on anything but a pass |
 | `make coverage` | the coverage data that `make test` left, 90% of lines and branches per unit and every cover point hit |
-| `make mutants` | the 51 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
+| `make mutants` | the 55 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
 | `make regress` | the top-level tests of `TOP_SEEDED_TESTS` in `dv/mk/top.mk`, the SEU groups of `dv/mk/top_seu.mk` and the output share unit test again at seeds 2 and 3, `top_soak` with eight rounds at seeds 4 and 5, and `top_coord` with both tables loaded over I2C at seed 4 |
 | `make formal_deep` | the deep readout proofs (`*_deep.sby` in `formal/readout/`) |
 | `make synth` | full-design synthesis with the stock OpenROAD flow and a timing estimate before placement |
@@ -154,21 +154,23 @@ row. The targets are the specification's.
 | coordinate tables across re-phases: a write-back, a double-error read and a slow-control write at the free edge of stretched crossings | every frame and the table counters as the model, each table access at its free edge | 336,288 passed, 0 failed; seeds 2 and 3 pass | `make top_coord_stretch` |
 | coordinate tables with the selector: random tables and rows, every enable pattern, writes in the crossing of their use, write-backs racing slow-control writes, single and double upsets, upsets of the scrubber's held word, of the held code word of a slow-control write and of every voted register, wrong phases | as the testbench's reference, never a valid wrong angle | 2,726,544 passed, 0 failed; 2,752,894 and 2,713,089 at seeds 2 and 3 | `make coord` |
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
-| readmission after a slip or a misplaced marker | within two orbits of clean data | met for slips by 1, 4 and 5 crossings, a FIFO slip, a marker flipped 4 or 8 crossings after the real one or more than 64 crossings before or after it, a lost and a misplaced marker on an aligned link, a flipped marker on the latest link in a realign-all, and Resyncs on a searching and on an out-of-range link (33 of 33 tests pass at seeds 1 and 2) | `make aligner_spec` |
-| readmission of one link of total delay 16 after it loses lock to 80 error-propagation words, once with a single corrupted BC0 marker 4 crossings after the first real marker of its search and once with one more than 64 crossings before it, then with four Resyncs 2,000 to 8,000 crossings after a receive reset of the link | readmitted with its own delay within two orbits of the clean data after the last corrupted word, never found out of range, no stub of another crossing delivered valid | 136,662 passed, 0 failed, the link readmitted once in each of the three cases (3 readmissions in the model) | `make top_align_marker` |
+| readmission after a misplaced, lost or flipped marker, isolated word errors and slips | within two orbits of clean data | met for a marker flipped 4 or 8 crossings after the real one or more than 64 crossings before or after it, a lost marker followed by a flipped one 4 or 8 crossings before the next real one, a flipped marker with LSBs 11, a lost and a misplaced marker on an aligned link, word errors at 1e-3 on four links through a realign-all and on a masked link, `err_consecutive` and `err_in_span` counts one below and at their values, and Resyncs on a searching and on an out-of-range link; slips by 1, 4 and 5 crossings either way and a FIFO slip are readmitted one orbit after the first marker of the new timing, up to 440 crossings after the slip at an orbit of 200 (see the known issues); 51 of 51 cases pass at seeds 1 and 2 | `make aligner_spec` |
+| readmission of one link of total delay 16 after it loses lock to 80 error-propagation words, once with a single corrupted BC0 marker 4 crossings after the first real marker of its search, once 100 crossings after it and once more than 64 crossings before it, then with four Resyncs 2,000 to 8,000 crossings after a receive reset of the link | readmitted with its own delay within two orbits of the clean data after the last corrupted word, never found out of range, no stub of another crossing delivered valid | 177,730 passed, 0 failed, the link first shown two rows after its real marker enters one orbit later in the near and late rounds; seeds 2 and 3 pass | `make top_align_marker` |
+| a link of total delay 55, 30, 12 and 0 losing lock to 80 error-propagation words, then its first real marker lost and a flipped marker 8 or 4 crossings before the next real one | readmitted with its own delay within two orbits of the last corrupted word, no stub of another crossing delivered valid | 225,257 passed, 0 failed, each link shown again 2 to 4 rows after its repeated marker entered; seeds 2 and 3 pass | `make top_lost_marker` |
+| word errors at 1e-3 on four links from power-up (status, order, LSB and BC0 errors, the marker words kept clean) through the first realign-all and one by `COMMAND` | every link admitted, the first row with the links at M + 21 with M one orbit after the latest first marker, every errored word flagged, other links exact | 263,670 passed, 0 failed, `LINK_MASKED` 0 after both realign-alls; seeds 2 and 3 pass | `make top_error_realign` |
 | readmission after a receiver FIFO overflow and an underflow (rx clocks 2 to 4% off, then back) | within two orbits of clean data, other links exact | 3,579 to 3,580 crossings (1.004 orbits) from the slip at seeds 1 to 3, one slip counted each, other links exact | `make top_rx_overflow` |
 | randomized soak: word errors, lock loss, slips, link disable and enable, accept bursts with the output stalled, credits run out with resets queued, truncation and window changes, pattern playback, backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model | 340,943 checks, 0 failed; eight rounds at seeds 4 and 5: 498,758 and 565,400 checks, 0 failed | `make top_soak`, `make regress` |
-| the longer runs: the seeded top-level tests, the SEU groups and the output share unit test at seeds 2 and 3, the eight-round soak at seeds 4 and 5, both coordinate tables over I2C at seed 4 | pass | 42 of 43 runs passed in one run of the whole target (73 minutes with 3 jobs beside a CI run); `top_phase_restart_seed3` failed on a fault of the model, which judged a realign-all it did not follow from a late guess of its lock wait, and passes after the model's fix in a run of its own (265,984 passed, 0 failed); eight-round soak 498,758 and 565,400 checks, both tables over I2C 1,505,287 checks | `make regress` |
+| the longer runs: the seeded top-level tests, the SEU groups and the output share unit test at seeds 2 and 3, the eight-round soak at seeds 4 and 5, both coordinate tables over I2C at seed 4 | pass | on the RTL before the search changed, not rerun since: 42 of 43 runs passed in one run of the whole target (73 minutes with 3 jobs beside a CI run); `top_phase_restart_seed3` failed on a fault of the model, which judged a realign-all it did not follow from a late guess of its lock wait, and passes after the model's fix in a run of its own (265,984 passed, 0 failed); eight-round soak 498,758 and 565,400 checks, both tables over I2C 1,505,287 checks | `make regress` |
 | readout ordering, ownership, nothing lost or duplicated (matcher and event buffer at 2 links) | proved | 13 of 13 tasks pass, with every credit and run entry given back by a free output side in any cycle after the builder has read its fragment, several in one cycle: the item framing of the readout and the event buffer's credit and run ownership proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1; the matcher's descriptors (accept order, event counter, restart count and mark, row count) unbounded with up to 6 accepts outstanding; descriptor order after the queue, row count and a watched row's data bounded to depth 18 (1,727 s with 2 jobs on a machine at load 18) | `make formal` |
 | output sharing (`sey_output_share`): every fragment once, on the output the assignment rule picks, words in order, each credit and run entry returned once, eligibility with the room rule, drain | proved | 5 of 5 tasks pass (451 s with 2 jobs). With the 512-word FIFOs, bounded to depth 10 (179 s) with one flipped data bit and two flipped framing bits on any read: the port words and last flags against the words given to each output, the assignment and the builder's wait against the eligibility rule, returns at last words and flushes, held counts, status and both counters, a held word kept until accepted, `tvalid` low after a flush, a port with ready high stalled at most 3 cycles; 10 of 10 reach conditions covered, the credit limit and the flush of 16 credits at steps 18 and 19 of a steered run. With 8-word FIFOs and 3 words as the longest fragment, the same properties with the same upsets bounded to depth 12 (356 s), an output passed over for want of room at step 8 and a full FIFO at step 10 covered within that bound | `make formal` |
 | the readout proofs deeper | proved | since the credit return moved to the outputs, the unbounded queue-delivery and matcher proofs pass again (1,821 s and 1,083 s with 1 job) and the five bounded `readout_deep` tasks have not been rerun; before that, 7 of 7 tasks passed in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
 | line and branch coverage | 90% per unit | every unit at or above 96.2% of lines and branches (the aligner's branches the lowest at 96.2%, its lines 100%; the output share 97.1% of lines and 100% of branches), 86 of 86 cover points | `make coverage` |
 | mutants, 51 deliberate one-line faults | every mutant killed, at most two waived | 50 killed (the 10 rows of the output share, m45 to m54, among them), 1 waived (m27), no survivor | `make mutants` |
-| synthesis of the full design | none set | 376,841 cells (198,472 after buffering), 12.80 mm2 with 73 SRAM macros (16 of them the coordinate tables, 4 the output FIFOs), all 368 triplicated registers keep three copies | `make synth` |
-| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.80 / +5.11 ns, hold -0.62 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis, and the worst fast-corner setup path is a receiver crossing | `make synth` |
-| paths between the receive clocks and the core in that netlist, each a data path of at most 6 ns | no negative slack | receive to core, 976 endpoints: +3.82 / +5.11 ns, minimum-delay slack +0.43 / +0.18 ns; core to receive, 160 endpoints: +4.51 / +5.38 ns, minimum-delay slack +0.44 / +0.19 ns (slow / fast) | `make synth` |
-| netlist from X in Icarus, 60 cycles of reset, 8,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass on the netlist with both outputs, `m1_axis_*` among the outputs checked (564 s in Icarus); its 3,997 trigger frames and 168 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus with the kit's macro models; `m1_axis_*` are left unconnected and not checked | `make gls_reset` |
-| `top_smoke` on the netlist (cell functions in Verilator) | pass | 55,231 passed, 0 failed on the netlist with both outputs, in a 108 s run after 515 s to flatten and build; the test leaves output 1 disabled, so all 68 fragments leave on output 0 | `make gls` (its smoke step) |
+| synthesis of the full design | none set | 387,793 cells (203,979 after buffering), 12.94 mm2 with 73 SRAM macros (16 of them the coordinate tables, 4 the output FIFOs), all 368 triplicated registers keep three copies | `make synth` |
+| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.84 / +5.12 ns, hold -0.61 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis, and the worst fast-corner setup path is a receiver crossing | `make synth` |
+| paths between the receive clocks and the core in that netlist, each a data path of at most 6 ns | no negative slack | receive to core, 976 endpoints: +3.84 / +5.12 ns, minimum-delay slack +0.43 / +0.18 ns; core to receive, 160 endpoints: +4.50 / +5.38 ns, minimum-delay slack +0.44 / +0.19 ns (slow / fast) | `make synth` |
+| netlist from X in Icarus, 60 cycles of reset, 8,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass on the netlist with both outputs, `m1_axis_*` among the outputs checked (902 s in Icarus on a loaded machine); its 3,997 trigger frames and 168 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus with the kit's macro models; `m1_axis_*` are left unconnected and not checked | `make gls_reset` |
+| `top_smoke` on the netlist (cell functions in Verilator) | pass | 61,042 passed, 0 failed on the netlist with both outputs, in a 243 s run after 545 s to flatten and build; the test leaves output 1 disabled, so all 83 fragments leave on output 0 | `make gls` (its smoke step) |
 | RTL from random state, reset pins low from power-up, then a reset between two edges | every output 0 from the first core edge with `rst_core_ni` low | 384 passed, 0 failed at seeds 1, 2 and 3 | `make reset_edge` |
 
 ## Layout
@@ -179,7 +181,7 @@ with 4 ns maximum and 1 ns minimum delay on every port (`make pnr UNIT=<unit>`).
 receive clocks are cut, and every path between a receive clock and the core is bounded as a data path of
 at most 6 ns without clock latency, which the specification's latency budget counts. `make synth` and the
 link_rx layout report these crossing paths at both corners. The full top is past
-the 40,000-cell limit for one layout (198,472 cells after buffering and 73 SRAM macros in `make synth`). The aligner
+the 40,000-cell limit for one layout (203,979 cells after buffering and 73 SRAM macros in `make synth`). The aligner
 and the pattern unit are laid out with their `Links` parameter at 4 of 16 in the wrapper, so every
 per-link path is there and only the trees across links are narrower. The coordinate tables are laid out
 with the full selector and 8 of their 16 tables (`SEY_COORD_LINKS`, default 8). Their worst path runs
@@ -191,7 +193,7 @@ DRC or antenna violation.
 | unit | RTL | standard cells | setup slow / fast | hold slow / fast | unrouted nets | router DRC |
 | --- | --- | --- | --- | --- | --- | --- |
 | link_rx, one instance | this release | 4,425 | +1.61 / +1.84 ns | +0.44 / +0.19 ns | 0 | 0 |
-| aligner, 4 of 16 links (4 macros) | this release | 19,751 | +0.08 / +2.72 ns | +0.02 / +0.03 ns | 0 | 0 |
+| aligner, 4 of 16 links (4 macros) | this release | 21,755 | -1.28 / +2.25 ns | +0.07 / +0.04 ns | 0 | 0 |
 | pattern, 4 of 16 links (4 macros) | this release | 8,401 | +2.80 / +4.29 ns | +0.10 / +0.06 ns | 0 | 0 |
 | selector | this release | 7,441 | +1.15 / +5.70 ns | +0.51 / +0.21 ns | 0 | 0 |
 | coordinate tables with the selector, 8 of 16 tables (8 macros) | before the coordinate port held its code word, layout of this release not run | 12,482 | +0.65 / +3.18 ns | +0.42 / +0.20 ns | 0 | 0 |
@@ -225,9 +227,14 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The code words held for a table write, by the coordinate port for a `COORD_DATA` write and by the scrubber for a write-back, are plain registers and not triplicated. An upset of either leaves an entry with a single or double error, which the scrubber handles once its table is enabled, and never a valid wrong angle.
 - Paths between units are timed only in the synthesis estimate, which has no wires and repairs no hold; its worst hold paths end on SRAM macro inputs.
 - The stub position that addresses the coordinate tables leaves the aligner's output mux combinationally, so the path from the aligner's delay-line decode to the 16 table macros is one of those paths between units. The layout of the tables allows the aligner side 4 ns of that path (the port input delay).
-- The aligner layout at 4 links closes with +0.08 ns of setup slack at the slow corner. Its worst path runs
-  combinationally from the wrapper's configuration port to its out-of-range event port, each with 4 ns of
-  port delay, so it is one of the paths between units.
+- The aligner layout at 4 links misses its setup target at the slow corner after two attempts (`make pnr
+  UNIT=aligner`), with the search's wider lane state in the same die. The first attempt ended at -1.65 ns
+  on the path from a lane's delay-line decode to the link error event port, which then took only the
+  out-of-sync causes without an errored word. The second, the layout in the table, ends at -1.28 ns on a
+  path from the wrapper's configuration port through the readmission logic to a lane's event counter,
+  whose last 1.5 ns are a chain of buffers that hold repair put in. Both worst paths start or end at a
+  wrapper port with 4 ns of external delay, so they are paths between units. The fast corner, hold,
+  routing, DRC and antenna checks are clean. The layout before the search changed closed with +0.08 ns.
 - OpenSTA has no bus-skew check, so the skew between the bits of a Gray pointer or count is bounded only
   through the 6 ns data-path bound of each crossing path.
 - The model follows a searching link's run at the pins, a FIFO latency ahead of the delay line, and
