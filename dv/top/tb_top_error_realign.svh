@@ -91,6 +91,11 @@ for (genvar n = 0; n < NumLinks; n++) begin : g_word_error
           logic [15:0] word;
           logic [ 2:0] ctl;
           kind = first ? int'(xorshift(rng) % ErrorKinds) : int'(xorshift(rng) % (KindOrder + 1));
+          // a second marker in the orbit after the one the test corrupts would hold its switch to the
+          // real marker back by an orbit, so no BC0 error goes there
+          if (first && kind == KindBc0 && g_link[n].u_driver.seq > link_marker_flip_seq[n] &&
+              g_link[n].u_driver.seq < error_quiet_seq[n])
+            kind = KindLsb;
           if (first) begin
             word = g_link[n].u_driver.word0;
             ctl  = g_link[n].u_driver.ctl0;
