@@ -101,9 +101,9 @@ make coverage mutants              # side by side, after make test
 
 Every test build carries Verilator line and user coverage, and every run writes its own data file into
 `build/coverage/data/`, so `make coverage` only merges what `make test` left and judges it. A
-clean-clone `.ci/run` with an empty HOME passed in 56 minutes (3,351 s) on this 8-core machine while
-`make regress` ran beside it with three jobs: 45 minutes for lint, test and elab with `make formal` beside
-them (27 minutes), then 11 minutes for mutants and 6 s for coverage. `make test` starts both testbench builds
+clean-clone `.ci/run` with an empty HOME passed in 54 minutes (3,212 s) on this 8-core machine while
+other top-level runs and a gate-level run went on beside it: 41 minutes for lint, test and elab with
+`make formal` beside them (21 minutes), then 12 minutes for mutants and 7 s for coverage. `make test` starts both testbench builds
 first, then the unit tests, then the longest top-level runs. Each top-level testbench compiles in about a
 minute, because the tests are dispatched from one process per group in `dv/top/tb_top.sv`. With every test
 in one process, Verilator made it one function that took the C++ compiler about 15 minutes.
@@ -164,8 +164,8 @@ row. The targets are the specification's.
 | readout ordering, ownership, nothing lost or duplicated (matcher and event buffer at 2 links) | proved | 13 of 13 tasks pass, with every credit and run entry given back by a free output side in any cycle after the builder has read its fragment, several in one cycle: the item framing of the readout and the event buffer's credit and run ownership proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1; the matcher's descriptors (accept order, event counter, restart count and mark, row count) unbounded with up to 6 accepts outstanding; descriptor order after the queue, row count and a watched row's data bounded to depth 18 (1,727 s with 2 jobs on a machine at load 18) | `make formal` |
 | output sharing (`sey_output_share`): every fragment once, on the output the assignment rule picks, words in order, each credit and run entry returned once, eligibility with the room rule, drain | proved | 5 of 5 tasks pass (451 s with 2 jobs). With the 512-word FIFOs, bounded to depth 10 (179 s) with one flipped data bit and two flipped framing bits on any read: the port words and last flags against the words given to each output, the assignment and the builder's wait against the eligibility rule, returns at last words and flushes, held counts, status and both counters, a held word kept until accepted, `tvalid` low after a flush, a port with ready high stalled at most 3 cycles; 10 of 10 reach conditions covered, the credit limit and the flush of 16 credits at steps 18 and 19 of a steered run. With 8-word FIFOs and 3 words as the longest fragment, the same properties with the same upsets bounded to depth 12 (356 s), an output passed over for want of room at step 8 and a full FIFO at step 10 covered within that bound | `make formal` |
 | the readout proofs deeper | proved | since the credit return moved to the outputs, the unbounded queue-delivery and matcher proofs pass again (1,821 s and 1,083 s with 1 job) and the five bounded `readout_deep` tasks have not been rerun; before that, 7 of 7 tasks passed in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
-| line and branch coverage | 90% per unit | every unit at or above 96.2% of lines and branches (the aligner's branches the lowest at 96.2%, its lines 100%; the output share 97.1% of lines and 100% of branches), 86 of 86 cover points | `make coverage` |
-| mutants, 51 deliberate one-line faults | every mutant killed, at most two waived | 50 killed (the 10 rows of the output share, m45 to m54, among them), 1 waived (m27), no survivor | `make mutants` |
+| line and branch coverage | 90% per unit | every unit at or above 96.2% of lines and branches (the aligner's branches the lowest at 96.2%, its lines 98.6%; the output share 97.1% of lines and 100% of branches), 86 of 86 cover points | `make coverage` |
+| mutants, 55 deliberate one-line faults | every mutant killed, at most two waived | 54 killed (the 10 rows of the output share, m45 to m54, and the 4 of the aligner's search, m55 to m58, among them), 1 waived (m27), no survivor | `make mutants` |
 | synthesis of the full design | none set | 387,793 cells (203,979 after buffering), 12.94 mm2 with 73 SRAM macros (16 of them the coordinate tables, 4 the output FIFOs), all 368 triplicated registers keep three copies | `make synth` |
 | timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.84 / +5.12 ns, hold -0.61 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis, and the worst fast-corner setup path is a receiver crossing | `make synth` |
 | paths between the receive clocks and the core in that netlist, each a data path of at most 6 ns | no negative slack | receive to core, 976 endpoints: +3.84 / +5.12 ns, minimum-delay slack +0.43 / +0.18 ns; core to receive, 160 endpoints: +4.50 / +5.38 ns, minimum-delay slack +0.44 / +0.19 ns (slow / fast) | `make synth` |
@@ -287,5 +287,5 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The PRBS unit test's earlier failure in its coverage build no longer occurs, and its cause was not confirmed.
 - No fragment leaves the netlist on output 1. `make gls_reset` checks `m1_axis_*` through reset and after it, but output 1 stays disabled from reset there, as it does in `top_smoke`.
 - The output-share unit is not laid out within the full chip. A FIFO of fewer than 512 words still takes whole 512-word macros.
-- A clean-clone CI run took 56 minutes with `make regress` running beside it, over the half hour aimed at. The top-level runs under coverage take most of it, the three spy runs about 8 minutes each.
+- A clean-clone CI run took 54 minutes with other runs beside it, over the half hour aimed at. The top-level runs under coverage take most of it, the three spy runs about 8 minutes each.
 - Test and proof limits are wall-clock times (2,000 s a top-level test, 3,000 s a formal task), so a heavily loaded machine can fail a run that passes on a quiet one.
