@@ -57,6 +57,8 @@
 #define REALIGN_ADMIT 20
 /* the lock test of a realign-all starts with a wait count of 8 */
 #define LOCK_EARLIEST 8
+/* crossings from a FIFO restart to the first word read, for a start that notes up to 32 entries */
+#define FIFO_START_LONGEST 34
 
 /* fragment flags */
 #define FLAG_TRUNCATED 0x01
@@ -125,6 +127,7 @@ typedef struct {
   int64_t oos_w;      /* row of the last out-of-sync declaration, -1 none */
   int64_t restart_clean_t;
   int64_t restart_t0;
+  int64_t start_open_t; /* words sampled before this may have been lost to a FIFO start not seen */
   int64_t drain_delta;
   int64_t admit_from; /* first row a search may admit the link in */
   int64_t enable_s;   /* crossing of the LINK_ENABLE set the search follows, -1 none */
@@ -521,6 +524,7 @@ static void link_clear_state(link_t *l) {
   l->search_from_t = 0;
   l->oos_w = -1;
   l->restart_clean_t = 0;
+  l->start_open_t = 0;
   l->admit_from = -1;
   l->enable_s = -1;
   l->drain_delta = -1;
@@ -755,6 +759,7 @@ static int run_word(run_t *u, const inst_t *x, int64_t c, int frozen, int orbit)
 
 static void run_restart(int n, int64_t seq0, int64_t t0, int receiver);
 static void run_restart_at(int n, int64_t c, int64_t t_c);
+static void link_restart(int link, int64_t t_clean_ps);
 
 /* link stimulus */
 
@@ -785,9 +790,15 @@ void sm_link_push(int link, int64_t seq, int k, uint32_t stub, int st0, int st1,
   if (smr_misplaced(link)) normal = 0;
   e->clean = (uint8_t)(normal && ((stub >> 31) & 1) == 1 && ((stub >> 15) & 1) == 0);
   if (seq > l->last_seq) l->last_seq = seq;
-  if (moved) {
+  if (moved == 1) {
     if (m.verbose) printf("[model] link %d word phase moved at %lld ps\n", link, (long long)t_pin_ps);
-    sm_link_restart(link, smr_misplaced(link) ? NEVER : t_pin_ps + CROSSING_PS);
+    link_restart(link, smr_misplaced(link) ? NEVER : t_pin_ps + CROSSING_PS);
+  }
+  /* The pairing after a receive restart is not known, so its first phase setting may restart the FIFO.
+     The run goes on as if it did not, and the readmission may come a FIFO start later. */
+  if (moved == 2) {
+    l->entry_known = 0;
+    l->start_open_t = t_pin_ps + FIFO_START_LONGEST * CROSSING_PS;
   }
   run_word(&l->run, run_held(l, e) ? NULL : e, l->entry_known ? seq + l->entry_c : -1, 0, m.orbit);
   l->last_push_t = t_pin_ps;
@@ -795,7 +806,7 @@ void sm_link_push(int link, int64_t seq, int k, uint32_t stub, int st0, int st1,
   if (((stub >> 30) & 1) && t_pin_ps > m.last_marker_t) m.last_marker_t = t_pin_ps;
 }
 
-void sm_link_restart(int link, int64_t t_clean_ps) {
+static void link_restart(int link, int64_t t_clean_ps) {
   link_t *l = L(link);
   if (l->state == SM_LS_DISABLED || l->state == SM_LS_UNKNOWN) return;
   /* entries already in the receiver FIFO may still come out as they were sent */
@@ -816,6 +827,11 @@ void sm_link_restart(int link, int64_t t_clean_ps) {
   l->delay = -1;
   l->oor_confirm_t = -1;
   l->first_seen_after_search = -1;
+}
+
+void sm_link_restart(int link, int64_t t_clean_ps) {
+  smr_rx_reset(link);
+  link_restart(link, t_clean_ps);
 }
 
 void sm_link_unknown(int link) {
@@ -1133,6 +1149,7 @@ static void row_search(row_t *r, int n) {
   if (earliest < clean_t) earliest = clean_t;
   /* readmitted within two orbits of the start of clean data or of the last word errored for the search */
   int64_t start = u->bound_t > clean_t ? u->bound_t : clean_t;
+  if (l->start_open_t > start) start = l->start_open_t;
   int64_t latest = start + (int64_t)(2 * orbit_long + 6) * CROSSING_PS;
   /* a confirmation that comes after that bound still gives the first row two crossings after the
      confirming word enters the delay line */

@@ -12,6 +12,7 @@ typedef struct {
   int held_marker;
   int nondata;
   int both_wrong;
+  int unset; /* no phase setting since the receive side restarted */
   int64_t moves;
   int64_t order_errors;
 } rx_pairing_t;
@@ -43,7 +44,7 @@ void smr_core_reset(void) {
 
 void smr_rx_reset(int link) {
   if (link < 0 || link >= SM_LINKS) return;
-  memset(&x.link[link], 0, sizeof x.link[link]);
+  x.link[link].unset = 1;
 }
 
 /* crossing_start_ps is the start of the crossing in which the write takes effect */
@@ -63,7 +64,7 @@ int64_t smr_order_errors(int link) { return (link >= 0 && link < SM_LINKS) ? x.l
 int smr_misplaced(int link) { return (link >= 0 && link < SM_LINKS) ? x.link[link].word_phase : 0; }
 
 /* one word at position pos of its crossing (0 first, 1 second) into the pairing; returns 1 when it
-   moves the word phase */
+   moves the word phase, 2 when it is the first setting after a receive restart and may move it */
 static int word(rx_pairing_t *r, int marker, int status, int pos, int64_t t_pin) {
   int normal = status == SM_RX_NORMAL;
   if (status == SM_RX_LOS || status == SM_RX_IDLE || status == SM_RX_CEXT) {
@@ -74,13 +75,15 @@ static int word(rx_pairing_t *r, int marker, int status, int pos, int64_t t_pin)
   /* the first normal word after a non-data period sets the phase from its marker */
   if (normal && r->nondata) {
     int was = r->word_phase;
+    int unset = r->unset;
+    r->unset = 0;
     r->nondata = 0;
     r->both_wrong = 0;
     r->held_normal = 1;
     r->held_marker = marker;
     r->second = marker;
     r->word_phase = marker ? pos : pos ^ 1;
-    if (r->word_phase == was) return 0;
+    if (r->word_phase == was) return unset ? 2 : 0;
     r->moves++;
     return 1;
   }
@@ -108,6 +111,7 @@ static int word(rx_pairing_t *r, int marker, int status, int pos, int64_t t_pin)
   r->held_normal = 1;
   r->held_marker = 1;
   r->second = 1;
+  r->unset = 0;
   r->word_phase = pos;
   r->moves++;
   return 1;
@@ -117,7 +121,7 @@ static int word(rx_pairing_t *r, int marker, int status, int pos, int64_t t_pin)
 int smr_push(int link, uint32_t stub, int st0, int st1, int64_t t_pin_ps, int64_t cycle_ps) {
   if (link < 0 || link >= SM_LINKS) return 0;
   rx_pairing_t *r = &x.link[link];
-  int moved = word(r, (int)((stub >> 31) & 1), st0, 0, t_pin_ps - cycle_ps);
-  moved |= word(r, (int)((stub >> 15) & 1), st1, 1, t_pin_ps);
-  return moved;
+  int first = word(r, (int)((stub >> 31) & 1), st0, 0, t_pin_ps - cycle_ps);
+  int second = word(r, (int)((stub >> 15) & 1), st1, 1, t_pin_ps);
+  return first == 1 || second == 1 ? 1 : first > second ? first : second;
 }
