@@ -160,7 +160,7 @@ row. The targets are the specification's.
 | word errors at 1e-3 on four links from power-up (status, order, LSB and BC0 errors, the marker words kept clean) through the first realign-all and one by `COMMAND` | every link admitted, the first row with the links at M + 21 with M one orbit after the latest first marker, every errored word flagged, other links exact | 263,670 passed, 0 failed, `LINK_MASKED` 0 after both realign-alls; seeds 2 and 3 pass | `make top_error_realign` |
 | readmission after a receiver FIFO overflow and an underflow (rx clocks 2 to 4% off, then back) | within two orbits of clean data, other links exact | 3,579 to 3,580 crossings (1.004 orbits) from the slip at seeds 1 to 3, one slip counted each, other links exact | `make top_rx_overflow` |
 | randomized soak: word errors, lock loss, slips, link disable and enable, accept bursts with the output stalled, credits run out with resets queued, truncation and window changes, pattern playback, backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model | 340,943 checks, 0 failed; eight rounds at seeds 4 and 5: 498,758 and 565,400 checks, 0 failed | `make top_soak`, `make regress` |
-| the longer runs: the seeded top-level tests, the SEU groups and the output share unit test at seeds 2 and 3, the eight-round soak at seeds 4 and 5, both coordinate tables over I2C at seed 4 | pass | on the RTL before the search changed, not rerun since: 42 of 43 runs passed in one run of the whole target (73 minutes with 3 jobs beside a CI run); `top_phase_restart_seed3` failed on a fault of the model, which judged a realign-all it did not follow from a late guess of its lock wait, and passes after the model's fix in a run of its own (265,984 passed, 0 failed); eight-round soak 498,758 and 565,400 checks, both tables over I2C 1,505,287 checks | `make regress` |
+| the longer runs: the seeded top-level tests, the SEU groups and the output share unit test at seeds 2 and 3, the eight-round soak at seeds 4 and 5, both coordinate tables over I2C at seed 4 | pass | on the RTL before the search changed, not rerun as a whole since (of its runs, `top_phase_restart`, `top_reg_realign` and `top_spy` at seeds 2 and 3 pass on this RTL, `top_phase_restart` after a fix of the model's receive restart): 42 of 43 runs passed in one run of the whole target (73 minutes with 3 jobs beside a CI run); `top_phase_restart_seed3` failed on a fault of the model, which judged a realign-all it did not follow from a late guess of its lock wait, and passes after the model's fix in a run of its own (265,984 passed, 0 failed); eight-round soak 498,758 and 565,400 checks, both tables over I2C 1,505,287 checks | `make regress` |
 | readout ordering, ownership, nothing lost or duplicated (matcher and event buffer at 2 links) | proved | 13 of 13 tasks pass, with every credit and run entry given back by a free output side in any cycle after the builder has read its fragment, several in one cycle: the item framing of the readout and the event buffer's credit and run ownership proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1; the matcher's descriptors (accept order, event counter, restart count and mark, row count) unbounded with up to 6 accepts outstanding; descriptor order after the queue, row count and a watched row's data bounded to depth 18 (1,727 s with 2 jobs on a machine at load 18) | `make formal` |
 | output sharing (`sey_output_share`): every fragment once, on the output the assignment rule picks, words in order, each credit and run entry returned once, eligibility with the room rule, drain | proved | 5 of 5 tasks pass (451 s with 2 jobs). With the 512-word FIFOs, bounded to depth 10 (179 s) with one flipped data bit and two flipped framing bits on any read: the port words and last flags against the words given to each output, the assignment and the builder's wait against the eligibility rule, returns at last words and flushes, held counts, status and both counters, a held word kept until accepted, `tvalid` low after a flush, a port with ready high stalled at most 3 cycles; 10 of 10 reach conditions covered, the credit limit and the flush of 16 credits at steps 18 and 19 of a steered run. With 8-word FIFOs and 3 words as the longest fragment, the same properties with the same upsets bounded to depth 12 (356 s), an output passed over for want of room at step 8 and a full FIFO at step 10 covered within that bound | `make formal` |
 | the readout proofs deeper | proved | since the credit return moved to the outputs, the unbounded queue-delivery and matcher proofs pass again (1,821 s and 1,083 s with 1 job) and the five bounded `readout_deep` tasks have not been rerun; before that, 7 of 7 tasks passed in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
@@ -246,7 +246,9 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
   errors in the search. A realign-all whose lock-wait end or link entries it does not follow is not
   predicted, its runs go on without the freeze from M to M + 20, and its rows stay open until the
   hand-over. It applies a Resync to the links out of range in the Resync's own crossing rather than in
-  the next one.
+  the next one. After a receive reset it takes the first word-phase setting as a possible FIFO restart
+  and opens the readmission window 34 crossings later, because no pin shows whether the FIFO restarted,
+  and it keeps taking a clock stop or return as such a reset.
 - Two corrupted markers exactly one orbit apart, before a searching link's first real marker, give a
   confirmed wrong arrival, because they look like a real marker followed by one corrupted marker. A real
   slip followed by a corrupted marker exactly in the old marker crossing one orbit later confirms the old
