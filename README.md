@@ -101,9 +101,9 @@ make coverage mutants              # side by side, after make test
 
 Every test build carries Verilator line and user coverage, and every run writes its own data file into
 `build/coverage/data/`, so `make coverage` only merges what `make test` left and judges it. A
-clean-clone `.ci/run` with an empty HOME passed in 54 minutes (3,212 s) on this 8-core machine while
-other top-level runs and a gate-level run went on beside it: 41 minutes for lint, test and elab with
-`make formal` beside them (21 minutes), then 12 minutes for mutants and 7 s for coverage. `make test` starts both testbench builds
+clean-clone `.ci/run` with an empty HOME passed in 44 minutes (2,622 s) on this 8-core machine while
+seeded top-level runs went on beside it: 34 minutes for lint, test and elab with `make formal` beside
+them (14 minutes), then 10 minutes for mutants and 8 s for coverage. `make test` starts both testbench builds
 first, then the unit tests, then the longest top-level runs. Each top-level testbench compiles in about a
 minute, because the tests are dispatched from one process per group in `dv/top/tb_top.sv`. With every test
 in one process, Verilator made it one function that took the C++ compiler about 15 minutes.
@@ -289,5 +289,5 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The PRBS unit test's earlier failure in its coverage build no longer occurs, and its cause was not confirmed.
 - No fragment leaves the netlist on output 1. `make gls_reset` checks `m1_axis_*` through reset and after it, but output 1 stays disabled from reset there, as it does in `top_smoke`.
 - The output-share unit is not laid out within the full chip. A FIFO of fewer than 512 words still takes whole 512-word macros.
-- A clean-clone CI run took 54 minutes with other runs beside it, over the half hour aimed at. The top-level runs under coverage take most of it, the three spy runs about 8 minutes each.
+- A clean-clone CI run took 44 minutes with other runs beside it, over the half hour aimed at. The top-level runs under coverage take most of it, the three spy runs about 8 minutes each.
 - Test and proof limits are wall-clock times (2,000 s a top-level test, 3,000 s a formal task), so a heavily loaded machine can fail a run that passes on a quiet one.
