@@ -1072,7 +1072,7 @@ static int rows_are(int n, int64_t lo, int64_t hi, int exact) {
 
 /* The marker that would confirm the earliest link is lost in a word error, so the measurement ends at
    its limit E + 2 * orbit + 2 without that link, which stays masked and searches. The reference is that
-   of the lostst link and does not move. */
+   of the latest link and does not move. */
 static void test_realign_limit(void) {
   memset(stubs, 0, sizeof stubs);
   memset(st_override, 0, sizeof st_override);
