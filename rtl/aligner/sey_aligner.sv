@@ -149,26 +149,32 @@ module sey_aligner
 
   // active configuration
   logic [       BxW-1:0] orbit_active;
-  logic                  orbit_changed;
+  logic [       BxW-1:0] orbit_active_q;
+  logic                  orbit_changed_q;
   logic [ThresholdW-1:0] err_consecutive_q;
   logic [ThresholdW-1:0] err_in_span_q;
   logic [    TimerW-1:0] align_timeout_q;
 
-  assign orbit_active  = (cfg.orbit < BxW'(OrbitMin)) ? BxW'(OrbitMin) : cfg.orbit;
-  assign orbit_changed = orbit_active != control.orbit;
+  assign orbit_active = (cfg.orbit < BxW'(OrbitMin)) ? BxW'(OrbitMin) : cfg.orbit;
 
-  // The thresholds and the timeout are registered to keep the configuration port
-  // off the event pulse paths. A write takes effect in the first cycle of a
-  // crossing and they are read only in its tick, so the copy is never stale there.
+  // The thresholds, the timeout and the orbit with its test are registered to keep
+  // the configuration port off the event pulse paths. A write or a shadow apply
+  // takes effect in the first cycle of a crossing and all are read only in its
+  // tick, so the copy is never stale there. The orbit taken at a tick is the copy
+  // that the test saw, so a new orbit always starts a realign-all.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       err_consecutive_q <= ThresholdW'(1);
       err_in_span_q     <= ThresholdW'(1);
       align_timeout_q   <= '0;
+      orbit_active_q    <= BxW'(OrbitDefault);
+      orbit_changed_q   <= 1'b0;
     end else begin
       err_consecutive_q <= (cfg.err_consecutive == '0) ? ThresholdW'(1) : cfg.err_consecutive;
       err_in_span_q     <= (cfg.err_in_span == '0) ? ThresholdW'(1) : cfg.err_in_span;
       align_timeout_q   <= cfg.align_timeout;
+      orbit_active_q    <= orbit_active;
+      orbit_changed_q   <= orbit_active != control.orbit;
     end
   end
 
@@ -205,8 +211,15 @@ module sey_aligner
   assign apply = (control.fsm == AlignApply) & ~realign_start;
   assign admit = (control.fsm == AlignAdmit) & ~realign_start;
 
-  // a link in PRBS mode is handled like a disabled link
-  assign lane_enable = cfg.link_enable[Links-1:0] & ~cfg.prbs_enable[Links-1:0];
+  // A link in PRBS mode is handled like a disabled link. The enables are registered
+  // like the thresholds, since they too are read only in the tick.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lane_enable <= '0;
+    end else begin
+      lane_enable <= cfg.link_enable[Links-1:0] & ~cfg.prbs_enable[Links-1:0];
+    end
+  end
 
   for (genvar link = 0; link < Links; link++) begin : g_link
     sey_aligner_lane u_lane (
@@ -326,7 +339,7 @@ module sey_aligner
   assign scanned_link = control.index[LinkW-1:0] - LinkW'(1);
 
   // a new orbit length invalidates every arrival, so it starts a realign-all
-  assign realign_start = tick & (realign_request | orbit_changed);
+  assign realign_start = tick & (realign_request | orbit_changed_q);
 
   always_comb begin
     next                = control;
@@ -338,10 +351,10 @@ module sey_aligner
     next.aligned_count  = aligned_next;
     next.pointer        = control.pointer + DelayAddrW'(1);
     next.fill           = (control.fill == '1) ? control.fill : control.fill + FillW'(1);
-    next.orbit          = orbit_active;
+    next.orbit          = orbit_active_q;
     next.offset         = cfg.global_offset;
     next.offset_changed = cfg.global_offset != control.offset;
-    next.orbit_changed  = orbit_changed;
+    next.orbit_changed  = orbit_changed_q;
     next.discontinuity  = control.offset_changed | control.orbit_changed;
 
     // the guard in force when a realign-all starts goes into its reference, and the

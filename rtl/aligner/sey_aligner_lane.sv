@@ -250,6 +250,22 @@ module sey_aligner_lane
   assign auto_in_range = auto_difference[BxW] ? auto_wrapped <= auto_limit :
       auto_difference <= auto_limit;
 
+  // The range and delay tests are registered every cycle and read only in the
+  // tick. Their inputs change only at a tick, and ticks are never in adjacent
+  // cycles, so the copy read in a tick is never stale.
+  logic in_range_q;
+  logic fits_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      in_range_q <= 1'b0;
+      fits_q     <= 1'b0;
+    end else begin
+      in_range_q <= auto_in_range;
+      fits_q     <= auto_in_range & (auto_delay == current.delay);
+    end
+  end
+
   // sync tracking of an aligned link
   logic                    aligned_now;
   logic                    checking;
@@ -454,7 +470,7 @@ module sey_aligner_lane
       next.markers      = markers_next;
       if (out_of_sync) begin
         next.state = LinkMasked;
-        if (current.known && auto_in_range) begin
+        if (current.known && in_range_q) begin
           next.delay = auto_delay;
         end
       end
@@ -467,12 +483,12 @@ module sey_aligner_lane
         if (!search.confirmed) begin
           next.state = LinkMasked;
         end
-      end else if (current.known && auto_in_range) begin
+      end else if (current.known && in_range_q) begin
         // the delay follows the arrival while the link is masked and must
         // have settled one tick before the link is admitted, so the read
         // made in the admitting tick already uses it
         next.delay = auto_delay;
-        if (current.confirmed && !errored_in && current.delay == auto_delay) begin
+        if (current.confirmed && !errored_in && fits_q) begin
           next.state = LinkAligned;
           readmit    = 1'b1;
           admitted   = 1'b1;
@@ -544,15 +560,31 @@ module sey_aligner_lane
     counter_event[AlignCntBc0Misplaced] = aligned_now & marker_misplaced;
   end
 
+  // The events reach the counters one cycle late, which ends the state paths at a
+  // register here. A clear acts at once and again on the event that follows it, so
+  // the counts are those of the ticks, as without the delay.
+  logic [AlignCountersPerLink-1:0] counter_event_q;
+  logic [AlignCountersPerLink-1:0] counter_clear_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      counter_event_q <= '0;
+      counter_clear_q <= '0;
+    end else begin
+      counter_event_q <= tick_i ? counter_event : '0;
+      counter_clear_q <= counter_clear_i;
+    end
+  end
+
   for (genvar index = 0; index < AlignCountersPerLink; index++) begin : gen_counter
     logic [CounterW-1:0] count_q;
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         count_q <= '0;
-      end else if (counter_clear_i[index]) begin
+      end else if (counter_clear_i[index] || counter_clear_q[index]) begin
         count_q <= '0;
-      end else if (tick_i && counter_event[index] && count_q != '1) begin
+      end else if (counter_event_q[index] && count_q != '1) begin
         count_q <= count_q + CounterW'(1);
       end
     end
@@ -567,7 +599,7 @@ module sey_aligner_lane
   logic range_found;
 
   assign range_found = enable_i & running_i & (current.state == LinkMasked) & current.confirmed &
-      ~auto_in_range & ~errored_in;
+      ~in_range_q & ~errored_in;
 
   // outputs
   assign word_o = word_q;

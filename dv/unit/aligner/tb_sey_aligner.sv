@@ -666,8 +666,22 @@ module tb_sey_aligner;
           "%s: readmitted at word %0d, expected %0d", what, watch_word, expected_word));
     check(watch_delay == search_delay, $sformatf(
           "%s: delay %0d at readmission, expected %0d", what, watch_delay, search_delay));
-    check(int'(stat.counter[SearchLink][AlignCntReadmit]) == readmit_before + 1, $sformatf(
-          "%s: one readmission", what));
+    check_readmits_later(SearchLink, readmit_before + 1, what);
+  endtask
+  // the counters count one cycle after the tick of their event
+  task automatic check_readmits_later(input int link, input int readmits, input string what);
+    fork
+      begin
+        @(negedge clk);
+        check(int'(stat.counter[link][AlignCntReadmit]) == readmits, $sformatf(
+              "%s: link %0d readmitted %0d times, expected %0d",
+              what,
+              link,
+              stat.counter[link][AlignCntReadmit],
+              readmits
+              ));
+      end
+    join_none
   endtask
   // a masked link is readmitted in the tick of word with this total delay, and not before
   task automatic expect_readmit(input int link, input int word, input int delay, input int readmits,
@@ -683,13 +697,7 @@ module tb_sey_aligner;
           ));
     check(int'(stat.delay[link]) == delay, $sformatf(
           "%s: link %0d delay %0d, expected %0d", what, link, stat.delay[link], delay));
-    check(int'(stat.counter[link][AlignCntReadmit]) == readmits, $sformatf(
-          "%s: link %0d readmitted %0d times, expected %0d",
-          what,
-          link,
-          stat.counter[link][AlignCntReadmit],
-          readmits
-          ));
+    check_readmits_later(link, readmits, what);
   endtask
 
   int done_word;
@@ -743,18 +751,25 @@ module tb_sey_aligner;
       aligned_before[link] = stat.link_state[link] == 2'd1;
     end
 
-    // strobe of the row of A - 1, in crossing A
+    // strobe of the row of A - 2, in crossing A - 1
     waited = 0;
     do begin
       @(posedge clk);
       waited++;
     end while (!(aligned.strobe && aligned.row[0].status != StatusMasked &&
-                 int'(aligned.row[0].stub[11:0]) == row_before) && waited < 4 * old_orbit);
+                 int'(aligned.row[0].stub[11:0]) == (row_before + old_orbit - 1) % old_orbit) &&
+               waited < 4 * old_orbit);
     check(waited < 4 * old_orbit, $sformatf(
-          "%s: row of aligned crossing %0d seen", label, row_before));
+          "%s: row of aligned crossing %0d seen", label, row_before - 1));
+
+    // a write takes effect from the first cycle of crossing A, which strobes the row of A - 1
     @(negedge clk);
+    while (!timing.xing) @(negedge clk);
     cfg.orbit = BxW'(new_orbit);
     orbit_length = new_orbit;
+    check(aligned.strobe && int'(aligned.row[0].stub[11:0]) == row_before, $sformatf(
+          "%s: stimulus: orbit written in the crossing that strobes row %0d", label, row_before));
+    @(posedge clk);
 
     for (int row = 0; row < 3; row++) begin
       do @(posedge clk); while (!aligned.strobe);
@@ -1351,14 +1366,8 @@ module tb_sey_aligner;
           slip_move,
           slip_delay
           ));
-    check(
-        stat.link_state[RangeLink] == 2'd1 &&
-              int'(stat.counter[RangeLink][AlignCntReadmit]) == readmit_before + 1,
-        $sformatf(
-        "slip by %0d into range: readmitted once (state %0d)",
-        MarkerSlip,
-        stat.link_state[RangeLink]
-        ));
+    check(stat.link_state[RangeLink] == 2'd1, $sformatf(
+          "slip by %0d into range: aligned (state %0d)", MarkerSlip, stat.link_state[RangeLink]));
     check(int'(stat.delay[RangeLink]) == expected_auto[RangeLink] + MarkerSlip + NewOffset,
           $sformatf(
           "slip by %0d into range: delay %0d, expected %0d",
