@@ -960,6 +960,9 @@ aligned links.
    * - ``err_in_span`` errored crossings within one block of 64 crossings (blocks start at aligned
        crossing 0 and every 64 crossings after it)
      - at the crossing that reaches the count
+   * - the word entering the delay line confirms an arrival of the search (see below) that gives a
+       delay other than the link's, or one out of range
+     - at once
 
 The word that makes a link out of sync is delivered errored. From the next crossing the link is masked.
 A receiver slip or restart acts when its flagged word enters the delay line, so the word leaving the delay
@@ -967,8 +970,8 @@ line in that crossing is delivered errored, the link is masked from the next cro
 and the words behind it are never delivered. With a total delay of 0 the word leaving is the flagged word
 itself, delivered errored.
 Isolated errors, such as corrupted words at 1e-3, reach neither count. A transmitter slip by a multiple
-of four crossings keeps the crossing LSBs matching, so it is seen only at the next BC0 marker and the
-words before it are not flagged.
+of four crossings keeps the crossing LSBs matching, so only the words that carry a marker or lack it at
+aligned crossing 0 are flagged until the search confirms the new timing.
 
 A masked link searches again using the reference it already has. The search follows the words that
 enter the link's delay line, one a crossing, in every crossing and whatever the link's state. It keeps a
@@ -1016,9 +1019,11 @@ later than crossing ``s + 2 * orbit`` when ``s`` is the start of clean data, the
 the crossing after the last corrupted word, if the corrupted words leave the transmitter timing unchanged
 and come singly, at most one in an orbit. Isolated errors away from the marker crossings do not delay it.
 After a change of the transmitter timing the arrival of the new timing is confirmed one orbit after its
-first marker, and an aligned link is readmitted no earlier than the crossing after it is declared out of
-sync, which the marker rule does at the end of its aligned orbit. A slip of an aligned link can
-therefore be readmitted up to two orbits plus the slip and the link's total delay after it.
+first marker. On an aligned link the word that confirms it, in crossing ``C``, declares the link out of
+sync when the new arrival gives a delay other than the link's, and the delay follows the new arrival in
+that crossing, so the link is readmitted in crossing ``C + 1``, as a masked link would be. A slip by a
+multiple of four crossings, whose words are clean from crossing ``s`` on, is therefore readmitted no later
+than crossing ``s + 2 * orbit``, whatever the link's total delay and the direction of the slip.
 
 A link whose confirmed arrival gives a delay out of range is found out of range. It stays masked, reports
 it in ``LINK_OUT_OF_RANGE`` and ``LINK_STATUS``, and is counted by monitor event 31 in the crossing in

@@ -282,6 +282,7 @@ module sey_aligner_lane
   logic                    block_hit;
   logic                    marker_hit;
   logic                    input_loss;
+  logic                    moved;
   logic                    sync_loss;
   logic                    out_of_sync;
   logic                    errored_out;
@@ -327,7 +328,7 @@ module sey_aligner_lane
   assign marker_hit = at_end & current.missing_zero & marker_reach;
   assign input_loss = word_i.restart | word_i.slip;
   assign sync_loss = aligned_now & running_i &
-      (input_loss | consecutive_hit | block_hit | marker_hit);
+      (input_loss | consecutive_hit | block_hit | marker_hit | moved);
   assign out_of_sync = sync_loss & ~realign_i;
 
   // the word that takes the link out of sync is delivered errored
@@ -377,6 +378,9 @@ module sey_aligner_lane
   assign conflict = run.known & (marker_in != arrival_match);
   assign errored_in = ~readable | conflict;
   assign run_end = input_loss | (errored_in & search_reach);
+
+  // a word that confirms an arrival other than the one the delay was set from
+  assign moved = slot & readable & marker_in & ~fits_q;
 
   always_comb begin
     search = run;
@@ -614,7 +618,7 @@ module sey_aligner_lane
   assign ecc_single_o = tick_i & aligned_now & from_ram & stored_single;
   assign ecc_double_o = tick_i & aligned_now & from_ram & stored_double;
   assign sync_loss_o = tick_i & sync_loss;
-  assign sync_cause_o = tick_i & aligned_now & running_i & (input_loss | marker_hit);
+  assign sync_cause_o = tick_i & aligned_now & running_i & (input_loss | marker_hit | moved);
   assign range_found_o = tick_i & range_found;
 
 endmodule

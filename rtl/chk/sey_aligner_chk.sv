@@ -156,6 +156,7 @@ module sey_aligner_chk
     logic           clean;
     logic           marker;
     logic           disagrees;
+    logic [  BxW:0] held_delay;
     logic [BxW-1:0] held_arrival_q;
     logic           held_confirmed_q;
 
@@ -178,6 +179,22 @@ module sey_aligner_chk
 
     confirmed_known :
     assert property (@(posedge clk_i) disable iff (!rst_ni) confirmed_i[link] |-> known_i[link]);
+
+    // an aligned link never holds a confirmed arrival that gives another delay
+    assign held_delay = ({1'b0, reference_i} + {1'b0, orbit_i} - {1'b0, arrival_i[link]}) %
+        {1'b0, orbit_i};
+
+    aligned_on_own_arrival :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_state_i[link] == LinkAligned && confirmed_i[link] |->
+        held_delay + (BxW + 1)'(offset_i) == (BxW + 1)'(delay_i[link]));
+
+    aligned_moved_c :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        tick_i && running_i && lane_state_i[link] == LinkAligned && clean && marker &&
+        known_i[link] && !confirmed_i[link] && arrival_count_i == arrival_i[link] &&
+        word_i[link].stub[29:28] == 2'd0 && held_delay + (BxW + 1)'(offset_i) !=
+        (BxW + 1)'(delay_i[link]));
 
     errored_seen :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

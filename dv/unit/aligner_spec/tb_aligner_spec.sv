@@ -214,6 +214,7 @@ module tb_aligner_spec;
   stub_t g_os_xor[NumLinks];
   int g_stim_clean[NumLinks];
   int g_timing_k[NumLinks];
+  int g_timing_shift[NumLinks];
   int g_bc0_last[NumLinks];
   bit g_search_kinds;
   bit g_rq_seen[NumLinks];
@@ -224,6 +225,7 @@ module tb_aligner_spec;
   int h_bc0_last[NumLinks][HistDepth];
   int h_stim_clean[NumLinks][HistDepth];
   int h_timing_k[NumLinks][HistDepth];
+  int h_timing_shift[NumLinks][HistDepth];
   logic [NumLinks-1:0] h_locked[HistDepth];
   logic [NumLinks-1:0] h_enable[HistDepth];
   bit h_reset[HistDepth];
@@ -250,12 +252,13 @@ module tb_aligner_spec;
 
   // search at the delay-line input: the run's arrival (the crossing of its marker) and its
   // confirmation at the start of each crossing and after its word, whether the word was errored
-  // for the search, and the first crossing of the run the word belongs to
+  // for the search or confirmed the arrival, and the first crossing of the run the word belongs to
   int s_arrival[NumLinks][HistDepth];
   bit s_confirmed[NumLinks][HistDepth];
   int r_arrival[NumLinks][HistDepth];
   bit r_confirmed[NumLinks][HistDepth];
   bit r_errored[NumLinks][HistDepth];
+  bit r_confirms[NumLinks][HistDepth];
   int r_start[NumLinks][HistDepth];
   logic [1:0] tr_expect[NumLinks];
   int tr_arrival[NumLinks];
@@ -413,7 +416,7 @@ module tb_aligner_spec;
         w.rx_error = 1'b1;
         g_stim_clean[n] = k_cur + 1;
       end
-      default:   s = make_stub(lc);
+      default: s = make_stub(lc);
     endcase
     if (in_reset && g_restart_left[n] < RestartXings) g_restart_left[n] = RestartXings;
     if (g_restart_left[n] > 0) begin
@@ -587,8 +590,14 @@ module tb_aligner_spec;
     int a;
     rx_stub_t w;
     rx_stub_t entering;
+    bit moved;
+    int se;
     expect_word(n, kc, m_delay[n], e, err, a, w);
-    entering = h_word[n][mod(kc-pipe, HistDepth)];
+    se = mod(kc - pipe, HistDepth);
+    entering = h_word[n][se];
+    // the entering word confirms an arrival whose delay is not the link's, or out of range
+    moved = r_confirms[n][se] &&
+        mod(m_ref - mod(r_arrival[n][se], h_orbit[se]), m_orbit) + m_offset != m_delay[n];
     if (n == EccLink && ecc_flip_k >= 0) ecc_expect(kc, m_delay[n], got, e, err);
     bc0 = w.stub[StubBc0Bit];
     if (a % BlockLen == 0) m_span_cnt[n] = 0;
@@ -605,14 +614,15 @@ module tb_aligner_spec;
       m_consec[n] = 0;
     end
     // a receiver slip or restart acts as its flagged word enters the delay line
-    oos = !no_oos && (entering.restart || entering.slip || (m_consec[n] >= threshold(c_consecutive))
-                      || (m_span_cnt[n] >= threshold(c_in_span)) ||
-                      (a == m_orbit - 1 && m_seen0[n] && m_missing0[n] && m_other[n] == 1));
+    oos = !no_oos &&
+        (entering.restart || entering.slip || (m_consec[n] >= threshold(c_consecutive)) ||
+         (m_span_cnt[n] >= threshold(c_in_span)) ||
+         (a == m_orbit - 1 && m_seen0[n] && m_missing0[n] && m_other[n] == 1) || moved);
     if (oos) e.status = StatusErrored;
     if (a == 0 && !is_masked(got)) ref_bx_seen = int'(o_bx[mod(kc, HistDepth)]);
     if (got != e) begin
       string why;
-      why = oos ? ", out of sync here" : "";
+      why = moved ? ", out of sync here on a new arrival" : oos ? ", out of sync here" : "";
       m_diverged[n] = 1'b1;
       fail($sformatf(
            "k %0d link %0d aligned crossing %0d delay %0d: expected %s got %s%s",
@@ -648,14 +658,18 @@ module tb_aligner_spec;
   endfunction
 
   // readable data begins with the run, or after the last corrupted word when the run goes on.
-  // A transmitter timing change within the run carries no bound, because the run keeps the
-  // arrival of the old timing until a marker crossing finds the new one.
+  // A transmitter timing change within the run is bounded only when it is a slip by a multiple
+  // of four of an aligned link with clean words from the slip on, because the confirmation of
+  // the new arrival then declares it out of sync.
   function automatic void step_readmit(int n, int kc, aligned_word_t got, int arrival);
     int x;
+    int sx;
     int auto_delay;
     int clean;
     bit timing_kept;
+    bit slip_kept;
     x = kc - 1;
+    sx = mod(x, HistDepth);
     auto_delay = mod(m_ref - arrival, m_orbit);
     if (auto_delay > AlignSkewMax + m_guard)
       fail($sformatf(
@@ -665,8 +679,9 @@ module tb_aligner_spec;
     if (m_enable_k[n] > clean) clean = m_enable_k[n];
     m_last_readmit[n] = kc;
     m_readmit_time[n] = x - clean;
-    timing_kept = h_timing_k[n][mod(x, HistDepth)] <= r_start[n][mod(x, HistDepth)];
-    if (x - clean > 2 * m_orbit && timing_kept)
+    timing_kept = h_timing_k[n][sx] <= r_start[n][sx];
+    slip_kept = h_timing_k[n][sx] == clean && h_timing_shift[n][sx] % 4 == 0 && m_oos_k[n] >= clean;
+    if (x - clean > 2 * m_orbit && (timing_kept || slip_kept))
       fail($sformatf(
            "k %0d link %0d readmitted in crossing %0d, %0d crossings after readable data began, over two orbits",
            kc,
@@ -829,6 +844,7 @@ module tb_aligner_spec;
     bit errored;
     bit ended;
     bit frozen;
+    bit confirms;
     s = mod(kc, HistDepth);
     orbit = h_orbit[s];
     w = h_word[n][s];
@@ -840,6 +856,7 @@ module tb_aligner_spec;
       r_arrival[n][s]   = -1;
       r_confirmed[n][s] = 1'b0;
       r_errored[n][s]   = 1'b1;
+      r_confirms[n][s]  = 1'b0;
       return;
     end
     marker = w.stub[StubBc0Bit];
@@ -867,10 +884,11 @@ module tb_aligner_spec;
         tr_span[n] >= threshold(c_in_span);
 
     // arrival, confirmation and the one-other-marker switch
+    confirms = 1'b0;
     if (!held) begin
       if (readable && marker && !frozen) begin
         tr_arrival[n] = kc;
-        tr_expect[n] = 2'd1;
+        tr_expect[n]  = 2'd1;
         tr_markers[n] = 0;
       end
     end else if (at_marker) begin
@@ -879,6 +897,7 @@ module tb_aligner_spec;
       if (readable && marker) begin
         tr_confirmed[n] = 1'b1;
         tr_markers[n]   = 0;
+        confirms        = 1'b1;
       end else if (word_clean(w) && !marker) begin
         tr_confirmed[n] = 1'b0;
         if (tr_markers[n] == 1 && !frozen) tr_arrival[n] = tr_marker_k[n];
@@ -895,6 +914,7 @@ module tb_aligner_spec;
     r_arrival[n][s]   = tr_arrival[n];
     r_confirmed[n][s] = tr_confirmed[n];
     r_errored[n][s]   = errored;
+    r_confirms[n][s]  = confirms;
   endfunction
 
   // realign-all: start, wait for lock and end of the measurement, before the words of kc
@@ -1074,6 +1094,7 @@ module tb_aligner_spec;
         r_arrival[n][s] = -1;
         r_confirmed[n][s] = 1'b0;
         r_errored[n][s] = 1'b1;
+        r_confirms[n][s] = 1'b0;
         r_start[n][s] = kc + 1;
         m_follow[n][s] = -1;
       end
@@ -1401,9 +1422,10 @@ module tb_aligner_spec;
       h_word[n][s] = w;
       h_locked[s][n] = !rst_now && !g_hold[n] && g_mode[n] != GenDead && !w.restart;
       if (word_clean(w) && w.stub[StubBc0Bit]) g_bc0_last[n] = k;
-      h_bc0_last[n][s]   = g_bc0_last[n];
+      h_bc0_last[n][s] = g_bc0_last[n];
       h_stim_clean[n][s] = g_stim_clean[n];
       h_timing_k[n][s] = g_timing_k[n];
+      h_timing_shift[n][s] = g_timing_shift[n];
     end
   endfunction
 
@@ -1737,6 +1759,7 @@ module tb_aligner_spec;
     g_lc[n] = mod(g_lc[n] - shift, c_orbit);
     g_stim_clean[n] = k_cur + 1;
     g_timing_k[n] = k_cur + 1;
+    g_timing_shift[n] = shift;
   endtask
 
   // the receiver restarts its FIFO and comes back shift crossings later
@@ -1744,6 +1767,7 @@ module tb_aligner_spec;
     g_restart_left[n] = length;
     g_lc[n] = mod(g_lc[n] - shift, c_orbit);
     g_timing_k[n] = k_cur + 1;
+    g_timing_shift[n] = shift;
   endtask
 
   // one upset in every word of link EccLink's delay line, between two core edges
@@ -3025,8 +3049,7 @@ module tb_aligner_spec;
     int arrival[NumLinks];
     int state[NumLinks];
     int expected;
-    if (fake_lc % 4 == 0)
-      begin_test("realign_all_corrupted_marker_lsb_00_latest_link", 42);
+    if (fake_lc % 4 == 0) begin_test("realign_all_corrupted_marker_lsb_00_latest_link", 42);
     else begin_test("realign_all_corrupted_marker_latest_link", 39);
     c_guard = 0;
     spread(arrival, 50, 56);
@@ -3107,15 +3130,17 @@ module tb_aligner_spec;
       if (r_start[CaseLink][mod(marker_k, HistDepth)] > corrupt_k)
         fail($sformatf(
              "model run from crossing %0d, the errored marker in %0d ended the run before",
-             r_start[CaseLink][mod(marker_k, HistDepth)],
+             r_start[CaseLink][mod(
+                 marker_k, HistDepth
+             )],
              corrupt_k
              ));
     end else begin
       wait_marker(CaseLink, k_cur + 1, marker_k);
       corrupt_k = -1;
     end
-    wait_readmit(CaseLink, 0, 3 * c_orbit, corrupted ? "errored marker at the wrap" :
-                 "marker at the wrap");
+    wait_readmit(CaseLink, 0, 3 * c_orbit,
+                 corrupted ? "errored marker at the wrap" : "marker at the wrap");
     expect_readmit_at(CaseLink, marker_k + c_orbit + 1, "an orbit after the marker");
     if (corrupted)
       expect_readmitted(CaseLink, CaseDelay, corrupt_k + 1,
@@ -3130,9 +3155,9 @@ module tb_aligner_spec;
   // confirmation away, and the new marker comes four crossings after it. Earlier by four, the new
   // marker comes four crossings before the marker crossing, where the run expects LSBs 11, and is
   // readable by its own 00 and counted. The first marker crossing after the new marker switches
-  // to it, it is confirmed an orbit after it, and the link goes out of sync at the end of the
-  // aligned orbit whose crossing 0 misses the marker. It is readmitted with the new delay from
-  // the crossing after the later of the confirmation and the out-of-sync crossing.
+  // to it, and the word that confirms it an orbit after the new marker declares the link out of
+  // sync. The delay follows the new arrival in that crossing, so the link is readmitted in the
+  // next one, before the marker rule would judge the aligned orbit.
   task automatic t_slip_aligned(int shift);
     int arrival[NumLinks];
     int old_k;
@@ -3140,7 +3165,7 @@ module tb_aligner_spec;
     int new_k;
     int lack_k;
     int switch_k;
-    int due;
+    int confirm_k;
     int s;
     start_case($sformatf("slip_%0d_on_an_aligned_link_orbit_3563", shift), shift > 0 ? 47 : 53,
                3563, arrival);
@@ -3158,34 +3183,485 @@ module tb_aligner_spec;
     // the new marker switches to it
     lack_k = old_k + c_orbit;
     switch_k = shift > 0 ? lack_k + c_orbit : lack_k;
-    while (m_next <= switch_k) @(ev_xing);
+    confirm_k = new_k + c_orbit;
+    while (m_next <= confirm_k) @(ev_xing);
     s = mod(lack_k, HistDepth);
-    if (!s_confirmed[CaseLink][s] || r_confirmed[CaseLink][s] ||
-        mod(r_arrival[CaseLink][s] - (shift > 0 ? old_k : new_k), c_orbit) != 0)
-      fail($sformatf("marker crossing %0d after the slip: %s, the new marker in %0d", lack_k,
-                     run_str(CaseLink, lack_k), new_k));
+    if (!s_confirmed[CaseLink][s] || r_confirmed[CaseLink][s] || mod(
+            r_arrival[CaseLink][s] - (shift > 0 ? old_k : new_k), c_orbit
+        ) != 0)
+      fail($sformatf(
+           "marker crossing %0d after the slip: %s, the new marker in %0d",
+           lack_k,
+           run_str(
+               CaseLink, lack_k
+           ),
+           new_k
+           ));
     s = mod(switch_k, HistDepth);
     if (r_confirmed[CaseLink][s] || mod(r_arrival[CaseLink][s] - new_k, c_orbit) != 0)
-      fail($sformatf("marker crossing %0d after the new marker: %s, the new marker in %0d",
-                     switch_k, run_str(CaseLink, switch_k), new_k));
+      fail($sformatf(
+           "marker crossing %0d after the new marker: %s, the new marker in %0d",
+           switch_k,
+           run_str(
+               CaseLink, switch_k
+           ),
+           new_k
+           ));
+    s = mod(confirm_k, HistDepth);
+    if (s_confirmed[CaseLink][s] || !r_confirms[CaseLink][s] || mod(
+            r_arrival[CaseLink][s] - new_k, c_orbit
+        ) != 0)
+      fail($sformatf(
+           "crossing %0d an orbit after the new marker: %s, the new marker in %0d",
+           confirm_k,
+           run_str(
+               CaseLink, confirm_k
+           ),
+           new_k
+           ));
 
-    // out of sync at the end of the aligned orbit whose crossing 0 misses the marker
-    while (m_cnt_oos[CaseLink] == 0 && k_cur < new_k + 2 * c_orbit) @(ev_xing);
+    // out of sync in the crossing of the confirmation
     if (m_cnt_oos[CaseLink] != 1)
-      fail($sformatf("model counts %0d out-of-sync declarations, expected 1",
-                     m_cnt_oos[CaseLink]));
-    else if (m_oos_k[CaseLink] != lack_k + CaseDelay + c_orbit - 1)
-      fail($sformatf("model declares out of sync in crossing %0d, the aligned orbit ends in %0d",
-                     m_oos_k[CaseLink], lack_k + CaseDelay + c_orbit - 1));
+      fail($sformatf("model counts %0d out-of-sync declarations, expected 1", m_cnt_oos[CaseLink]));
+    else if (m_oos_k[CaseLink] != confirm_k)
+      fail($sformatf(
+           "model declares out of sync in crossing %0d, the new arrival is confirmed in %0d",
+           m_oos_k[CaseLink],
+           confirm_k
+           ));
 
     watch_delay = CaseDelay - shift;
     wait_readmit(CaseLink, 0, 3 * c_orbit, "slip on an aligned link");
-    due = new_k + c_orbit + 1;
-    if (m_oos_k[CaseLink] + 1 > due) due = m_oos_k[CaseLink] + 1;
-    expect_readmit_at(CaseLink, due, "after the confirmation and the out-of-sync crossing");
+    expect_readmit_at(CaseLink, confirm_k + 1, "the crossing after the confirmation");
     if (m_cnt_readmit[CaseLink] != 1)
       fail($sformatf("link %0d readmitted %0d times", CaseLink, m_cnt_readmit[CaseLink]));
     expect_readmitted(CaseLink, CaseDelay - shift, slip_k, "the slip");
+    if (m_cnt_oos[CaseLink] != 1)
+      fail($sformatf("link %0d out of sync %0d times, expected once", CaseLink, m_cnt_oos[CaseLink]
+           ));
+    expect_never_out_of_range(CaseLink);
+    end_test();
+  endtask
+
+  // orbit 3,564, guard 0, offset 0: the latest link arrives at 110, and the case link arrives
+  // delay crossings before it, which is then its total delay
+  task automatic start_far_case(string name, longint unsigned seed, int delay);
+    int arrival[NumLinks];
+    int state  [NumLinks];
+    begin_test(name, seed);
+    c_orbit   = OrbitDefault;
+    c_guard   = 0;
+    c_timeout = 8000;
+    spread(arrival, 66, 44);
+    arrival[LateLink] = 110;
+    arrival[CaseLink] = 110 - delay;
+    start_epoch(arrival);
+    wait_aligned('1, 4 * c_orbit, "alignment");
+    all_states(state, StAligned);
+    expect_states("before the fault", state);
+    if (int'(stat.delay[CaseLink]) != delay || int'(stat.delay[LateLink]) != 0)
+      fail($sformatf(
+           "delays %0d and %0d, expected %0d and 0",
+           stat.delay[CaseLink],
+           stat.delay[LateLink],
+           delay
+           ));
+    begin_phase("the fault");
+  endtask
+
+  task automatic wait_model(int k);
+    while (m_next <= k) @(ev_xing);
+  endtask
+
+  // every link but n delivered as the model gives, without an errored word or a declaration
+  function automatic void expect_others_untouched(int n);
+    for (int j = 0; j < NumLinks; j++) begin
+      if (j == n) continue;
+      if (m_diverged[j] || m_cnt_err[j] != 0 || m_cnt_oos[j] != 0 || m_cnt_readmit[j] != 0 ||
+          m_mode[j] != ModeAligned)
+        fail($sformatf(
+             "link %0d touched: diverged %0d, %0d errored, %0d out of sync, %0d readmitted, mode %s",
+             j,
+             m_diverged[j],
+             m_cnt_err[j],
+             m_cnt_oos[j],
+             m_cnt_readmit[j],
+             m_mode[j].name()
+             ));
+    end
+  endfunction
+
+  function automatic void expect_counts(int n, int errored, int misplaced, int missing,
+                                        int declared, int readmitted);
+    if (m_cnt_err[n] != errored || m_cnt_misplaced[n] != misplaced ||
+        m_cnt_missing[n] != missing || m_cnt_oos[n] != declared ||
+        m_cnt_readmit[n] != readmitted)
+      fail($sformatf(
+           "link %0d counts %0d errored, %0d misplaced, %0d missing, %0d out of sync, %0d readmitted, expected %0d %0d %0d %0d %0d",
+           n,
+           m_cnt_err[n],
+           m_cnt_misplaced[n],
+           m_cnt_missing[n],
+           m_cnt_oos[n],
+           m_cnt_readmit[n],
+           errored,
+           misplaced,
+           missing,
+           declared,
+           readmitted
+           ));
+  endfunction
+
+  // the search of link n in crossing k after its word: arrival at crossing arrival_k, confirmed
+  // or not, and whether the word confirmed it
+  function automatic void expect_search(int n, int k, int arrival_k, bit is_confirmed, bit confirms,
+                                        string what);
+    int s;
+    s = mod(k, HistDepth);
+    if (r_arrival[n][s] < 0 || mod(
+            r_arrival[n][s] - arrival_k, c_orbit
+        ) != 0 || r_confirmed[n][s] != is_confirmed || r_confirms[n][s] != confirms)
+      fail($sformatf(
+           "crossing %0d, %s: %s%s, expected arrival %0d%s",
+           k,
+           what,
+           run_str(
+               n, k
+           ),
+           r_confirms[n][s] ? ", confirming" : "",
+           mod(
+               arrival_k, c_orbit
+           ),
+           is_confirmed ? " confirmed" : ""
+           ));
+  endfunction
+
+  // no word from crossing first to last confirms an arrival other than the link's, checked as
+  // the model passes each crossing
+  task automatic expect_no_new_confirmation(int n, int first, int last);
+    int s;
+    for (int k = first; k <= last; k++) begin
+      wait_model(k);
+      s = mod(k, HistDepth);
+      if (r_confirms[n][s] && mod(r_arrival[n][s], c_orbit) != m_arrival[n])
+        fail($sformatf(
+             "crossing %0d confirms arrival %0d, the link's is %0d",
+             k,
+             mod(
+                 r_arrival[n][s], c_orbit
+             ),
+             m_arrival[n]
+             ));
+    end
+  endtask
+
+  // the whole row aligned, with link n at its delay
+  task automatic expect_still_aligned(int n, int delay, string what);
+    int state[NumLinks];
+    xings(c_orbit / 4);
+    all_states(state, StAligned);
+    expect_states(what, state);
+    if (int'(stat.delay[n]) != delay)
+      fail($sformatf("link %0d total delay %0d, expected %0d", n, stat.delay[n], delay));
+  endtask
+
+  // rows of link n around a declaration on a new arrival in crossing c: errored through the old
+  // delay in c, masked in c + 1, and from c + 2 delivered through the new delay or still masked
+  function automatic void expect_declaration_rows(int n, int c, int old_delay, int new_delay,
+                                                  bit readmitted);
+    aligned_word_t got;
+    got = o_row[mod(c, HistDepth)][n];
+    if (got.status != StatusErrored || got.stub != h_word[n][mod(c-old_delay, HistDepth)].stub)
+      fail($sformatf(
+           "row of crossing %0d: link %0d %s, expected the word entering %0d crossings before, errored",
+           c,
+           n,
+           word_str(
+               got
+           ),
+           old_delay
+           ));
+    got = o_row[mod(c+1, HistDepth)][n];
+    if (!is_masked(got))
+      fail($sformatf("row of crossing %0d: link %0d %s, expected masked", c + 1, n, word_str(got)));
+    got = o_row[mod(c+2, HistDepth)][n];
+    if (readmitted && (is_masked(
+            got
+        ) || got.status == StatusErrored || got.stub != h_word[n][mod(
+            c+2-new_delay, HistDepth
+        )].stub))
+      fail($sformatf(
+           "row of crossing %0d: link %0d %s, expected the clean word entering %0d crossings before",
+           c + 2,
+           n,
+           word_str(
+               got
+           ),
+           new_delay
+           ));
+    if (!readmitted && !is_masked(got))
+      fail($sformatf("row of crossing %0d: link %0d %s, expected masked", c + 2, n, word_str(got)));
+  endfunction
+
+  // orbit 3,564: the transmitter of an aligned link with total delay d skips four crossings
+  // right after the stub of its crossing 0, or steps back four right after that of its crossing
+  // 3. The new marker comes four crossings before the next marker crossing, or four after the
+  // marker, and the next marker crossing switches the search to it. The word that confirms it an
+  // orbit after the new marker declares the link out of sync, and in the next crossing the link
+  // is readmitted with delay d + 4 or d - 4, or found out of range when d + 4 is beyond 63.
+  task automatic t_slip_far(bit skip, int delay, longint unsigned seed);
+    int state[NumLinks];
+    int old_k;
+    int slip_k;
+    int new_k;
+    int switch_k;
+    int confirm_k;
+    int new_delay;
+    int first_row;
+    bit in_range;
+    new_delay = skip ? delay + 4 : delay - 4;
+    in_range  = new_delay <= AlignSkewMax;
+    start_far_case($sformatf("%s_on_an_aligned_link_delay_%0d", skip ? "skip_4" : "back_4", delay),
+                   seed, delay);
+    watch_link  = CaseLink;
+    watch_delay = delay;
+    wait_lc(CaseLink, skip ? 1 : 4);
+    tx_slip(CaseLink, skip ? -4 : 4);
+    slip_k = k_cur + 1;
+    old_k  = slip_k - (skip ? 1 : 4);
+    if (!h_word[CaseLink][mod(old_k, HistDepth)].stub[StubBc0Bit])
+      fail($sformatf("no marker in crossing %0d before the slip", old_k));
+    wait_marker(CaseLink, slip_k, new_k);
+    if (new_k != old_k + (skip ? c_orbit - 4 : 4))
+      fail($sformatf("marker after the slip in crossing %0d, the one before in %0d", new_k, old_k));
+    switch_k  = old_k + c_orbit;
+    confirm_k = new_k + c_orbit;
+    wait_model(confirm_k);
+    watch_delay = new_delay;
+    wait_model(confirm_k + 2);
+    expect_search(CaseLink, switch_k, new_k, 1'b0, 1'b0, "the marker crossing after the slip");
+    expect_search(CaseLink, confirm_k, new_k, 1'b1, 1'b1, "an orbit after the new marker");
+    if (m_cnt_oos[CaseLink] != 1 || m_oos_k[CaseLink] != confirm_k)
+      fail($sformatf(
+           "model counts %0d out-of-sync declarations, the last in crossing %0d, expected one in %0d",
+           m_cnt_oos[CaseLink],
+           m_oos_k[CaseLink],
+           confirm_k
+           ));
+    expect_declaration_rows(CaseLink, confirm_k, delay, new_delay, in_range);
+    if (in_range) begin
+      wait_readmit(CaseLink, 0, 3 * c_orbit, "four-crossing slip");
+      expect_readmit_at(CaseLink, confirm_k + 1, "the crossing after the confirmation");
+      if (m_last_readmit[CaseLink] - 1 > slip_k + 2 * c_orbit)
+        fail($sformatf(
+             "readmitted in crossing %0d, after crossing %0d, two orbits after the slip",
+             m_last_readmit[CaseLink] - 1,
+             slip_k + 2 * c_orbit
+             ));
+      first_row = m_last_readmit[CaseLink];
+      note($sformatf(
+           "slip in crossing %0d, out of sync in %0d, delivered again from the row of %0d, %0d crossings later",
+           slip_k,
+           confirm_k,
+           first_row,
+           first_row - slip_k
+           ));
+      if (first_row - slip_k > 2 * OrbitDefault)
+        fail($sformatf(
+             "delivered again %0d crossings after the slip, not within %0d",
+             first_row - slip_k,
+             2 * OrbitDefault
+             ));
+      expect_readmitted(CaseLink, new_delay, slip_k, "the slip");
+      expect_counts(CaseLink, skip ? 3 : 2, 1, skip ? 1 : 0, 1, 1);
+    end else begin
+      xings(c_orbit + 20);
+      all_states(state, StAligned);
+      state[CaseLink] = StOutOfRange;
+      expect_states("an orbit after the new arrival is found out of range", state);
+      if (m_cnt_oor[CaseLink] != 1 || d_oor_count[CaseLink] != 1 || p_oor_xings != 1 ||
+          d_oor_rise[CaseLink] != confirm_k + 1 || d_pulse_k != confirm_k + 1)
+        fail($sformatf(
+             "found out of range %0d times, shown %0d times from %0d, %0d pulses, the last in %0d, expected once in %0d",
+             m_cnt_oor[CaseLink],
+             d_oor_count[CaseLink],
+             d_oor_rise[CaseLink],
+             p_oor_xings,
+             d_pulse_k,
+             confirm_k + 1
+             ));
+      expect_counts(CaseLink, 3, 1, 1, 1, 0);
+    end
+    expect_others_untouched(CaseLink);
+    if (in_range) expect_never_out_of_range(CaseLink);
+    end_test();
+  endtask
+
+  // a lone corrupted marker, LSBs 00, in transmitter crossing lc of an aligned link: counted by
+  // the search, whose next marker crossing confirms the link's own arrival again
+  task automatic t_lone_marker_aligned(int lc, int delay, longint unsigned seed);
+    int corrupt_k;
+    int next_k;
+    int last_k;
+    start_far_case($sformatf("lone_marker_at_%0d_on_an_aligned_link", lc), seed, delay);
+    watch_link  = CaseLink;
+    watch_delay = delay;
+    inject(CaseLink, lc, 5'b00000, stub_t'(1) << StubBc0Bit);
+    corrupt_k = k_cur;
+    if (h_word[CaseLink][mod(corrupt_k, HistDepth)].stub[StubBxLsbHi:StubBxLsbLo] != 2'd0)
+      fail($sformatf("corrupted marker in crossing %0d without LSBs 00", corrupt_k));
+    wait_marker(CaseLink, corrupt_k + 1, next_k);
+    last_k = next_k + delay + 2;
+    wait_model(last_k);
+    for (int k = corrupt_k; k < next_k; k++)
+      expect_search(CaseLink, k, next_k, 1'b1, 1'b0, "after the corrupted marker");
+    expect_search(CaseLink, next_k, next_k, 1'b1, 1'b1, "the next marker crossing");
+    expect_no_new_confirmation(CaseLink, corrupt_k, last_k);
+    expect_counts(CaseLink, 1, 1, 0, 0, 0);
+    expect_still_aligned(CaseLink, delay, "after the corrupted marker");
+    expect_counts(CaseLink, 1, 1, 0, 0, 0);
+    expect_others_untouched(CaseLink);
+    expect_never_out_of_range(CaseLink);
+    end_test();
+  endtask
+
+  // a lost marker and one fake marker, LSBs 00, x crossings from it. A fake after the lost
+  // marker falls in the same aligned orbit, whose end declares the link out of sync by the
+  // marker rule, while the search keeps the link's arrival and confirms it at the next marker.
+  // A fake before the lost marker falls in the orbit before, so the marker rule never applies,
+  // the search switches to the fake unconfirmed and back to the real marker two orbits later,
+  // and the link stays aligned.
+  task automatic t_lost_fake_aligned(bit fake_first, int x, int delay, longint unsigned seed);
+    int lost_k;
+    int fake_k;
+    int last_k;
+    int oos_k;
+    string name;
+    stub_t bc0_bit;
+    bc0_bit = stub_t'(1) << StubBc0Bit;
+    if (fake_first) name = $sformatf("fake_marker_%0d_before_a_lost_one_on_an_aligned_link", x);
+    else name = $sformatf("lost_marker_and_fake_%0d_after_on_an_aligned_link", x);
+    start_far_case(name, seed, delay);
+    watch_link  = CaseLink;
+    watch_delay = delay;
+    if (fake_first) begin
+      inject(CaseLink, c_orbit - x, 5'b00000, bc0_bit);
+      fake_k = k_cur;
+      inject(CaseLink, 0, 5'b00000, bc0_bit);
+      lost_k = k_cur;
+    end else begin
+      inject(CaseLink, 0, 5'b00000, bc0_bit);
+      lost_k = k_cur;
+      inject(CaseLink, x, 5'b00000, bc0_bit);
+      fake_k = k_cur;
+    end
+    if (fake_k != lost_k + (fake_first ? -x : x))
+      fail($sformatf("fake marker in crossing %0d, lost one in %0d", fake_k, lost_k));
+    if (fake_first) begin
+      last_k = lost_k + 2 * c_orbit + delay + 2;
+      wait_model(last_k);
+      expect_search(CaseLink, lost_k, fake_k, 1'b0, 1'b0, "the lost marker");
+      expect_search(CaseLink, fake_k + c_orbit, fake_k, 1'b0, 1'b0, "an orbit after the fake");
+      expect_search(CaseLink, fake_k + 2 * c_orbit, lost_k, 1'b0, 1'b0,
+                    "two orbits after the fake");
+      expect_search(CaseLink, lost_k + 2 * c_orbit, lost_k, 1'b1, 1'b1,
+                    "two orbits after the lost marker");
+      expect_no_new_confirmation(CaseLink, fake_k, last_k);
+      expect_counts(CaseLink, 2, 1, 1, 0, 0);
+      expect_still_aligned(CaseLink, delay, "after the fake and the lost marker");
+      expect_counts(CaseLink, 2, 1, 1, 0, 0);
+    end else begin
+      oos_k  = lost_k + delay + c_orbit - 1;
+      last_k = oos_k + 2;
+      wait_model(last_k);
+      expect_search(CaseLink, lost_k, lost_k, 1'b0, 1'b0, "the lost marker");
+      expect_search(CaseLink, fake_k, lost_k, 1'b0, 1'b0, "the fake marker");
+      expect_search(CaseLink, lost_k + c_orbit, lost_k, 1'b1, 1'b1,
+                    "an orbit after the lost marker");
+      expect_no_new_confirmation(CaseLink, lost_k, last_k);
+      if (m_cnt_oos[CaseLink] != 1 || m_oos_k[CaseLink] != oos_k)
+        fail($sformatf(
+             "model counts %0d out-of-sync declarations, the last in crossing %0d, expected one in %0d at the orbit end",
+             m_cnt_oos[CaseLink],
+             m_oos_k[CaseLink],
+             oos_k
+             ));
+      expect_declaration_rows(CaseLink, oos_k, delay, delay, 1'b1);
+      wait_readmit(CaseLink, 0, 3 * c_orbit, "lost and fake marker");
+      expect_readmit_at(CaseLink, oos_k + 1, "the crossing after the orbit end");
+      expect_readmitted(CaseLink, delay, fake_k, "the fake marker");
+      expect_counts(CaseLink, 3, 1, 1, 1, 1);
+    end
+    expect_others_untouched(CaseLink);
+    expect_never_out_of_range(CaseLink);
+    end_test();
+  endtask
+
+  // orbit 3,564: a four-crossing slip of an aligned link and one back before the new arrival is
+  // confirmed. The first slip skips four after the stub of crossing 0 or steps back four after
+  // that of crossing 3, and the second undoes it after the stub of transmitter crossing back_lc,
+  // before the marker crossing that switches the search or after it. The new arrival is never
+  // confirmed, so the link is never declared out of sync on it, and the search comes back to the
+  // link's arrival. Only the marker rows are errored, and no aligned orbit has the marker missing
+  // at crossing 0 and present elsewhere.
+  task automatic t_slip_and_back(bit skip, int back_lc, bit after_switch, int delay,
+                                 longint unsigned seed);
+    int old_k;
+    int slip_k;
+    int new_k;
+    int switch_k;
+    int back_k;
+    int return_k;
+    int last_k;
+    int errored;
+    string name;
+    name = skip ? "skip_4_then_back_4" : "back_4_then_skip_4";
+    if (after_switch)
+      name = $sformatf("%s_at_%0d_after_the_switch_on_an_aligned_link", name, back_lc);
+    else name = $sformatf("%s_at_%0d_before_the_switch_on_an_aligned_link", name, back_lc);
+    start_far_case(name, seed, delay);
+    watch_link  = CaseLink;
+    watch_delay = delay;
+    wait_lc(CaseLink, skip ? 1 : 4);
+    tx_slip(CaseLink, skip ? -4 : 4);
+    slip_k = k_cur + 1;
+    old_k  = slip_k - (skip ? 1 : 4);
+    wait_marker(CaseLink, slip_k, new_k);
+    switch_k = old_k + c_orbit;
+    while (after_switch && k_cur < switch_k) @(ev_xing);
+    wait_lc(CaseLink, mod(back_lc + 1, c_orbit));
+    tx_slip(CaseLink, skip ? 4 : -4);
+    back_k = k_cur + 1;
+    if (back_k > new_k + c_orbit)
+      fail($sformatf(
+           "slip back in crossing %0d, after the confirmation in %0d", back_k, new_k + c_orbit));
+    // the search comes back to the link's marker in its next marker crossing, or, once it has
+    // switched, in the first one an orbit after the real marker comes back
+    expect_no_new_confirmation(
+        CaseLink, slip_k, after_switch ? old_k + 3 * c_orbit + delay + 2 : switch_k + delay + 2);
+    if (!after_switch) begin
+      return_k = switch_k;
+      last_k   = switch_k + delay + 2;
+      wait_model(last_k);
+      expect_search(CaseLink, new_k, old_k, 1'b1, 1'b0, "the new marker");
+      expect_search(CaseLink, switch_k, old_k, 1'b1, 1'b1, "the marker crossing after the slip");
+      errored = 1;
+    end else begin
+      return_k = old_k + 3 * c_orbit;
+      last_k   = return_k + delay + 2;
+      wait_model(last_k);
+      expect_search(CaseLink, switch_k, new_k, 1'b0, 1'b0, "the marker crossing after the slip");
+      expect_search(CaseLink, new_k + c_orbit, new_k, 1'b0, 1'b0,
+                    "the marker crossing of the new arrival");
+      expect_search(CaseLink, new_k + 2 * c_orbit, old_k, 1'b0, 1'b0,
+                    "an orbit after the real marker came back");
+      expect_search(CaseLink, return_k, old_k, 1'b1, 1'b1, "the link's marker crossing");
+      errored = 2;
+    end
+    expect_counts(CaseLink, errored, 1, errored - 1, 0, 0);
+    expect_still_aligned(CaseLink, delay, "after the slip and the slip back");
+    expect_counts(CaseLink, errored, 1, errored - 1, 0, 0);
+    expect_others_untouched(CaseLink);
     expect_never_out_of_range(CaseLink);
     end_test();
   endtask
@@ -3442,7 +3918,7 @@ module tb_aligner_spec;
   // in range: the link stays out of range and is never readmitted
   task automatic t_fake_on_confirmed();
     int arrival[NumLinks];
-    int state[NumLinks];
+    int state  [NumLinks];
     start_case("fake_marker_on_an_out_of_range_link", 49, 200, arrival);
     late_link_out_of_range(state);
     begin_phase("the fake marker");
@@ -3466,7 +3942,7 @@ module tb_aligner_spec;
   // the arrival again and finds the link out of range once more
   task automatic t_lost_on_out_of_range();
     int arrival[NumLinks];
-    int state[NumLinks];
+    int state  [NumLinks];
     int lost_k;
     start_case("lost_marker_on_an_out_of_range_link", 48, 200, arrival);
     late_link_out_of_range(state);
@@ -3583,6 +4059,33 @@ module tb_aligner_spec;
       t_slip_aligned(-4);
     end
     if (only == "" || only == "lost_range") t_lost_on_out_of_range();
+    if (only == "" || only == "slip_far") begin
+      t_slip_far(1'b1, 46, 80);
+      t_slip_far(1'b1, 55, 81);
+      t_slip_far(1'b1, 59, 82);
+      t_slip_far(1'b0, 47, 83);
+      t_slip_far(1'b0, 53, 84);
+    end
+    if (only == "" || only == "slip_far_range") begin
+      t_slip_far(1'b1, 60, 85);
+      t_slip_far(1'b1, 63, 86);
+    end
+    if (only == "" || only == "marker_aligned") begin
+      t_lone_marker_aligned(4, 50, 87);
+      t_lone_marker_aligned(1776, 54, 88);
+      t_lone_marker_aligned(OrbitDefault - 4, 48, 89);
+      t_lost_fake_aligned(1'b0, 8, 49, 90);
+      t_lost_fake_aligned(1'b0, 2000, 52, 91);
+      t_lost_fake_aligned(1'b1, 8, 46, 92);
+      t_lost_fake_aligned(1'b1, 500, 55, 93);
+    end
+    if (only == "" || only == "slip_back") begin
+      t_slip_and_back(1'b1, 1, 1'b0, 50, 94);
+      t_slip_and_back(1'b1, 1782, 1'b1, 51, 95);
+      t_slip_and_back(1'b1, OrbitDefault - 1, 1'b1, 47, 96);
+      t_slip_and_back(1'b0, 1, 1'b0, 52, 97);
+      t_slip_and_back(1'b0, OrbitDefault - 1, 1'b1, 53, 98);
+    end
     if (only == "" || only == "random") begin
       foreach (random_seeds[i]) t_random(random_seeds[i]);
     end
