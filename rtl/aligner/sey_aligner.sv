@@ -108,7 +108,7 @@ module sey_aligner
   pulse_t         pulse_d;
   control_t       control;
   control_t       next;
-  logic     [1:0] mismatch;
+  logic     [2:0] mismatch;
   logic           tick;
   logic           write;
   logic           strobe;
@@ -151,32 +151,70 @@ module sey_aligner
   logic [       BxW-1:0] orbit_active;
   logic [       BxW-1:0] orbit_active_q;
   logic                  orbit_changed_q;
+  logic [     Links-1:0] lane_enable;
   logic [ThresholdW-1:0] err_consecutive_q;
   logic [ThresholdW-1:0] err_in_span_q;
   logic [    TimerW-1:0] align_timeout_q;
 
   assign orbit_active = (cfg.orbit < BxW'(OrbitMin)) ? BxW'(OrbitMin) : cfg.orbit;
 
-  // The thresholds, the timeout and the orbit with its test are registered to keep
-  // the configuration port off the event pulse paths. A write or a shadow apply
-  // takes effect in the first cycle of a crossing and all are read only in its
-  // tick, so the copy is never stale there. The orbit taken at a tick is the copy
-  // that the test saw, so a new orbit always starts a realign-all.
+  // The thresholds and the timeout are registered to keep the configuration port
+  // off the event pulse paths. A write takes effect in the first cycle of a
+  // crossing and they are read only in its tick, so the copy is never stale there.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       err_consecutive_q <= ThresholdW'(1);
       err_in_span_q     <= ThresholdW'(1);
       align_timeout_q   <= '0;
-      orbit_active_q    <= BxW'(OrbitDefault);
-      orbit_changed_q   <= 1'b0;
     end else begin
       err_consecutive_q <= (cfg.err_consecutive == '0) ? ThresholdW'(1) : cfg.err_consecutive;
       err_in_span_q     <= (cfg.err_in_span == '0) ? ThresholdW'(1) : cfg.err_in_span;
       align_timeout_q   <= cfg.align_timeout;
-      orbit_active_q    <= orbit_active;
-      orbit_changed_q   <= orbit_active != control.orbit;
     end
   end
+
+  // The orbit with its change test and the link enables are copied in the same
+  // way, through a voted register because an upset of one of them in the cycle
+  // before a tick would start a realign-all or drop a link. A shadow apply also
+  // takes effect in the first cycle of a crossing. The orbit taken at a tick is
+  // the copy that the test saw, so a new orbit always starts a realign-all. A link
+  // in PRBS mode is handled like a disabled link.
+  typedef struct packed {
+    logic [BxW-1:0]   orbit;
+    logic             orbit_changed;
+    logic [Links-1:0] enable;
+  } settings_t;
+
+  localparam settings_t SettingsReset = '{
+      orbit: BxW'(OrbitDefault),
+      orbit_changed: 1'b0,
+      enable: '0
+  };
+
+  settings_t settings_d;
+  settings_t settings_q;
+
+  assign settings_d = '{
+          orbit: orbit_active,
+          orbit_changed: orbit_active != control.orbit,
+          enable: cfg.link_enable[Links-1:0] & ~cfg.prbs_enable[Links-1:0]
+      };
+
+  sey_tmr_reg #(
+      .Width     ($bits(settings_t)),
+      .ResetValue(SettingsReset)
+  ) u_settings (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (settings_d),
+      .q_o       (settings_q),
+      .mismatch_o(mismatch[2])
+  );
+
+  assign orbit_active_q  = settings_q.orbit;
+  assign orbit_changed_q = settings_q.orbit_changed;
+  assign lane_enable     = settings_q.enable;
 
   // lanes, their known arrivals and search errors for the bound checker only
   logic [Links-1:0]          lane_known;
@@ -190,7 +228,6 @@ module sey_aligner
   logic [Links-1:0]          lane_sync_loss;
   logic [Links-1:0]          lane_sync_cause;
   logic [Links-1:0]          lane_range_found;
-  logic [Links-1:0]          lane_enable;
   logic [Links-1:0]          lane_seu;
   logic [Links-1:0]          span;
   logic [  BxW-1:0]          orbit_last_q;
@@ -210,16 +247,6 @@ module sey_aligner
       (control.fsm == AlignApply) | (control.fsm == AlignAdmit);
   assign apply = (control.fsm == AlignApply) & ~realign_start;
   assign admit = (control.fsm == AlignAdmit) & ~realign_start;
-
-  // A link in PRBS mode is handled like a disabled link. The enables are registered
-  // like the thresholds, since they too are read only in the tick.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      lane_enable <= '0;
-    end else begin
-      lane_enable <= cfg.link_enable[Links-1:0] & ~cfg.prbs_enable[Links-1:0];
-    end
-  end
 
   for (genvar link = 0; link < Links; link++) begin : g_link
     sey_aligner_lane u_lane (

@@ -96,6 +96,7 @@ module sey_aligner_lane
   lane_t                     current;
   lane_t                     next;
   logic          [LaneW-1:0] current_bits;
+  logic                      state_mismatch;
 
   // input word
   logic                      clean_in;
@@ -131,12 +132,12 @@ module sey_aligner_lane
   logic                           read_req;
   logic          [  EccWordW-1:0] write_code;
   logic          [  EccWordW-1:0] read_code;
-  logic          [  EccWordW-1:0] stored_code_q;
-  logic          [  EccWordW-1:0] reset_code;
   logic          [  AlignedW-1:0] decoded;
-  aligned_word_t                  stored;
-  logic                           stored_single;
-  logic                           stored_double;
+  logic                           read_single;
+  logic                           read_double;
+  aligned_word_t                  stored_q;
+  logic                           stored_single_q;
+  logic                           stored_double_q;
 
   assign total_delay = current.delay + DelayW'(offset_i);
   assign write_addr  = pointer_i - DelayAddrW'(1);
@@ -164,37 +165,30 @@ module sey_aligner_lane
       .rdata_o(read_code)
   );
 
-  // code of the reset word
-  sey_secded_enc #(
-      .DataW (AlignedW),
-      .CheckW(EccCheckW)
-  ) u_reset_code (
-      .data_i(StoredReset),
-      .code_o(reset_code)
-  );
-
-  // The raw code word is registered in the write cycle and decoded in the
-  // next tick, the only cycle that uses it. A decode in the read cycle would
-  // not fit behind the macro clock-to-data time at the slow corner.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      stored_code_q <= reset_code;
-    end else if (write_i) begin
-      stored_code_q <= read_code;
-    end
-  end
-
+  // The code word read in the tick comes out of the macro in the write cycle, and
+  // is decoded and registered there. The tick that uses it then starts from the
+  // corrected word, which keeps the decode off the event port paths.
   sey_secded_dec #(
       .DataW (AlignedW),
       .CheckW(EccCheckW)
   ) u_decode (
-      .code_i  (stored_code_q),
+      .code_i  (read_code),
       .data_o  (decoded),
-      .single_o(stored_single),
-      .double_o(stored_double)
+      .single_o(read_single),
+      .double_o(read_double)
   );
 
-  assign stored = aligned_word_t'(decoded);
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stored_q        <= StoredReset;
+      stored_single_q <= 1'b0;
+      stored_double_q <= 1'b0;
+    end else if (write_i) begin
+      stored_q        <= aligned_word_t'(decoded);
+      stored_single_q <= read_single;
+      stored_double_q <= read_double;
+    end
+  end
 
   // delay-line output
   aligned_word_t delayed;
@@ -207,7 +201,7 @@ module sey_aligner_lane
     end else if (current.selected == DelayW'(1)) begin
       delayed = held_q;
     end else begin
-      delayed  = stored;
+      delayed  = stored_q;
       from_ram = 1'b1;
     end
   end
@@ -230,7 +224,7 @@ module sey_aligner_lane
   assign marker_misplaced = marker & ~at_zero;
   assign crossing_wrong   = stub_bx_lsb(delayed.stub) != aligned_count_i[1:0];
   assign status_wrong     = (delayed.status == StatusErrored) | (delayed.status == StatusMasked);
-  assign ecc_wrong        = from_ram & stored_double;
+  assign ecc_wrong        = from_ram & stored_double_q;
   assign errored          = status_wrong | ecc_wrong | crossing_wrong | marker_wrong;
 
   // automatic delay against the reference
@@ -252,19 +246,23 @@ module sey_aligner_lane
 
   // The range and delay tests are registered every cycle and read only in the
   // tick. Their inputs change only at a tick, and ticks are never in adjacent
-  // cycles, so the copy read in a tick is never stale.
+  // cycles, so the copy read in a tick is never stale. The copy is voted, because
+  // an upset of it would take an aligned link out of sync.
   logic in_range_q;
   logic fits_q;
+  logic tests_mismatch;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      in_range_q <= 1'b0;
-      fits_q     <= 1'b0;
-    end else begin
-      in_range_q <= auto_in_range;
-      fits_q     <= auto_in_range & (auto_delay == current.delay);
-    end
-  end
+  sey_tmr_reg #(
+      .Width     (2),
+      .ResetValue('0)
+  ) u_tests (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       ({auto_in_range, auto_in_range & (auto_delay == current.delay)}),
+      .q_o       ({in_range_q, fits_q}),
+      .mismatch_o(tests_mismatch)
+  );
 
   // sync tracking of an aligned link
   logic                    aligned_now;
@@ -520,8 +518,10 @@ module sey_aligner_lane
       .en_i      (tick_i),
       .d_i       (next),
       .q_o       (current_bits),
-      .mismatch_o(seu_o)
+      .mismatch_o(state_mismatch)
   );
+
+  assign seu_o   = state_mismatch | tests_mismatch;
 
   assign current = lane_t'(current_bits);
 
@@ -615,8 +615,8 @@ module sey_aligner_lane
   assign confirmed_o = current.confirmed;
   assign search_errored_o = errored_in;
   assign errored_o = tick_i & aligned_now & errored;
-  assign ecc_single_o = tick_i & aligned_now & from_ram & stored_single;
-  assign ecc_double_o = tick_i & aligned_now & from_ram & stored_double;
+  assign ecc_single_o = tick_i & aligned_now & from_ram & stored_single_q;
+  assign ecc_double_o = tick_i & aligned_now & from_ram & stored_double_q;
   assign sync_loss_o = tick_i & sync_loss;
   assign sync_cause_o = tick_i & aligned_now & running_i & (input_loss | marker_hit | moved);
   assign range_found_o = tick_i & range_found;

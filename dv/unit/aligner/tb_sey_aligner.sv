@@ -712,6 +712,7 @@ module tb_sey_aligner;
   int faults;
   int latest_readmit_before;
   int declarations_before;
+  logic [7:0] err_in_span_before;
 
   task automatic check_alignment(input int offset, input string label);
     for (int link = 0; link < NumLinks; link++) begin
@@ -1677,6 +1678,46 @@ module tb_sey_aligner;
           out_of_sync_pulses - declarations_before
           ));
     check_alignment(NewOffset, "after err_consecutive errored words");
+
+    // err_in_span 0 acts as 1, so one errored word takes the link out of sync and ends its run
+    @(negedge clk);
+    while (!timing.xing) @(negedge clk);
+    err_in_span_before = cfg.err_in_span;
+    cfg.err_in_span = '0;
+    readmit_before = int'(stat.counter[SearchLink][AlignCntReadmit]);
+    declarations_before = out_of_sync_pulses;
+    marker_index = next_marker(link_phase[SearchLink], input_index + 2 * AlignSpan);
+    word_fault[SearchLink][marker_index-BurstGap-1] = FaultStatus;
+    expect_readmit(SearchLink, marker_index + orbit_length + 1, search_delay, readmit_before + 1,
+                   "err_in_span 0");
+    check(out_of_sync_pulses == declarations_before + 1, $sformatf(
+          "err_in_span 0: %0d out-of-sync declarations, expected 1",
+          out_of_sync_pulses - declarations_before
+          ));
+    @(negedge clk);
+    while (!timing.xing) @(negedge clk);
+    cfg.err_in_span = err_in_span_before;
+    check_alignment(NewOffset, "after err_in_span 0");
+
+    // a clear pulse of one cycle, from either source, empties the counters
+    wait_crossings(2);
+    check(
+        stat.counter[SearchLink][AlignCntReadmit] != 16'd0 &&
+              stat.counter[SearchLink][AlignCntOutOfSync] != 16'd0,
+        "stimulus: counters of the search link counted before the clear");
+    @(negedge clk);
+    stat.counter_clear[SearchLink] = '1;
+    @(negedge clk);
+    stat.counter_clear[SearchLink] = '0;
+    @(negedge clk);
+    check(stat.counter[SearchLink] == '0, "one-cycle COUNTER_CLEAR: every counter of the link 0");
+    check(stat.counter[latest][AlignCntReadmit] != 16'd0,
+          "one-cycle COUNTER_CLEAR: counters of another link kept");
+    cfg.clear_counters = 1'b1;
+    @(negedge clk);
+    cfg.clear_counters = 1'b0;
+    @(negedge clk);
+    check(stat.counter == '0, "one-cycle clear of every counter: all 0");
 
     check(unmasked_misplaced == 0, "misplaced link masked in every row");
 
