@@ -1910,9 +1910,11 @@ whichever cycle its FIFO read falls in. The row of crossing ``w`` is the aligned
 buffer receive it, after pattern injection (see `Trigger path`_). Every entry holds at either phase of the
 sampling cycle and in a stretched crossing. A status that is said to change in a crossing can be read
 with its new value from the second cycle of that crossing, except the statuses kept by the aligner
-(``LINK_STATUS``, ``LINK_MASKED``, ``LINK_OUT_OF_RANGE``, ``ALIGN_STATUS``, ``ALIGN_REFERENCE`` and the
-aligner counters), which change at the end of the cycle after the first one. They read the new value
-from the first cycle of the next crossing, or from the third cycle of a stretched crossing.
+(``LINK_STATUS``, ``LINK_MASKED``, ``LINK_OUT_OF_RANGE``, ``ALIGN_STATUS`` and ``ALIGN_REFERENCE``),
+which change at the end of the cycle after the first one, and the aligner counters, which change one
+cycle later. The statuses read the new value from the first cycle of the next crossing, or from the third
+cycle of a stretched crossing, and the aligner counters from the second cycle of the next crossing, or
+from the first cycle of the next crossing after a stretched one.
 
 .. list-table:: First effect of a write taking effect in crossing S
    :header-rows: 1
