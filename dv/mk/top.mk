@@ -8,11 +8,12 @@ TOP_TESTS := top_smoke top_throughput top_latency top_word_errors top_consecutiv
   top_soak top_link_disabled top_rx_overflow top_coord top_latency_coord top_coord_access top_coord_stretch \
   top_share top_share_single top_throughput_both
 TOP_TESTS += top_share_stall top_share_restarts top_share_reset top_share_enable top_align_marker
-TOP_TESTS += top_lost_marker top_error_realign
+TOP_TESTS += top_lost_marker top_error_realign top_slip_readmit
 # run again at seeds 2 and 3 by make regress, each as top_<test>_seed2 and top_<test>_seed3
 # top_ring_error upsets a valid ring word at odd seeds and an empty one at even seeds
 TOP_SEEDED_TESTS := top_reg_midrun top_reg_realign top_shadow_stretch top_orbit_end top_order_slip top_prbs top_spy \
-  top_phase_restart top_ring_error top_soak top_rx_overflow top_coord top_coord_access top_coord_stretch
+  top_phase_restart top_ring_error top_soak top_rx_overflow top_coord top_coord_access top_coord_stretch \
+  top_slip_readmit
 TOP_EXTRA_SEEDS := 2 3
 # the spy test shares its five trigger sources out over seeds 1 to 3, so make test runs all three
 TOP_SEEDED_IN_TEST := top_spy_seed2 top_spy_seed3
@@ -57,7 +58,7 @@ TOP_DEPS := $(wildcard $(shell cat $(FILELIST) $(CHKLIST) 2>/dev/null)) $(MODEL_
   dv/top/tb_top.vlt $(FILELIST) $(CHKLIST)
 TOP_DEPS += dv/top/tb_top_share_common.svh dv/top/tb_top_share_stall.svh dv/top/tb_top_share_restarts.svh \
   dv/top/tb_top_share_reset.svh dv/top/tb_top_share_enable.svh dv/top/tb_top_align_marker.svh
-TOP_DEPS += dv/top/tb_top_lost_marker.svh dv/top/tb_top_error_realign.svh
+TOP_DEPS += dv/top/tb_top_lost_marker.svh dv/top/tb_top_error_realign.svh dv/top/tb_top_slip_readmit.svh
 
 # one testbench build in <dir>/obj/sim, with extra Verilator flags
 define top_build_rule

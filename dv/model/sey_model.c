@@ -137,6 +137,7 @@ typedef struct {
   int delay;      /* total delay from LINK_STATUS, -1 unknown */
   int skew;       /* automatic delay less the guard, crossings taken off the latency */
   int64_t oor_confirm_t; /* confirmation of the arrival on which the link was last found out of range */
+  int64_t moved_t;       /* confirmation of a new arrival met while aligned with the entry unknown, -1 none */
   double fifo_lat; /* crossings from the pin to the delay-line input */
   int have_fifo_lat;
   /* latency in crossings from the second word's pin edge to the frame, less the delay */
@@ -530,6 +531,7 @@ static void link_clear_state(link_t *l) {
   l->drain_delta = -1;
   l->delay = -1;
   l->oor_confirm_t = -1;
+  l->moved_t = -1;
   l->first_seen_after_search = -1;
   l->slip_open = 0;
   l->slip_row = -1;
@@ -978,6 +980,28 @@ static void declare_out_of_sync(link_t *l, row_t *r) {
   if (m.verbose) printf("[model] link %d out of sync at row %lld\n", (int)(l - m.links), (long long)r->w);
 }
 
+static void row_search(row_t *r, int n);
+
+/* A confirmation of an arrival whose marker would not leave the delay line at aligned crossing 0 gives
+   an aligned link another delay, or one out of range. Returns 1 in the row of the crossing in which the
+   confirming word enters the delay line. Where that entry is not known, returns 2 in the rows it may
+   fall in and 3 in the first row after them. */
+static int arrival_moved(const row_t *r, int n) {
+  link_t *l = L(n);
+  run_t *u = &l->run;
+  if (!u->confirmed || u->arrival < 0 || !m.align_known || r->w == m.no_oos_row) return 0;
+  if (aligned_crossing(u->start_seq + u->arrival + l->delta) == 0) return 0;
+  if (l->entry_known) return u->confirm_seq + l->entry_c == r->w;
+  double lat = l->have_fifo_lat ? l->fifo_lat : median_fifo_lat();
+  if (r->t < u->confirm_t) return 0;
+  if (r->t <= u->confirm_t + (int64_t)((lat + 2) * CROSSING_PS)) {
+    l->moved_t = u->confirm_t;
+    return 2;
+  }
+  /* a link admitted after those rows is left as it is */
+  return l->moved_t == u->confirm_t ? 3 : 0;
+}
+
 static void row_aligned(row_t *r, int n) {
   link_t *l = L(n);
   inst_t *e = inst_by_seq(n, r->w - l->delta);
@@ -1027,6 +1051,27 @@ static void row_aligned(row_t *r, int n) {
     }
   }
   if (r->w == m.no_oos_row) oos = 0;
+
+  /* a new arrival: the word leaving is delivered errored and the link follows the arrival at once */
+  int moved = arrival_moved(r, n);
+  if (moved == 1) {
+    if (!errored) m.stat[SM_STAT_ERRORED_WORDS]++;
+    r->status[n] = SM_ST_ERRORED;
+    r->ok[n] = SM_OK_EXACT;
+    declare_out_of_sync(l, r);
+    l->enable_s = r->w;
+    if (m.verbose) printf("[model] link %d confirmed a new arrival in row %lld\n", n, (long long)r->w);
+    return;
+  }
+  if (moved == 2) r->ok[n] = SM_OK_ALL;
+  if (moved == 3) {
+    declare_out_of_sync(l, r);
+    l->search_from_t = l->moved_t;
+    if (m.verbose)
+      printf("[model] link %d confirmed a new arrival by row %lld, entry not known\n", n, (long long)r->w);
+    row_search(r, n);
+    return;
+  }
   if (oos) declare_out_of_sync(l, r);
 }
 
@@ -1155,6 +1200,13 @@ static void row_search(row_t *r, int n) {
      confirming word enters the delay line */
   if (u->confirmed && u->confirm_t + (int64_t)((lat + 3) * CROSSING_PS) > latest)
     latest = u->confirm_t + (int64_t)((lat + 3) * CROSSING_PS);
+  /* a link put out of sync by a new arrival is readmitted in the crossing after it, or after the first
+     word behind it not errored for the search */
+  if (l->moved_t >= 0 && u->confirmed && u->confirm_t == l->moved_t && u->judge_seq >= 0) {
+    inst_t *j = inst_by_seq(n, u->judge_seq);
+    int64_t by = j ? j->t_pin + (int64_t)((lat + 2) * CROSSING_PS) : NEVER;
+    if (by < latest) latest = by;
+  }
 
   if (m.debug_link == n && (r->w % 256) == 0)
     printf("[model] debug link %d row %lld state %d delta %lld autod %.2f t %lld earliest %lld latest %lld confirmed %d "

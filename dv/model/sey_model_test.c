@@ -1163,6 +1163,97 @@ static void test_marker_rule(void) {
               "a word without the marker in the marker crossing moves the arrival whatever its LSBs");
 }
 
+/* rows lo to hi of link n as sent through a total delay, a marker away from aligned crossing 0 or a
+   word without it there errored */
+static int rows_through(int n, int64_t lo, int64_t hi, int delay) {
+  int wrong = 0;
+  for (int64_t w = lo; w <= hi; w++) {
+    int st, ok;
+    uint32_t stub;
+    uint32_t sent = stubs[n][(w - delay - FIFO) % 8192];
+    int marker = (int)((sent >> 30) & 1);
+    int want = marker != (sm_aligned_crossing(w) == 0) ? SM_ST_ERRORED : ((sent >> 27) & 1) ? SM_ST_VALID : SM_ST_EMPTY;
+    if (!sm_row_get(w, n, &st, &stub, &ok) || ok != SM_OK_EXACT || st != want || stub != sent) wrong++;
+  }
+  return wrong;
+}
+
+static int total_delay(int n) {
+  int R = 0;
+  for (int j = 0; j < SM_LINKS; j++)
+    if ((off[j] + FIFO) % ORBIT > R) R = (off[j] + FIFO) % ORBIT;
+  return R - (off[n] + FIFO) % ORBIT;
+}
+
+/* one crossing with fresh stubs, since the longest case outlasts the stubs kept */
+static void step_new(void) {
+  for (int j = 0; j < SM_LINKS; j++) stubs[j][w_now % 8192] = 0;
+  step(0, 0);
+}
+
+/* Right after the stub of its crossing `after`, the transmitter of link n moves by `slip` crossings,
+   4 to skip four and -4 to step back four, keeping its crossing LSBs. The marker of the new timing an
+   orbit after its first one confirms the new arrival in crossing c: the row of c is delivered errored
+   through the old delay, the row of c + 1 is masked, and the link is back through the new delay from
+   the row of c + 2, or found out of range and masked.
+   With restart set the link comes back from a receiver restart first, so the model does not know in
+   which crossing its words enter the delay line, and the rows around c stay open. */
+static void slip_case(int n, int after, int slip, int restart, const char *what) {
+  memset(stubs, 0, sizeof stubs);
+  memset(st_override, 0, sizeof st_override);
+  global_offset = 0;
+  start_system();
+  for (int i = 0; i < 200; i++) step(0, 0);
+  /* -1 takes the earliest link, -2 the latest */
+  if (n < 0) {
+    int latest = n == -2;
+    n = 0;
+    for (int j = 1; j < SM_LINKS; j++)
+      if (latest ? off[j] > off[n] : off[j] < off[n]) n = j;
+  }
+  if (restart) {
+    int64_t clean = w_now + 8;
+    sm_link_restart(n, t_of(clean));
+    while (w_now < clean + 2 * ORBIT + 200) step_new();
+    expect(sm_link_state(n) == SM_LS_ALIGNED, "a link back from a receiver restart before its slip");
+  }
+  int open = restart ? 2 : 0;
+  int delay = total_delay(n), moved = delay + slip;
+  int in_range = moved >= 0 && moved <= 63;
+  int64_t s = w_now + ((off[n] + after - w_now) % ORBIT + ORBIT) % ORBIT;
+  while (w_now <= s) step_new();
+  long oos0 = sm_stat(SM_STAT_OUT_OF_SYNC), readmit0 = sm_stat(SM_STAT_READMIT), found0 = sm_stat(SM_STAT_OUT_OF_RANGE);
+  off[n] -= slip;
+  int64_t first = s + 1 + ((off[n] - (s + 1)) % ORBIT + ORBIT) % ORBIT;
+  int64_t c = first + ORBIT + FIFO;
+  while (w_now < c + 300) step_new();
+
+  int wrong = rows_through(n, s + FIFO + delay - 8, c - 1 - open, delay);
+  int st, ok;
+  uint32_t stub;
+  uint32_t sent = stubs[n][(c - delay - FIFO) % 8192];
+  if (!restart && (!sm_row_get(c, n, &st, &stub, &ok) || ok != SM_OK_EXACT || st != SM_ST_ERRORED || stub != sent))
+    wrong++;
+  if (!restart && in_range)
+    wrong += rows_are(n, c + 1, c + 1, 0) + rows_through(n, c + 2, w_now - 1, moved);
+  else if (!restart)
+    wrong += rows_are(n, c + 1, w_now - 1, 0);
+  else
+    wrong += rows_through(n, c + 2 * open, w_now - 1, moved);
+  expect(wrong == 0 && sm_stat(SM_STAT_OUT_OF_SYNC) == oos0 + 1 &&
+             sm_stat(SM_STAT_READMIT) == readmit0 + (in_range ? 1 : 0) &&
+             sm_stat(SM_STAT_OUT_OF_RANGE) == found0 + (in_range ? 0 : 1) &&
+             sm_link_state(n) == (in_range ? SM_LS_ALIGNED : SM_LS_OUT_OF_RANGE),
+         what);
+}
+
+static void test_slip_readmit(void) {
+  slip_case(-1, 0, 4, 0, "a skip of four crossings is out of sync at the confirmation and back in the crossing after");
+  slip_case(-1, 3, -4, 0, "a step back of four crossings is out of sync at the confirmation and back in the crossing after");
+  slip_case(-2, 3, -4, 0, "the latest link stepping back four crossings is out of sync and then out of range");
+  slip_case(-1, 0, 4, 1, "a skip of four crossings with the delay-line entry not known is back within two rows");
+}
+
 /* a Resync restarts out-of-range links two crossings later and leaves a searching link's run alone */
 static void test_resync_search(void) {
   late_return(0, 1);
@@ -2315,6 +2406,7 @@ int main(void) {
   test_realign();
   test_realign_limit();
   test_marker_rule();
+  test_slip_readmit();
   test_resync_search();
   test_restart_clean_time();
   test_order_slip();

@@ -1331,6 +1331,7 @@ module tb_top;
   `include "tb_top_align_marker.svh"
   `include "tb_top_lost_marker.svh"
   `include "tb_top_error_realign.svh"
+  `include "tb_top_slip_readmit.svh"
 
   // the design is reset from the first core edge with the reset pin low, and undefined before it
   initial begin
@@ -1437,6 +1438,7 @@ module tb_top;
       "align_marker": test_align_marker();
       "lost_marker": test_lost_marker();
       "error_realign": test_error_realign();
+      "slip_readmit": test_slip_readmit();
       default: test_claimed[2] = 1'b0;
     endcase
     if (test_claimed[2]) finish_test();
