@@ -6,7 +6,7 @@ plan, a second time later by reading the plan against the requirements, a third 
 latency, the receiver FIFO start, PRBS mode, the spy and the timing copies changed, and a fourth time for
 the latency margin and the coordinate conversion, and a fifth time for the second readout output, with
 the specification's readout sections. The last table holds faults of the alignment search and the
-receiver clock crossings that were found later, by working cases of corrupted markers, Resyncs and
+receiver clock crossings that were found later, by working cases of corrupted markers, Resyncs, slips and
 crossing paths through the specification and the design. Each finding below was worked through the plan
 as a concrete case. The table gives
 the case, its severity, the fix that the design carries, and the test or run that covers it. A test named
@@ -431,3 +431,17 @@ Alignment search and receiver crossings
        its arrival as they are, so an errored link is confirmed one orbit after its first marker.
      - ``aligner_spec`` (errors at 1e-3 on four links through a realign-all and on a masked link, the
        ``err_consecutive`` count); ``top_error_realign``; ``aligner``
+   * - DR-36
+     - An aligned link left only by the marker rule, at the end of the aligned orbit after the one that
+       carried its new marker, although its search had confirmed the new arrival by then. After a slip
+       by four crossings the earliest link, with a total delay of about 50, came back 7,178 to 7,186
+       crossings after the slip, two orbits plus its total delay.
+     - medium
+     - The word that confirms an arrival giving a delay other than the link's, or one out of range,
+       takes the aligned link out of sync at once. The delay follows the new arrival in that crossing and
+       the link is readmitted in the next, so a slip by a multiple of four crossings with clean words
+       from crossing ``s`` comes back by ``s + 2 * orbit``. The confirmation still needs the marker twice
+       in the same crossing, so a single corrupted or lost marker moves no aligned link.
+     - ``aligner_spec`` (slips by four either way right after the marker at total delays 46 to 59, slips
+       out of range at 60 and 63, lone and lost-plus-flipped markers and slips undone on an aligned
+       link); ``top_slip_readmit``; ``aligner``

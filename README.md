@@ -47,8 +47,10 @@ missing feature.
   masking and readmission of one link without touching the others, out-of-range reporting, and the
   pattern multiplexer in its output stage. An arrival is confirmed only when its BC0 marker enters again
   in the same crossing an orbit later, so a single corrupted or lost marker never sets a delay, a
-  reference or an out-of-range verdict. Isolated word errors end no search and do not hold a realign-all
-  back, and a Resync restarts only links that are out of range.
+  reference or an out-of-range verdict. An aligned link whose search confirms an arrival with another
+  delay goes out of sync in that crossing and is readmitted in the next, so a slip comes back within two
+  orbits. Isolated word errors end no search and do not hold a realign-all back, and a Resync restarts
+  only links that are out of range.
 - Pattern unit: a 256-word SECDED pattern memory per link played on command or test pulse, a
   self-synchronizing 32-bit parallel PRBS-31 checker per link with lock, errored-pair and lock-loss
   counters, and a 64-word SECDED spy of one link's aligned words with five trigger sources and a
@@ -82,8 +84,8 @@ missing feature.
   with background correction, indirect access to the pattern memories, the coordinate tables, the spy
   memory and every counter.
 - Monitor with 40 event counters, an 18-bit sticky alarm register and `irq_o`.
-- Every state machine and all control state triplicated through one voted register primitive (353
-  registers of 3,446 bits in `make elab`), a voted copy of the crossing strobe for every unit and link
+- Every state machine and all control state triplicated through one voted register primitive (385
+  registers of 3,951 bits in `make elab`), a voted copy of the crossing strobe for every unit and link
   receiver, and reset synchronizers that assert at once, so every output is 0 from the first core edge
   with `rst_core_ni` low.
 
@@ -154,9 +156,10 @@ row. The targets are the specification's.
 | coordinate tables across re-phases: a write-back, a double-error read and a slow-control write at the free edge of stretched crossings | every frame and the table counters as the model, each table access at its free edge | 336,288 passed, 0 failed; seeds 2 and 3 pass | `make top_coord_stretch` |
 | coordinate tables with the selector: random tables and rows, every enable pattern, writes in the crossing of their use, write-backs racing slow-control writes, single and double upsets, upsets of the scrubber's held word, of the held code word of a slow-control write and of every voted register, wrong phases | as the testbench's reference, never a valid wrong angle | 2,726,544 passed, 0 failed; 2,752,894 and 2,713,089 at seeds 2 and 3 | `make coord` |
 | word errors at 1e-3 on four links | every errored word flagged, other links exact | 245 of 245 errored words flagged, other links exact | `make top_word_errors` |
-| readmission after a misplaced, lost or flipped marker, isolated word errors and slips | within two orbits of clean data | met for a marker flipped 4 or 8 crossings after the real one or more than 64 crossings before or after it, a lost marker followed by a flipped one 4 or 8 crossings before the next real one, a flipped marker with LSBs 11, a lost and a misplaced marker on an aligned link, word errors at 1e-3 on four links through a realign-all and on a masked link, `err_consecutive` and `err_in_span` counts one below and at their values, and Resyncs on a searching and on an out-of-range link; slips by 1, 4 and 5 crossings either way and a FIFO slip are readmitted one orbit after the first marker of the new timing, up to 440 crossings after the slip at an orbit of 200 (see the known issues); 51 of 51 cases pass at seeds 1 and 2 | `make aligner_spec` |
+| readmission after a misplaced, lost or flipped marker, isolated word errors and slips | within two orbits of clean data | met for a marker flipped 4 or 8 crossings after the real one or more than 64 crossings before or after it, a lost marker followed by a flipped one 4 or 8 crossings before the next real one, a flipped marker with LSBs 11, a lost and a misplaced marker on an aligned link, word errors at 1e-3 on four links through a realign-all and on a masked link, `err_consecutive` and `err_in_span` counts one below and at their values, and Resyncs on a searching and on an out-of-range link; slips by 1, 4 and 5 crossings either way and a FIFO slip are readmitted one orbit after the first marker of the new timing, within two orbits of the first word of that timing; slips by 4 either way right after the marker on aligned links of total delay 46 to 59 are taken out of sync by the word that confirms the new arrival and readmitted in the next crossing with the delay moved by 4, slips to a delay past 63 are found out of range there, and lone or lost-plus-flipped markers and slips undone before the confirmation leave an aligned link aligned or to the marker rule; 70 of 70 cases pass at seeds 1 and 2 | `make aligner_spec` |
 | readmission of one link of total delay 16 after it loses lock to 80 error-propagation words, once with a single corrupted BC0 marker 4 crossings after the first real marker of its search, once 100 crossings after it and once more than 64 crossings before it, then with four Resyncs 2,000 to 8,000 crossings after a receive reset of the link | readmitted with its own delay within two orbits of the clean data after the last corrupted word, never found out of range, no stub of another crossing delivered valid | 177,730 passed, 0 failed, the link first shown two rows after its real marker enters one orbit later in the near and late rounds; seeds 2 and 3 pass | `make top_align_marker` |
 | a link of total delay 55, 30, 12 and 0 losing lock to 80 error-propagation words, then its first real marker lost and a flipped marker 8 or 4 crossings before the next real one | readmitted with its own delay within two orbits of the last corrupted word, no stub of another crossing delivered valid | 225,257 passed, 0 failed, each link shown again 2 to 4 rows after its repeated marker entered; seeds 2 and 3 pass | `make top_lost_marker` |
+| the earliest link, 45 to 55 crossings ahead of the latest, slipping by 4 crossings forward right after its marker and later back by 4 | readmitted within two orbits of the slip, its delay moved by 4 each time, other links exact | 114,477 passed, 0 failed; the link back in the second row after the word that confirms its new arrival, 7,127 to 7,128 crossings after the forward slip and 3,568 to 3,569 after the slip back at seeds 1 to 4 (total delays 47, 46, 54 and 53) | `make top_slip_readmit` |
 | word errors at 1e-3 on four links from power-up (status, order, LSB and BC0 errors, the marker words kept clean) through the first realign-all and one by `COMMAND` | every link admitted, the first row with the links at M + 21 with M one orbit after the latest first marker, every errored word flagged, other links exact | 263,670 passed, 0 failed, `LINK_MASKED` 0 after both realign-alls; seeds 2 and 3 pass | `make top_error_realign` |
 | readmission after a receiver FIFO overflow and an underflow (rx clocks 2 to 4% off, then back) | within two orbits of clean data, other links exact | 3,579 to 3,580 crossings (1.004 orbits) from the slip at seeds 1 to 3, one slip counted each, other links exact | `make top_rx_overflow` |
 | randomized soak: word errors, lock loss, slips, link disable and enable, accept bursts with the output stalled, credits run out with resets queued, truncation and window changes, pattern playback, backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model | 340,943 checks, 0 failed; eight rounds at seeds 4 and 5: 498,758 and 565,400 checks, 0 failed | `make top_soak`, `make regress` |
@@ -226,7 +229,7 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The top-level coordinate tests load one table whole over I2C and fill the others through the macro models, telling the model each write, and the full load of two tables over I2C runs only in `make regress` (`top_coord_long_seed4`). The data-ready bounds after a `COORD_DATA` or `COORD_ADDR` access are checked in the unit test, not at the top.
 - The code words held for a table write, by the coordinate port for a `COORD_DATA` write and by the scrubber for a write-back, are plain registers and not triplicated. An upset of either leaves an entry with a single or double error, which the scrubber handles once its table is enabled, and never a valid wrong angle.
 - Paths between units are timed only in the synthesis estimate, which has no wires and repairs no hold; its worst hold paths end on SRAM macro inputs.
-- The stub position that addresses the coordinate tables leaves the aligner's output mux combinationally, so the path from the aligner's delay-line decode to the 16 table macros is one of those paths between units. The layout of the tables allows the aligner side 4 ns of that path (the port input delay).
+- The stub position that addresses the coordinate tables leaves the aligner's output mux combinationally, so the path from the aligner's delay-line word register to the 16 table macros is one of those paths between units. The layout of the tables allows the aligner side 4 ns of that path (the port input delay).
 - The aligner layout at 4 links misses its setup target at the slow corner after two attempts (`make pnr
   UNIT=aligner`), with the search's wider lane state in the same die. The first attempt ended at -1.65 ns
   on the path from a lane's delay-line decode to the link error event port, which then took only the
@@ -252,19 +255,17 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - Two corrupted markers exactly one orbit apart, before a searching link's first real marker, give a
   confirmed wrong arrival, because they look like a real marker followed by one corrupted marker. A real
   slip followed by a corrupted marker exactly in the old marker crossing one orbit later confirms the old
-  arrival. A slip is found only at the next marker crossing, so a realign-all whose measurement ends less
-  than an orbit after a slip forms its reference from the old arrival, and the marker rule then takes
-  that link out of sync. Each needs two faults at exact crossings, and none is tested.
+  arrival. A slip is found only when the arrival of the new timing is confirmed, an orbit after its
+  first marker. A realign-all whose measurement ends before then forms its reference from the old
+  arrival, and the link goes out of sync at that confirmation and is readmitted against that reference,
+  or found out of range. The two marker cases each need two faults at exact crossings, and none of the
+  three is tested.
 - An error on one of a link's first two marker words after the start of a realign-all's measurement
   delays its confirmation by one orbit, which keeps the measurement to its limit of E + 2 * orbit + 2 and
   leaves that link to the search. `top_error_realign` keeps the marker words of its errored links clean
   for this reason, and the word one orbit after the marker it corrupts itself, and the unit tests place
   at most one corrupted marker in an orbit. Corrupted markers with LSBs 00 before a link's first real
   marker are rare in its runs, and the test does not record where they fell.
-- A slip of an aligned link is readmitted up to two orbits plus the slip and the link's total delay after
-  the slip, beyond the two orbits of clean data of the requirements: the marker rule finds the slip at the
-  end of the aligned orbit and the new arrival is confirmed one orbit after its first marker (440
-  crossings at an orbit of 200 for a slip by 4 crossings, `make aligner_spec`).
 - The gate-level runs use the stock cell models in Icarus and the cells' Liberty functions in Verilator, with no timing annotation.
 - An unchanged link whose receive clock edge lies within a few ps of the jitter limit at the row edge can still move by one row at a restart, because the pointer samples cannot tell it from a moved link (specification, Link receiver); with the guard at 0 the latest link then stays masked until a realign-all.
 - Two-copy upsets of readout control state and of the strobe copies can lose, duplicate or merge fragments or stop the readout until a core reset, as the specification states, and are not tested.
