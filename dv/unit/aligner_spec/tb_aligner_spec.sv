@@ -2919,25 +2919,32 @@ module tb_aligner_spec;
 
   task automatic start_case(string name, longint unsigned seed, input int orbit,
                             output int arrival[NumLinks]);
+    start_aligned(name, seed, orbit, 50, 6, 1'b1, CaseDelay, arrival);
+  endtask
+
+  // every link aligned, the case link at the given total delay and the late link at 0, the other
+  // links spread from base over width crossings, with link 0 at base when asked
+  task automatic start_aligned(string name, longint unsigned seed, int orbit, int base, int width,
+                               bit first_at_base, int delay, output int arrival[NumLinks]);
     int state[NumLinks];
     begin_test(name, seed);
     c_orbit = orbit;
     c_guard = 0;
     if (orbit > 2000) c_timeout = 8000;
-    spread(arrival, 50, 56);
-    arrival[0] = 50;
+    spread(arrival, base, width);
+    if (first_at_base) arrival[0] = base;
     arrival[LateLink] = 110;
-    arrival[CaseLink] = 110 - CaseDelay;
+    arrival[CaseLink] = 110 - delay;
     start_epoch(arrival);
     wait_aligned('1, 4 * c_orbit, "alignment");
     all_states(state, StAligned);
     expect_states("before the fault", state);
-    if (int'(stat.delay[CaseLink]) != CaseDelay || int'(stat.delay[LateLink]) != 0)
+    if (int'(stat.delay[CaseLink]) != delay || int'(stat.delay[LateLink]) != 0)
       fail($sformatf(
            "delays %0d and %0d, expected %0d and 0",
            stat.delay[CaseLink],
            stat.delay[LateLink],
-           CaseDelay
+           delay
            ));
     begin_phase("the fault");
   endtask
@@ -3247,26 +3254,7 @@ module tb_aligner_spec;
   // delay crossings before it, which is then its total delay
   task automatic start_far_case(string name, longint unsigned seed, int delay);
     int arrival[NumLinks];
-    int state  [NumLinks];
-    begin_test(name, seed);
-    c_orbit   = OrbitDefault;
-    c_guard   = 0;
-    c_timeout = 8000;
-    spread(arrival, 66, 44);
-    arrival[LateLink] = 110;
-    arrival[CaseLink] = 110 - delay;
-    start_epoch(arrival);
-    wait_aligned('1, 4 * c_orbit, "alignment");
-    all_states(state, StAligned);
-    expect_states("before the fault", state);
-    if (int'(stat.delay[CaseLink]) != delay || int'(stat.delay[LateLink]) != 0)
-      fail($sformatf(
-           "delays %0d and %0d, expected %0d and 0",
-           stat.delay[CaseLink],
-           stat.delay[LateLink],
-           delay
-           ));
-    begin_phase("the fault");
+    start_aligned(name, seed, OrbitDefault, 66, 44, 1'b0, delay, arrival);
   endtask
 
   task automatic wait_model(int k);
