@@ -162,18 +162,18 @@ row. The targets are the specification's.
 | the earliest link, 45 to 55 crossings ahead of the latest, slipping by 4 crossings forward right after its marker and later back by 4 | readmitted within two orbits of the slip, its delay moved by 4 each time, other links exact | 114,477 passed, 0 failed; the link back in the second row after the word that confirms its new arrival, 7,127 to 7,128 crossings after the forward slip and 3,568 to 3,569 after the slip back at seeds 1 to 4 (total delays 47, 46, 54 and 53) | `make top_slip_readmit` |
 | word errors at 1e-3 on four links from power-up (status, order, LSB and BC0 errors, the marker words kept clean) through the first realign-all and one by `COMMAND` | every link admitted, the first row with the links at M + 21 with M one orbit after the latest first marker, every errored word flagged, other links exact | 263,670 passed, 0 failed, `LINK_MASKED` 0 after both realign-alls; seeds 2 and 3 pass | `make top_error_realign` |
 | readmission after a receiver FIFO overflow and an underflow (rx clocks 2 to 4% off, then back) | within two orbits of clean data, other links exact | 3,579 to 3,580 crossings (1.004 orbits) from the slip at seeds 1 to 3, one slip counted each, other links exact | `make top_rx_overflow` |
-| randomized soak: word errors, lock loss, slips, link disable and enable, accept bursts with the output stalled, credits run out with resets queued, truncation and window changes, pattern playback, backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model | 340,943 checks, 0 failed; eight rounds at seeds 4 and 5: 498,758 and 565,400 checks, 0 failed | `make top_soak`, `make regress` |
-| the longer runs: the seeded top-level tests, the SEU groups and the output share unit test at seeds 2 and 3, the eight-round soak at seeds 4 and 5, both coordinate tables over I2C at seed 4 | pass | on the RTL before the search changed, not rerun as a whole since (of its runs, `top_phase_restart`, `top_reg_realign` and `top_spy` at seeds 2 and 3 pass on this RTL, `top_phase_restart` after a fix of the model's receive restart): 42 of 43 runs passed in one run of the whole target (73 minutes with 3 jobs beside a CI run); `top_phase_restart_seed3` failed on a fault of the model, which judged a realign-all it did not follow from a late guess of its lock wait, and passes after the model's fix in a run of its own (265,984 passed, 0 failed); eight-round soak 498,758 and 565,400 checks, both tables over I2C 1,505,287 checks | `make regress` |
+| randomized soak: word errors, lock loss, slips, link disable and enable, accept bursts with the output stalled, credits run out with resets queued, truncation and window changes, pattern playback, backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model | 340,943 checks, 0 failed; eight rounds at seeds 4 and 5: 504,124 and 570,670 checks, 0 failed | `make top_soak`, `make regress` |
+| the longer runs: the seeded top-level tests, the SEU groups and the output share unit test at seeds 2 and 3, the eight-round soak at seeds 4 and 5, both coordinate tables over I2C at seed 4 | pass | 45 of 45 runs passed in one run of the whole target with 3 jobs and `COVERAGE=0` (56 minutes beside a layout and a CI run), `top_slip_readmit` at seeds 2 and 3 among them; eight-round soak 504,124 and 570,670 checks, both tables over I2C 1,513,565 checks | `make regress` |
 | readout ordering, ownership, nothing lost or duplicated (matcher and event buffer at 2 links) | proved | 13 of 13 tasks pass, with every credit and run entry given back by a free output side in any cycle after the builder has read its fragment, several in one cycle: the item framing of the readout and the event buffer's credit and run ownership proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1; the matcher's descriptors (accept order, event counter, restart count and mark, row count) unbounded with up to 6 accepts outstanding; descriptor order after the queue, row count and a watched row's data bounded to depth 18 (1,727 s with 2 jobs on a machine at load 18) | `make formal` |
 | output sharing (`sey_output_share`): every fragment once, on the output the assignment rule picks, words in order, each credit and run entry returned once, eligibility with the room rule, drain | proved | 5 of 5 tasks pass (451 s with 2 jobs). With the 512-word FIFOs, bounded to depth 10 (179 s) with one flipped data bit and two flipped framing bits on any read: the port words and last flags against the words given to each output, the assignment and the builder's wait against the eligibility rule, returns at last words and flushes, held counts, status and both counters, a held word kept until accepted, `tvalid` low after a flush, a port with ready high stalled at most 3 cycles; 10 of 10 reach conditions covered, the credit limit and the flush of 16 credits at steps 18 and 19 of a steered run. With 8-word FIFOs and 3 words as the longest fragment, the same properties with the same upsets bounded to depth 12 (356 s), an output passed over for want of room at step 8 and a full FIFO at step 10 covered within that bound | `make formal` |
 | the readout proofs deeper | proved | since the credit return moved to the outputs, the unbounded queue-delivery and matcher proofs pass again (1,821 s and 1,083 s with 1 job) and the five bounded `readout_deep` tasks have not been rerun; before that, 7 of 7 tasks passed in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
 | line and branch coverage | 90% per unit | every unit at or above 96.2% of lines and branches (the aligner's branches the lowest at 96.2%, its lines 98.6%; the output share 97.1% of lines and 100% of branches), 86 of 86 cover points | `make coverage` |
 | mutants, 55 deliberate one-line faults | every mutant killed, at most two waived | 54 killed (the 10 rows of the output share, m45 to m54, and the 4 of the aligner's search, m55 to m58, among them), 1 waived (m27), no survivor | `make mutants` |
-| synthesis of the full design | none set | 387,793 cells (203,979 after buffering), 12.94 mm2 with 73 SRAM macros (16 of them the coordinate tables, 4 the output FIFOs), all 368 triplicated registers keep three copies | `make synth` |
-| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.84 / +5.12 ns, hold -0.61 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis, and the worst fast-corner setup path is a receiver crossing | `make synth` |
-| paths between the receive clocks and the core in that netlist, each a data path of at most 6 ns | no negative slack | receive to core, 976 endpoints: +3.84 / +5.12 ns, minimum-delay slack +0.43 / +0.18 ns; core to receive, 160 endpoints: +4.50 / +5.38 ns, minimum-delay slack +0.44 / +0.19 ns (slow / fast) | `make synth` |
-| netlist from X in Icarus, 60 cycles of reset, 8,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass on the netlist with both outputs, `m1_axis_*` among the outputs checked (902 s in Icarus on a loaded machine); its 3,997 trigger frames and 168 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus with the kit's macro models; `m1_axis_*` are left unconnected and not checked | `make gls_reset` |
-| `top_smoke` on the netlist (cell functions in Verilator) | pass | 61,042 passed, 0 failed on the netlist with both outputs, in a 243 s run after 545 s to flatten and build; the test leaves output 1 disabled, so all 83 fragments leave on output 0 | `make gls` (its smoke step) |
+| synthesis of the full design | none set | 390,184 cells (205,129 after buffering), 12.96 mm2 with 73 SRAM macros (16 of them the coordinate tables, 4 the output FIFOs), all 385 triplicated registers keep three copies | `make synth` |
+| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.82 / +5.11 ns, hold -0.61 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis, and the worst fast-corner setup path is a receiver crossing | `make synth` |
+| paths between the receive clocks and the core in that netlist, each a data path of at most 6 ns | no negative slack | receive to core, 976 endpoints: +3.82 / +5.11 ns, minimum-delay slack +0.44 / +0.19 ns; core to receive, 160 endpoints: +4.50 / +5.38 ns, minimum-delay slack +0.44 / +0.19 ns (slow / fast) | `make synth` |
+| netlist from X in Icarus, 60 cycles of reset, 8,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass on the netlist with both outputs, `m1_axis_*` among the outputs checked (524 s in Icarus on a loaded machine); its 3,997 trigger frames and 168 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus with the kit's macro models; `m1_axis_*` are left unconnected and not checked | `make gls_reset` |
+| `top_smoke` on the netlist (cell functions in Verilator) | pass | 61,042 passed, 0 failed on the netlist with both outputs, in a 192 s run after 573 s to flatten and build; the test leaves output 1 disabled, so all 83 fragments leave on output 0 | `make gls` (its smoke step) |
 | RTL from random state, reset pins low from power-up, then a reset between two edges | every output 0 from the first core edge with `rst_core_ni` low | 384 passed, 0 failed at seeds 1, 2 and 3 | `make reset_edge` |
 
 ## Layout
@@ -184,7 +184,7 @@ with 4 ns maximum and 1 ns minimum delay on every port (`make pnr UNIT=<unit>`).
 receive clocks are cut, and every path between a receive clock and the core is bounded as a data path of
 at most 6 ns without clock latency, which the specification's latency budget counts. `make synth` and the
 link_rx layout report these crossing paths at both corners. The full top is past
-the 40,000-cell limit for one layout (203,979 cells after buffering and 73 SRAM macros in `make synth`). The aligner
+the 40,000-cell limit for one layout (205,129 cells after buffering and 73 SRAM macros in `make synth`). The aligner
 and the pattern unit are laid out with their `Links` parameter at 4 of 16 in the wrapper, so every
 per-link path is there and only the trees across links are narrower. The coordinate tables are laid out
 with the full selector and 8 of their 16 tables (`SEY_COORD_LINKS`, default 8). Their worst path runs
@@ -196,7 +196,7 @@ DRC or antenna violation.
 | unit | RTL | standard cells | setup slow / fast | hold slow / fast | unrouted nets | router DRC |
 | --- | --- | --- | --- | --- | --- | --- |
 | link_rx, one instance | this release | 4,425 | +1.61 / +1.84 ns | +0.44 / +0.19 ns | 0 | 0 |
-| aligner, 4 of 16 links (4 macros) | this release | 21,755 | -1.28 / +2.25 ns | +0.07 / +0.04 ns | 0 | 0 |
+| aligner, 4 of 16 links (4 macros) | this release | 21,925 | -0.15 / +2.64 ns | -0.03 / +0.01 ns | 0 | 0 |
 | pattern, 4 of 16 links (4 macros) | this release | 8,401 | +2.80 / +4.29 ns | +0.10 / +0.06 ns | 0 | 0 |
 | selector | this release | 7,441 | +1.15 / +5.70 ns | +0.51 / +0.21 ns | 0 | 0 |
 | coordinate tables with the selector, 8 of 16 tables (8 macros) | before the coordinate port held its code word, layout of this release not run | 12,482 | +0.65 / +3.18 ns | +0.42 / +0.20 ns | 0 | 0 |
@@ -230,14 +230,18 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The code words held for a table write, by the coordinate port for a `COORD_DATA` write and by the scrubber for a write-back, are plain registers and not triplicated. An upset of either leaves an entry with a single or double error, which the scrubber handles once its table is enabled, and never a valid wrong angle.
 - Paths between units are timed only in the synthesis estimate, which has no wires and repairs no hold; its worst hold paths end on SRAM macro inputs.
 - The stub position that addresses the coordinate tables leaves the aligner's output mux combinationally, so the path from the aligner's delay-line word register to the 16 table macros is one of those paths between units. The layout of the tables allows the aligner side 4 ns of that path (the port input delay).
-- The aligner layout at 4 links misses its setup target at the slow corner after two attempts (`make pnr
-  UNIT=aligner`), with the search's wider lane state in the same die. The first attempt ended at -1.65 ns
-  on the path from a lane's delay-line decode to the link error event port, which then took only the
-  out-of-sync causes without an errored word. The second, the layout in the table, ends at -1.28 ns on a
-  path from the wrapper's configuration port through the readmission logic to a lane's event counter,
-  whose last 1.5 ns are a chain of buffers that hold repair put in. Both worst paths start or end at a
-  wrapper port with 4 ns of external delay, so they are paths between units. The fast corner, hold,
-  routing, DRC and antenna checks are clean. The layout before the search changed closed with +0.08 ns.
+- The aligner layout at 4 links misses its slow-corner targets after two attempts of this release
+  (`make pnr UNIT=aligner`): setup -0.15 ns and hold -0.03 ns, with the fast corner, routing, DRC and
+  antenna checks clean. The setup misses are three event ports, `found_out_of_range_o` (-0.15 ns),
+  `out_of_sync_o` (-0.08 ns) and `link_error_o` (-0.07 ns), on paths from the wrapper's `rephase_i`
+  port, which has 4 ns of external delay like every port, through the realign start into the lanes'
+  verdicts. The realign start reaches them only through the run that a measurement start clears, and no
+  measurement starts while the sequencer runs, so the path is never sensitized, but the layout times it.
+  Judging the verdicts on the run as held would take it out and is not in this RTL. The hold miss is a
+  delay-line macro's data input, whose hold requirement at the slow corner is 1.9 ns. The first attempt,
+  before the delay-line word was decoded in the write cycle, was stopped in detailed routing after global
+  routing had given -0.76 ns on the path from the held code word through the decode to `link_error_o`.
+  The layout before the search changed closed with +0.08 ns.
 - OpenSTA has no bus-skew check, so the skew between the bits of a Gray pointer or count is bounded only
   through the 6 ns data-path bound of each crossing path.
 - The model follows a searching link's run at the pins, a FIFO latency ahead of the delay line, and
