@@ -103,9 +103,9 @@ make coverage mutants              # side by side, after make test
 
 Every test build carries Verilator line and user coverage, and every run writes its own data file into
 `build/coverage/data/`, so `make coverage` only merges what `make test` left and judges it. A
-clean-clone `.ci/run` with an empty HOME passed in 44 minutes (2,622 s) on this 8-core machine while
-seeded top-level runs went on beside it: 34 minutes for lint, test and elab with `make formal` beside
-them (14 minutes), then 10 minutes for mutants and 8 s for coverage. `make test` starts both testbench builds
+clean-clone `.ci/run` with an empty HOME passed in 46 minutes (2,764 s) on this 8-core machine while
+`make regress` went on beside it: 36 minutes for lint, test and elab with `make formal` beside
+them (17 minutes), then 10 minutes for mutants and 8 s for coverage. `make test` starts both testbench builds
 first, then the unit tests, then the longest top-level runs. Each top-level testbench compiles in about a
 minute, because the tests are dispatched from one process per group in `dv/top/tb_top.sv`. With every test
 in one process, Verilator made it one function that took the C++ compiler about 15 minutes.
@@ -117,7 +117,7 @@ in one process, Verilator made it one function that took the C++ compiler about 
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, undriven or multiply driven nets and lost triplicated copies |
 | `make formal` | every SymbiYosys task in `formal/` but the deep ones, failing on anything but a pass |
 | `make coverage` | the coverage data that `make test` left, 90% of lines and branches per unit and every cover point hit |
-| `make mutants` | the 55 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
+| `make mutants` | the 58 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each on a copy, against its test |
 | `make regress` | the top-level tests of `TOP_SEEDED_TESTS` in `dv/mk/top.mk`, the SEU groups of `dv/mk/top_seu.mk` and the output share unit test again at seeds 2 and 3, `top_soak` with eight rounds at seeds 4 and 5, and `top_coord` with both tables loaded over I2C at seed 4 |
 | `make formal_deep` | the deep readout proofs (`*_deep.sby` in `formal/readout/`) |
 | `make synth` | full-design synthesis with the stock OpenROAD flow and a timing estimate before placement |
@@ -162,13 +162,13 @@ row. The targets are the specification's.
 | the earliest link, 45 to 55 crossings ahead of the latest, slipping by 4 crossings forward right after its marker and later back by 4 | readmitted within two orbits of the slip, its delay moved by 4 each time, other links exact | 114,477 passed, 0 failed; the link back in the second row after the word that confirms its new arrival, 7,127 to 7,128 crossings after the forward slip and 3,568 to 3,569 after the slip back at seeds 1 to 4 (total delays 47, 46, 54 and 53) | `make top_slip_readmit` |
 | word errors at 1e-3 on four links from power-up (status, order, LSB and BC0 errors, the marker words kept clean) through the first realign-all and one by `COMMAND` | every link admitted, the first row with the links at M + 21 with M one orbit after the latest first marker, every errored word flagged, other links exact | 263,670 passed, 0 failed, `LINK_MASKED` 0 after both realign-alls; seeds 2 and 3 pass | `make top_error_realign` |
 | readmission after a receiver FIFO overflow and an underflow (rx clocks 2 to 4% off, then back) | within two orbits of clean data, other links exact | 3,579 to 3,580 crossings (1.004 orbits) from the slip at seeds 1 to 3, one slip counted each, other links exact | `make top_rx_overflow` |
-| randomized soak: word errors, lock loss, slips, link disable and enable, accept bursts with the output stalled, credits run out with resets queued, truncation and window changes, pattern playback, backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model | 340,943 checks, 0 failed; eight rounds at seeds 4 and 5: 504,124 and 570,670 checks, 0 failed | `make top_soak`, `make regress` |
+| randomized soak: word errors, lock loss, slips, link disable and enable, accept bursts with the output stalled, credits run out with resets queued, truncation and window changes, pattern playback, backpressure | every accept gives one fragment in order with a correct CRC, contents and counters as the model | 343,033 checks, 0 failed; eight rounds at seeds 4 and 5: 504,124 and 570,670 checks, 0 failed | `make top_soak`, `make regress` |
 | the longer runs: the seeded top-level tests, the SEU groups and the output share unit test at seeds 2 and 3, the eight-round soak at seeds 4 and 5, both coordinate tables over I2C at seed 4 | pass | 45 of 45 runs passed in one run of the whole target with 3 jobs and `COVERAGE=0` (56 minutes beside a layout and a CI run), `top_slip_readmit` at seeds 2 and 3 among them; eight-round soak 504,124 and 570,670 checks, both tables over I2C 1,513,565 checks | `make regress` |
 | readout ordering, ownership, nothing lost or duplicated (matcher and event buffer at 2 links) | proved | 13 of 13 tasks pass, with every credit and run entry given back by a free output side in any cycle after the builder has read its fragment, several in one cycle: the item framing of the readout and the event buffer's credit and run ownership proved unbounded by k-induction at 4 credits with 2 run entries and at 1 credit with 1; the matcher's descriptors (accept order, event counter, restart count and mark, row count) unbounded with up to 6 accepts outstanding; descriptor order after the queue, row count and a watched row's data bounded to depth 18 (1,727 s with 2 jobs on a machine at load 18) | `make formal` |
 | output sharing (`sey_output_share`): every fragment once, on the output the assignment rule picks, words in order, each credit and run entry returned once, eligibility with the room rule, drain | proved | 5 of 5 tasks pass (451 s with 2 jobs). With the 512-word FIFOs, bounded to depth 10 (179 s) with one flipped data bit and two flipped framing bits on any read: the port words and last flags against the words given to each output, the assignment and the builder's wait against the eligibility rule, returns at last words and flushes, held counts, status and both counters, a held word kept until accepted, `tvalid` low after a flush, a port with ready high stalled at most 3 cycles; 10 of 10 reach conditions covered, the credit limit and the flush of 16 credits at steps 18 and 19 of a steered run. With 8-word FIFOs and 3 words as the longest fragment, the same properties with the same upsets bounded to depth 12 (356 s), an output passed over for want of room at step 8 and a full FIFO at step 10 covered within that bound | `make formal` |
 | the readout proofs deeper | proved | since the credit return moved to the outputs, the unbounded queue-delivery and matcher proofs pass again (1,821 s and 1,083 s with 1 job) and the five bounded `readout_deep` tasks have not been rerun; before that, 7 of 7 tasks passed in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
-| line and branch coverage | 90% per unit | every unit at or above 96.2% of lines and branches (the aligner's branches the lowest at 96.2%, its lines 98.6%; the output share 97.1% of lines and 100% of branches), 86 of 86 cover points | `make coverage` |
-| mutants, 55 deliberate one-line faults | every mutant killed, at most two waived | 54 killed (the 10 rows of the output share, m45 to m54, and the 4 of the aligner's search, m55 to m58, among them), 1 waived (m27), no survivor | `make mutants` |
+| line and branch coverage | 90% per unit | every unit at or above 97.0% of lines and branches (the aligner's branches the lowest at 97.0%, its lines 98.6%; the output share 97.1% of lines and 100% of branches), 87 of 87 cover points | `make coverage` |
+| mutants, 58 deliberate one-line faults | every mutant killed, at most two waived | 57 killed (the 10 rows of the output share, m45 to m54, the 4 of the aligner's search, m55 to m58, and the 3 of its counters and new out-of-sync cause, m59 to m61, among them), 1 waived (m27), no survivor | `make mutants` |
 | synthesis of the full design | none set | 390,184 cells (205,129 after buffering), 12.96 mm2 with 73 SRAM macros (16 of them the coordinate tables, 4 the output FIFOs), all 385 triplicated registers keep three copies | `make synth` |
 | timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.82 / +5.11 ns, hold -0.61 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis, and the worst fast-corner setup path is a receiver crossing | `make synth` |
 | paths between the receive clocks and the core in that netlist, each a data path of at most 6 ns | no negative slack | receive to core, 976 endpoints: +3.82 / +5.11 ns, minimum-delay slack +0.44 / +0.19 ns; core to receive, 160 endpoints: +4.50 / +5.38 ns, minimum-delay slack +0.44 / +0.19 ns (slow / fast) | `make synth` |
@@ -294,5 +294,5 @@ Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 - The PRBS unit test's earlier failure in its coverage build no longer occurs, and its cause was not confirmed.
 - No fragment leaves the netlist on output 1. `make gls_reset` checks `m1_axis_*` through reset and after it, but output 1 stays disabled from reset there, as it does in `top_smoke`.
 - The output-share unit is not laid out within the full chip. A FIFO of fewer than 512 words still takes whole 512-word macros.
-- A clean-clone CI run took 44 minutes with other runs beside it, over the half hour aimed at. The top-level runs under coverage take most of it, the three spy runs about 8 minutes each.
+- A clean-clone CI run took 46 minutes with other runs beside it, over the half hour aimed at. The top-level runs under coverage take most of it, the three spy runs about 8 minutes each.
 - Test and proof limits are wall-clock times (2,000 s a top-level test, 3,000 s a formal task), so a heavily loaded machine can fail a run that passes on a quiet one.
