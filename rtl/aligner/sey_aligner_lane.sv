@@ -342,8 +342,12 @@ module sey_aligner_lane
   logic                     marker_in;
   logic                     crossing_ok;
   logic                     lack;
+  logic                     held_slot;
+  logic  [             1:0] held_expected;
+  logic                     held_readable;
+  logic                     held_errored;
+  logic                     new_readable;
   logic                     readable;
-  logic                     conflict;
   logic                     errored_in;
   logic                     search_block_start;
   logic  [ConsecutiveW-1:0] search_consecutive_errored;
@@ -369,16 +373,26 @@ module sey_aligner_lane
 
   assign crossing_in = stub_bx_lsb(word_i.stub);
   assign marker_in = stub_bc0(word_i.stub);
-  // a marker is judged by its own 00, other words by the expectation once there is an arrival
-  assign crossing_ok = ~run.known | (crossing_in == expected_now);
-  assign readable = clean_in & (marker_in ? crossing_in == 2'd0 : crossing_ok);
   assign lack = clean_in & ~marker_in;
-  assign conflict = run.known & (marker_in != arrival_match);
-  assign errored_in = ~readable | conflict;
+
+  // A marker is judged by its own 00, other words by the expectation once there is
+  // an arrival. The verdicts and the state update take the word against the held
+  // run, and only the search takes it against the run that a measurement starts,
+  // which keeps the realign start off the paths to the event ports. A measurement
+  // never starts while the sequencer runs or admits, so the two agree wherever a
+  // verdict is given.
+  assign held_slot = current.known & arrival_match;
+  assign held_expected = held_slot ? 2'd0 : current.expected;
+  assign crossing_ok = ~current.known | (crossing_in == held_expected);
+  assign held_readable = clean_in & (marker_in ? crossing_in == 2'd0 : crossing_ok);
+  assign held_errored = ~held_readable | (current.known & (marker_in != arrival_match));
+  assign new_readable = clean_in & (~marker_in | (crossing_in == 2'd0));
+  assign readable = measure_i ? new_readable : held_readable;
+  assign errored_in = measure_i ? ~new_readable : held_errored;
   assign run_end = input_loss | (errored_in & search_reach);
 
   // a word that confirms an arrival other than the one the delay was set from
-  assign moved = slot & readable & marker_in & ~fits_q;
+  assign moved = held_slot & held_readable & marker_in & ~fits_q;
 
   always_comb begin
     search = run;
@@ -460,7 +474,7 @@ module sey_aligner_lane
       if (span_i && participating_i && current.confirmed) begin
         next.state = LinkAligned;
         admitted   = 1'b1;
-      end else if (participating_i && !span_i && current.confirmed && !errored_in) begin
+      end else if (participating_i && !span_i && current.confirmed && !held_errored) begin
         next.state = LinkOutOfRange;
       end else begin
         next.state = LinkMasked;
@@ -490,12 +504,12 @@ module sey_aligner_lane
         // have settled one tick before the link is admitted, so the read
         // made in the admitting tick already uses it
         next.delay = auto_delay;
-        if (current.confirmed && !errored_in && fits_q) begin
+        if (current.confirmed && !held_errored && fits_q) begin
           next.state = LinkAligned;
           readmit    = 1'b1;
           admitted   = 1'b1;
         end
-      end else if (current.confirmed && !errored_in) begin
+      end else if (current.confirmed && !held_errored) begin
         next.state = LinkOutOfRange;
       end
     end
@@ -603,7 +617,7 @@ module sey_aligner_lane
   logic range_found;
 
   assign range_found = enable_i & running_i & (current.state == LinkMasked) & current.confirmed &
-      ~in_range_q & ~errored_in;
+      ~in_range_q & ~held_errored;
 
   // outputs
   assign word_o = word_q;
