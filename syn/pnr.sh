@@ -1,14 +1,42 @@
 #!/usr/bin/env bash
 # Lays out one unit, through its flat-port wrapper syn/wrap/sey_<unit>_wrap.sv,
 # with the stock OpenROAD flow into build/pnr/<unit>/ (or SEY_PNR_DIR), and
-# reports slack at the slow and fast corners, router DRC and routing.
+# reports slack at the slow and fast corners, router DRC and routing. Without
+# a unit it lays out every wrapper.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 root=$(pwd)
-unit=${1:-}
+wrappers=$(cd syn/wrap && ls ./*_wrap.sv | sed 's|^./sey_||; s|_wrap.sv$||' | xargs)
+units=${*:-$wrappers}
+
+# More than one unit, or none given for every wrapper, are laid out PNR_JOBS
+# at a time, and the run fails if any layout fails or misses its targets.
+if (($(wc -w <<< "$units") > 1)); then
+  jobs=${PNR_JOBS:-4}
+  cores=${NUM_CORES:-$(($(nproc) / jobs > 0 ? $(nproc) / jobs : 1))}
+  mkdir -p build/pnr
+  echo "pnr: laying out $units, $jobs at a time with $cores cores each"
+  start=$SECONDS
+  printf '%s\n' $units | env -u SEY_PNR_DIR NUM_CORES="$cores" xargs -P "$jobs" -I{} \
+    bash -c 'bash syn/pnr.sh {} > build/pnr/{}.out 2>&1; echo "pnr: {}: $(tail -n 1 build/pnr/{}.out)"' || true
+  failed=
+  for each in $units; do
+    sed -n '/^pnr: [0-9a-z]/p' "build/pnr/$each.out"
+    tail -n 1 "build/pnr/$each.out" | grep -q '^pnr: sey_.* clean$' || failed+=" $each"
+  done
+  echo "pnr: all units, run time $(((SECONDS - start) / 60)) min"
+  if [[ -n $failed ]]; then
+    echo "pnr: failed:$failed"
+    exit 1
+  fi
+  echo "pnr: every unit clean"
+  exit 0
+fi
+
+unit=$units
 design=sey_${unit}_wrap
-if [[ -z $unit || ! -f syn/wrap/$design.sv ]]; then
-  echo "pnr: give UNIT=<unit> with a wrapper in syn/wrap/, one of: $(cd syn/wrap && ls *_wrap.sv | sed 's/^sey_//; s/_wrap.sv$//' | xargs)"
+if [[ ! -f syn/wrap/$design.sv ]]; then
+  echo "pnr: no wrapper syn/wrap/$design.sv, give UNIT as one or more of: $wrappers"
   exit 1
 fi
 work=$root/${SEY_PNR_DIR:-build/pnr/$unit}
