@@ -31,26 +31,32 @@ module sey_fast_cmd_wrap
 
   sey_cfg_if cfg ();
   sey_timing_if timing ();
+  sey_timing_if unit_timing ();
+  logic decoder_seu;
+  logic copy_seu;
 
   sey_cfg_unpack u_cfg_unpack (
       .cfg_i(cfg_i),
       .cfg  (cfg)
   );
 
-  assign timing.quiet   = quiet_i;
-  assign phase_o        = timing.phase;
-  assign xing_o         = timing.xing;
-  assign bx_o           = timing.bx;
-  assign l1a_o          = timing.l1a;
-  assign evt_o          = timing.evt;
-  assign restarts_o     = timing.restarts;
-  assign bc0_o          = timing.bc0;
-  assign bcr_o          = timing.bcr;
-  assign ecr_o          = timing.ecr;
-  assign resync_o       = timing.resync;
-  assign test_pulse_o   = timing.test_pulse;
-  assign rephase_o      = timing.rephase;
-  assign apply_shadow_o = timing.apply_shadow;
+  // the outputs are those of one unit's copy of the timing, as every unit sees it
+  assign timing.quiet      = quiet_i;
+  assign unit_timing.quiet = quiet_i;
+  assign phase_o           = unit_timing.phase;
+  assign xing_o            = unit_timing.xing;
+  assign bx_o              = unit_timing.bx;
+  assign l1a_o             = unit_timing.l1a;
+  assign evt_o             = unit_timing.evt;
+  assign restarts_o        = unit_timing.restarts;
+  assign bc0_o             = unit_timing.bc0;
+  assign bcr_o             = unit_timing.bcr;
+  assign ecr_o             = unit_timing.ecr;
+  assign resync_o          = unit_timing.resync;
+  assign test_pulse_o      = unit_timing.test_pulse;
+  assign rephase_o         = unit_timing.rephase;
+  assign apply_shadow_o    = unit_timing.apply_shadow;
+  assign seu_o             = decoder_seu | copy_seu;
 
   sey_fast_cmd u_fast_cmd (
       .clk_i             (clk_i),
@@ -65,7 +71,15 @@ module sey_fast_cmd_wrap
       .strobe_missing_o  (strobe_missing_o),
       .strobe_misplaced_o(strobe_misplaced_o),
       .bc0_mismatch_o    (bc0_mismatch_o),
-      .seu_o             (seu_o)
+      .seu_o             (decoder_seu)
+  );
+
+  sey_fast_cmd_copy u_copy (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .source(timing),
+      .timing(unit_timing),
+      .seu_o (copy_seu)
   );
 
 endmodule
