@@ -45,6 +45,12 @@ export PDN_TCL = $(SEY_ROOT)/syn/pdn.tcl
 
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+# The hold slack on the macro inputs of the aligner and the coordinate tables
+# falls by about 0.25 ns from the global-route estimate to the routed
+# parasitics, so these units repair hold to a wider margin.
+ifneq ($(filter aligner coord,$(UNIT)),)
+export HOLD_SLACK_MARGIN = 0.5
+endif
 
 # units whose macros are placed by hand (below)
 SEY_MACRO_UNITS = latency_buffer event_buffer aligner pattern coord

@@ -66,7 +66,16 @@ fi
   echo "pnr: run time $(((SECONDS - start) / 60)) min"
 } | tee "$work/summary.txt"
 
-# every net routed, no router DRC or antenna violation, no negative slack
+# every report present, every net routed, no router DRC or antenna violation,
+# no negative slack
+for line in 'signal nets with more than one pin' 'antenna violations on' 'slow corner, worst setup' \
+  'fast corner, worst setup' 'global route overflow' 'router DRC violations' 'standard cells'; do
+  if ! grep -q "^pnr: .*$line" "$work/summary.txt"; then
+    echo "pnr: no '$line' line in the reports"
+    echo "pnr: $design failed"
+    exit 1
+  fi
+done
 if awk '/slack -|violations [1-9]|overflow [1-9]|^pnr: [1-9][0-9]* signal nets|on [1-9][0-9]* nets/ { bad = 1 }
   END { exit !bad }' "$work/summary.txt"; then
   echo "pnr: $design failed"
