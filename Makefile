@@ -58,7 +58,7 @@ help:
 	@echo "make coverage the coverage data of make test, 90% of lines and branches per unit"
 	@echo "make mutants  the deliberate one-line faults of dv/mutants/mutants.tsv"
 	@echo "make synth    full-design synthesis and timing before placement (outside CI)"
-	@echo "make pnr UNIT=<unit>  layout of one unit (outside CI)"
+	@echo "make pnr      layout of every unit, or of UNIT=<unit> (outside CI)"
 	@echo "make gls      the synthesized netlist from X through reset, and top_smoke on it (outside CI)"
 	@echo "tests: $(TESTS)"
 	@echo "regress: $(REGRESS_TESTS)"

@@ -1,4 +1,4 @@
-# sign-off targets: make mutants and make coverage (CI runs both), make synth and make pnr UNIT=<unit>
+# sign-off targets: make mutants and make coverage (CI runs both), make synth and make pnr [UNIT=<unit>]
 
 .PHONY: mutants coverage synth pnr
 

@@ -121,7 +121,7 @@ in one process, Verilator made it one function that took the C++ compiler about 
 | `make regress` | the top-level tests of `TOP_SEEDED_TESTS` in `dv/mk/top.mk`, the SEU groups of `dv/mk/top_seu.mk` and the output share unit test again at seeds 2 and 3, `top_soak` with eight rounds at seeds 4 and 5, and `top_coord` with both tables loaded over I2C at seed 4 |
 | `make formal_deep` | the deep readout proofs (`*_deep.sby` in `formal/readout/`) |
 | `make synth` | full-design synthesis with the stock OpenROAD flow and a timing estimate before placement |
-| `make pnr UNIT=<unit>` | layout of one unit through a wrapper in `syn/wrap/`, from one config and SDC |
+| `make pnr` | layout of every unit through its wrapper in `syn/wrap/`, from one config and SDC, four at a time (`PNR_JOBS`), failing if any layout misses a target; `UNIT=<unit>` lays out one |
 | `make gls` | the synthesized netlist in Icarus from X through reset, its trace against the RTL in Verilator and in Icarus, and `top_smoke` on it |
 
 The last five run outside CI, and a release runs each in full. The spy test runs at seeds 1 to 3 in
