@@ -169,11 +169,11 @@ row. The targets are the specification's.
 | the readout proofs deeper | proved | since the credit return moved to the outputs, the unbounded queue-delivery and matcher proofs pass again (1,821 s and 1,083 s with 1 job) and the five bounded `readout_deep` tasks have not been rerun; before that, 7 of 7 tasks passed in one run of the whole target: bounded to depth 21 with 4 credits and upsets, 23 without upsets, 22 with 1 credit, and 33 steered to drain four windows; queue delivery under any single upset of each read and the matcher's descriptors with up to 14 accepts outstanding proved unbounded (47 minutes with 3 jobs on a shared machine, 5,400 s limit a task) | `make formal_deep` |
 | line and branch coverage | 90% per unit | every unit at or above 97.0% of lines and branches (the aligner's branches the lowest at 97.0%, its lines 98.6%; the output share 97.1% of lines and 100% of branches), 87 of 87 cover points | `make coverage` |
 | mutants, 58 deliberate one-line faults | every mutant killed, at most two waived | 57 killed (the 10 rows of the output share, m45 to m54, the 4 of the aligner's search, m55 to m58, and the 3 of its counters and new out-of-sync cause, m59 to m61, among them), 1 waived (m27), no survivor | `make mutants` |
-| synthesis of the full design | none set | 390,184 cells (205,129 after buffering), 12.96 mm2 with 73 SRAM macros (16 of them the coordinate tables, 4 the output FIFOs), all 385 triplicated registers keep three copies | `make synth` |
-| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.82 / +5.11 ns, hold -0.61 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis, and the worst fast-corner setup path is a receiver crossing | `make synth` |
-| paths between the receive clocks and the core in that netlist, each a data path of at most 6 ns | no negative slack | receive to core, 976 endpoints: +3.82 / +5.11 ns, minimum-delay slack +0.44 / +0.19 ns; core to receive, 160 endpoints: +4.50 / +5.38 ns, minimum-delay slack +0.44 / +0.19 ns (slow / fast) | `make synth` |
-| netlist from X in Icarus, 60 cycles of reset, 8,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass on the netlist with both outputs, `m1_axis_*` among the outputs checked (524 s in Icarus on a loaded machine); its 3,997 trigger frames and 168 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus with the kit's macro models; `m1_axis_*` are left unconnected and not checked | `make gls_reset` |
-| `top_smoke` on the netlist (cell functions in Verilator) | pass | 61,042 passed, 0 failed on the netlist with both outputs, in a 192 s run after 573 s to flatten and build; the test leaves output 1 disabled, so all 83 fragments leave on output 0 | `make gls` (its smoke step) |
+| synthesis of the full design | none set | 390,171 cells (205,085 after buffering), 12.96 mm2 with 73 SRAM macros (16 of them the coordinate tables, 4 the output FIFOs), all 385 triplicated registers keep three copies | `make synth` |
+| timing of the synthesized netlist before placement, ideal clocks, no wires | no negative slack | setup +3.84 / +5.12 ns, hold -0.61 / -0.22 ns (slow / fast); the worst hold paths end on SRAM macro inputs, which are repaired only after clock-tree synthesis, and the worst fast-corner setup path is a receiver crossing | `make synth` |
+| paths between the receive clocks and the core in that netlist, each a data path of at most 6 ns | no negative slack | receive to core, 976 endpoints: +3.84 / +5.12 ns, minimum-delay slack +0.43 / +0.18 ns; core to receive, 160 endpoints: +4.50 / +5.38 ns, minimum-delay slack +0.44 / +0.19 ns (slow / fast) | `make synth` |
+| netlist from X in Icarus, 60 cycles of reset, 8,000 cycles of traffic | every output 0 from the first core edge with `rst_core_ni` low, every control output known after reset | 6 of 6 checks pass on the netlist with both outputs, `m1_axis_*` among the outputs checked (637 s in Icarus on a loaded machine); its 3,997 trigger frames and 168 stream words equal those of the RTL in Verilator, and so do those of the RTL as Yosys elaborates it, run in Icarus with the kit's macro models; `m1_axis_*` are left unconnected and not checked | `make gls_reset` |
+| `top_smoke` on the netlist (cell functions in Verilator) | pass | 61,042 passed, 0 failed on the netlist with both outputs, in a 233 s run after 732 s to flatten and build; the test leaves output 1 disabled, so all 83 fragments leave on output 0 | `make gls` (its smoke step) |
 | RTL from random state, reset pins low from power-up, then a reset between two edges | every output 0 from the first core edge with `rst_core_ni` low | 384 passed, 0 failed at seeds 1, 2 and 3 | `make reset_edge` |
 
 ## Layout
@@ -184,7 +184,7 @@ with 4 ns maximum and 1 ns minimum delay on every port (`make pnr UNIT=<unit>`).
 receive clocks are cut, and every path between a receive clock and the core is bounded as a data path of
 at most 6 ns without clock latency, which the specification's latency budget counts. `make synth` and the
 link_rx layout report these crossing paths at both corners. The full top is past
-the 40,000-cell limit for one layout (205,129 cells after buffering and 73 SRAM macros in `make synth`). The aligner
+the 40,000-cell limit for one layout (205,085 cells after buffering and 73 SRAM macros in `make synth`). The aligner
 and the pattern unit are laid out with their `Links` parameter at 4 of 16 in the wrapper, so every
 per-link path is there and only the trees across links are narrower. The coordinate tables are laid out
 with the full selector and 8 of their 16 tables (`SEY_COORD_LINKS`, default 8). Their worst path runs
