@@ -178,70 +178,77 @@ row. The targets are the specification's.
 
 ## Layout
 
-Each unit is laid out through its wrapper in `syn/wrap/` by the stock OpenROAD flow to a routed layout
-with extracted parasitics, from one config (`syn/config.mk`) and SDC (`syn/constraint.sdc`), at 80 MHz
-with 4 ns maximum and 1 ns minimum delay on every port (`make pnr UNIT=<unit>`). Paths between two
-receive clocks are cut, and every path between a receive clock and the core is bounded as a data path of
-at most 6 ns without clock latency, which the specification's latency budget counts. `make synth` and the
-link_rx layout report these crossing paths at both corners. The full top is past
-the 40,000-cell limit for one layout (205,085 cells after buffering and 73 SRAM macros in `make synth`). The aligner
-and the pattern unit are laid out with their `Links` parameter at 4 of 16 in the wrapper, so every
-per-link path is there and only the trees across links are narrower. The coordinate tables are laid out
-with the full selector and 8 of their 16 tables (`SEY_COORD_LINKS`, default 8). Their worst path runs
-from a row port through the ranking to the frame register. The path from a table macro through the
-decode and the slot multiplexer to the frame register has +1.55 ns at the slow corner, of which the
-macro's clock-to-output time is 5.25 ns. The target is no negative slack, every net routed and no router
-DRC or antenna violation.
+`make pnr` lays out every unit through its wrapper in `syn/wrap/` with the stock OpenROAD flow, to a
+routed layout with extracted parasitics, from one config (`syn/config.mk`) and SDC
+(`syn/constraint.sdc`), at 80 MHz with 4 ns maximum and 1 ns minimum delay on every port. It runs four
+layouts at a time (`PNR_JOBS`, with the cores shared among them) and fails if any layout has an unrouted
+net, a global-route overflow, a router DRC or antenna violation, or negative setup or hold slack at the
+slow or fast corner, or if one of these reports is missing. `make pnr UNIT=<unit>` lays out one unit.
+Paths between two receive clocks are cut, and every path between a receive clock and the core is
+bounded as a data path of at most 6 ns without clock latency, which the specification's latency budget
+counts. `make synth` and the link_rx layout report these crossing paths at both corners.
 
-| unit | RTL | standard cells | setup slow / fast | hold slow / fast | unrouted nets | router DRC |
+The full top is past the 40,000-cell limit for one layout (205,085 cells after buffering and 73 SRAM
+macros in `make synth`), so it is laid out unit by unit, three units at a reduced size. The aligner and
+the pattern unit are laid out with their `Links` parameter at 4 of 16 in the wrapper, so every per-link
+path is there and only the trees across links are narrower. The coordinate tables are laid out with the
+full selector and 8 of their 16 tables (`SEY_COORD_LINKS`, default 8). Besides the units, the top
+module holds only the core reset synchronizer, the primitive that link_rx also holds, and the timing
+copies, one of which the fast-command wrapper passes its outputs through.
+
+Hold is repaired to a margin of 0.2 ns, except in the aligner (0.35 ns) and the coordinate tables
+(0.5 ns), where the hold slack on the macro inputs fell by about 0.25 ns from the global-route estimate
+to the routed parasitics. The aligner also repairs slew to 60% of the 2.5 ns limit and setup to a 0.2 ns
+margin, because the long nets of its delay-line decode lost more than 0.8 ns to routing with the plain
+settings. A hold margin of 0.5 ns in the aligner put delay cells on that decode path, which then had
+-1.14 ns at the slow corner. The worst path of the coordinate tables runs from a row port through the
+ranking to the frame register. The path from a table macro through the decode and the slot multiplexer
+to the frame register has +0.81 ns at the slow corner.
+
+| unit | standard cells | setup slow / fast | hold slow / fast | unrouted nets | router DRC | run time |
 | --- | --- | --- | --- | --- | --- | --- |
-| link_rx, one instance | this release | 4,425 | +1.61 / +1.84 ns | +0.44 / +0.19 ns | 0 | 0 |
-| aligner, 4 of 16 links (4 macros) | this release | 21,925 | -0.15 / +2.64 ns | -0.03 / +0.01 ns | 0 | 0 |
-| pattern, 4 of 16 links (4 macros) | this release | 8,401 | +2.80 / +4.29 ns | +0.10 / +0.06 ns | 0 | 0 |
-| selector | this release | 7,441 | +1.15 / +5.70 ns | +0.51 / +0.21 ns | 0 | 0 |
-| coordinate tables with the selector, 8 of 16 tables (8 macros) | before the coordinate port held its code word, layout of this release not run | 12,482 | +0.65 / +3.18 ns | +0.42 / +0.20 ns | 0 | 0 |
-| latency_buffer (11 macros) | this release | 17,369 | +0.30 / +5.22 ns | +0.45 / +0.10 ns | 0 | 0 |
-| trigger_matcher | this release | 17,783 | +2.02 / +3.62 ns | +0.47 / +0.19 ns | 0 | 0 |
-| event_buffer (15 macros) | this release | 25,781 | +0.12 / +2.65 ns | +0.46 / +0.16 ns | 0 | 0 |
-| event_builder | this release | 4,339 | +1.22 / +4.27 ns | +0.47 / +0.19 ns | 0 | 0 |
-| fast_cmd | this release | 1,223 | +3.23 / +4.00 ns | +0.75 / +0.30 ns | 0 | 0 |
-| output_share (4 macros) | this release | 7,718 | +0.66 / +2.97 ns | +0.11 / +0.05 ns | 0 | 0 |
-| control (slow control and monitor) | before the second readout output, layout of this release not run | 20,512 | +3.00 / +6.26 ns | +0.48 / +0.20 ns | 0 | 0 |
+| link_rx, one instance | 4,425 | +1.61 / +1.84 ns | +0.44 / +0.19 ns | 0 | 0 | 52 min |
+| aligner, 4 of 16 links (4 macros) | 23,343 | +0.03 / +2.93 ns | +0.31 / +0.16 ns | 0 | 0 | 166 min |
+| pattern, 4 of 16 links (4 macros) | 8,391 | +1.75 / +4.29 ns | +0.15 / +0.10 ns | 0 | 0 | 72 min |
+| selector | 8,546 | +0.94 / +5.57 ns | +0.50 / +0.20 ns | 0 | 0 | 176 min |
+| coordinate tables with the selector, 8 of 16 tables (8 macros) | 13,469 | +0.22 / +3.77 ns | +0.50 / +0.24 ns | 0 | 0 | 151 min |
+| latency_buffer (11 macros) | 17,223 | -0.24 / +4.97 ns | +0.46 / +0.19 ns | 0 | 0 | 130 min |
+| trigger_matcher | 17,783 | +2.02 / +3.62 ns | +0.47 / +0.19 ns | 0 | 0 | 125 min |
+| event_buffer (15 macros) | 25,781 | +0.12 / +2.65 ns | +0.46 / +0.16 ns | 0 | 0 | 248 min |
+| event_builder | 4,339 | +1.22 / +4.27 ns | +0.47 / +0.19 ns | 0 | 0 | 51 min |
+| fast_cmd with one timing copy | 1,253 | +3.18 / +3.98 ns | +0.70 / +0.28 ns | 0 | 0 | 18 min |
+| output_share (4 macros) | 7,718 | +0.66 / +2.97 ns | +0.11 / +0.05 ns | 0 | 0 | 112 min |
+| control (slow control and monitor) | 22,269 | +3.40 / +6.40 ns | +0.47 / +0.20 ns | 0 | 0 | 225 min |
 
+Every row is a layout of this RTL with the settings of this config, run through `syn/pnr.sh` in groups
+of one to ten units side by side, with two cores each on this 8-core machine and other work beside them,
+so the run times are long. No single run of plain `make pnr` was made on this RTL, and it fails on the
+latency buffer (see the known issues).
 In the link_rx layout the paths from the receive clock to the core (61 endpoints) have +3.09 / +4.86 ns
-and those back to the receive clock (10 endpoints) +1.61 / +1.84 ns against their 6 ns bound, with at least
-+0.19 ns of minimum-delay slack. The worst of them, and of the whole link_rx layout, runs from the
+and those back to the receive clock (10 endpoints) +1.61 / +1.84 ns against their 6 ns bound, with at
+least +0.19 ns of minimum-delay slack. The worst of them, and of the whole link_rx layout, runs from the
 wrapper's `order_slip_i` port, whose 4 ns input delay stands for the register file, to its first
-synchronizer flop. No antenna violation remained in any row. The latency buffer, event buffer, aligner and pattern unit place
+synchronizer flop. The latency buffer, event buffer, aligner, pattern unit and coordinate tables place
 their macros by hand (`syn/macro_place.tcl`) in rows whose pin edges face a shared channel. The wrappers
 tie the fields that their unit does not read in shared modules (`syn/wrap/sey_timing_unpack.sv`,
-`syn/wrap/sey_aligned_unpack.sv`). An equivalence check of every flattened wrapper before and after
-that move, run once with Yosys and the SRAM macros cut out (not a make target), found every netlist
-unchanged at that time. The matcher and fast-command wrappers have since taken the event-counter restart
-count of the timing fields, and a row whose RTL column names an earlier design was not laid out again.
+`syn/wrap/sey_aligned_unpack.sv`).
 
 ## Known issues
 
 Tests allowed to fail are listed in `dv/known_issues.txt` with their reasons.
 
 - The full 16-link aligner and pattern unit are laid out only at 4 links, because of their port and cell counts.
-- The coordinate tables with the selector are laid out clean only at 8 of 16 tables. With all 16, global routing overflowed in both attempts: 1,296 overflows in four columns and two channels, where only the column gaps joined the channels, and 10 in two columns either side of a 400 um gap, near the port edge (`SEY_COORD_LINKS=16 make pnr UNIT=coord`).
+- The coordinate tables with the selector are laid out clean only at 8 of 16 tables. With all 16, global routing overflowed in both attempts: 1,296 overflows in four columns and two channels, where only the column gaps joined the channels, and 10 in two columns either side of a 400 um gap, near the port edge (`SEY_COORD_LINKS=16 make pnr UNIT=coord`, not run again on this RTL).
 - The top-level coordinate tests load one table whole over I2C and fill the others through the macro models, telling the model each write, and the full load of two tables over I2C runs only in `make regress` (`top_coord_long_seed4`). The data-ready bounds after a `COORD_DATA` or `COORD_ADDR` access are checked in the unit test, not at the top.
 - The code words held for a table write, by the coordinate port for a `COORD_DATA` write and by the scrubber for a write-back, are plain registers and not triplicated. An upset of either leaves an entry with a single or double error, which the scrubber handles once its table is enabled, and never a valid wrong angle.
 - Paths between units are timed only in the synthesis estimate, which has no wires and repairs no hold; its worst hold paths end on SRAM macro inputs.
 - The stub position that addresses the coordinate tables leaves the aligner's output mux combinationally, so the path from the aligner's delay-line word register to the 16 table macros is one of those paths between units. The layout of the tables allows the aligner side 4 ns of that path (the port input delay).
-- The aligner layout at 4 links misses its slow-corner targets after two attempts of this release
-  (`make pnr UNIT=aligner`): setup -0.15 ns and hold -0.03 ns, with the fast corner, routing, DRC and
-  antenna checks clean. The setup misses are three event ports, `found_out_of_range_o` (-0.15 ns),
-  `out_of_sync_o` (-0.08 ns) and `link_error_o` (-0.07 ns), on paths from the wrapper's `rephase_i`
-  port, which has 4 ns of external delay like every port, through the realign start into the lanes'
-  verdicts. The realign start reaches them only through the run that a measurement start clears, and no
-  measurement starts while the sequencer runs, so the path is never sensitized, but the layout times it.
-  Judging the verdicts on the run as held would take it out and is not in this RTL. The hold miss is a
-  delay-line macro's data input, whose hold requirement at the slow corner is 1.9 ns. The first attempt,
-  before the delay-line word was decoded in the write cycle, was stopped in detailed routing after global
-  routing had given -0.76 ns on the path from the held code word through the decode to `link_error_o`.
-  The layout before the search changed closed with +0.08 ns.
+- The latency buffer layout misses setup at the slow corner by 0.24 ns (`make pnr UNIT=latency_buffer`,
+  one run of this RTL, so `make pnr` fails). The path runs from the wrapper's configuration port, with 4 ns
+  of input delay, to an address input of a latency-memory macro. The hold repair put seven delay cells,
+  4.8 ns in all, on it, because the same segment also carries the port's 1 ns minimum-delay path to that
+  address input, whose hold requirement at the slow corner is large. A layout of an earlier design of this
+  unit, before the SDC bounded the crossing paths, closed at +0.30 ns. No repair was tried in this release.
 - OpenSTA has no bus-skew check, so the skew between the bits of a Gray pointer or count is bounded only
   through the 6 ns data-path bound of each crossing path.
 - The model follows a searching link's run at the pins, a FIFO latency ahead of the delay line, and
