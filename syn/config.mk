@@ -47,21 +47,19 @@ export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 # The hold slack on the macro inputs of the aligner and the coordinate tables
 # falls by about 0.25 ns from the global-route estimate to the routed
-# parasitics, so these units repair hold to a wider margin. The aligner's is
-# kept below that of the tables, because its delay-line read path shares
-# segments with short paths, and a wider margin puts delay cells on it.
+# parasitics, so these units repair hold to a wider margin.
 ifeq ($(UNIT),coord)
 export HOLD_SLACK_MARGIN = 0.5
-endif
-ifeq ($(UNIT),aligner)
-export HOLD_SLACK_MARGIN = 0.35
 endif
 # The aligner's delay-line read path decodes the macro output through XOR
 # trees whose long nets, driven by small cells near the 2.5 ns slew limit,
 # lost more than 0.8 ns from the global-route estimate to the routed
 # parasitics. Its resizer therefore repairs slew to 60% of the limit and aims
-# setup at a margin.
+# setup at a margin. Its hold margin stays below that of the tables, because
+# the read path shares segments with short paths, and a wider margin puts
+# delay cells on it.
 ifeq ($(UNIT),aligner)
+export HOLD_SLACK_MARGIN = 0.35
 export SLEW_MARGIN = 40
 export SETUP_SLACK_MARGIN = 0.2
 endif

@@ -199,8 +199,8 @@ copies, one of which the fast-command wrapper passes its outputs through.
 Hold is repaired to a margin of 0.2 ns, except in the aligner (0.35 ns) and the coordinate tables
 (0.5 ns), where the hold slack on the macro inputs fell by about 0.25 ns from the global-route estimate
 to the routed parasitics. The aligner also repairs slew to 60% of the 2.5 ns limit and setup to a 0.2 ns
-margin, because the long nets of its delay-line decode lost more than 0.8 ns to routing with the plain
-settings. A hold margin of 0.5 ns in the aligner put delay cells on that decode path, which then had
+margin, because the long nets of its delay-line decode lost more than 0.8 ns to routing in an earlier
+layout. A hold margin of 0.5 ns in the aligner put delay cells on that decode path, which then had
 -1.14 ns at the slow corner. The worst path of the coordinate tables runs from a row port through the
 ranking to the frame register. The path from a table macro through the decode and the slot multiplexer
 to the frame register has +0.81 ns at the slow corner.
